@@ -1,0 +1,65 @@
+// Register map, byte addresses on APB
+package lrs_regs_pkg;
+
+  localparam int unsigned ApbAddrW = 12;
+
+  typedef logic [ApbAddrW-1:0] reg_addr_t;
+
+  // identification
+  localparam reg_addr_t RegId = 12'h000;
+  localparam reg_addr_t RegVersion = 12'h004;
+  localparam logic [31:0] IdValue = 32'h4C52_5357;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  // switch control
+  localparam reg_addr_t RegCtrl = 12'h008;
+  localparam int unsigned CtrlCpuBcast = 0;
+  localparam int unsigned CtrlCpuPromisc = 1;
+  localparam int unsigned CtrlRingManager = 2;
+  localparam logic [31:0] CtrlReset = 32'h0000_0001;
+
+  localparam reg_addr_t RegStationLo = 12'h00C;  // address bits [31:0]
+  localparam reg_addr_t RegStationHi = 12'h010;  // address bits [47:32]
+  localparam reg_addr_t RegMcastLo = 12'h014;    // bins 31..0
+  localparam reg_addr_t RegMcastHi = 12'h018;    // bins 63..32
+  localparam reg_addr_t RegPcpMap = 12'h01C;     // two bits per PCP value
+  localparam logic [31:0] PcpMapReset = 32'h0000_FA50;
+  localparam reg_addr_t RegRingEtype = 12'h020;
+  localparam reg_addr_t RegRingGroupLo = 12'h024;
+  localparam reg_addr_t RegRingGroupHi = 12'h028;
+
+  // ports
+  localparam reg_addr_t RegPortState = 12'h030;   // two bits per port, software control
+  localparam logic [31:0] PortStateReset = 32'h0000_02A5;
+  localparam reg_addr_t RegPortStatus = 12'h034;  // read only
+  localparam reg_addr_t RegDefaultPrio = 12'h038; // two bits per port
+
+  // forwarding database commands
+  localparam reg_addr_t RegFdbMacLo = 12'h040;
+  localparam reg_addr_t RegFdbMacHi = 12'h044;
+  localparam reg_addr_t RegFdbEntry = 12'h048;    // port, static, epoch, age, valid
+  localparam reg_addr_t RegFdbCmd = 12'h04C;      // write starts, read gives busy and result
+  localparam reg_addr_t RegFdbFlush = 12'h050;    // port mask
+
+  // global counters
+  localparam reg_addr_t RegCntLearnFull = 12'h060;
+  localparam reg_addr_t RegCntNoCell = 12'h064;
+  localparam reg_addr_t RegFreeCells = 12'h068;    // read only
+
+  // per-port counters, 0x080 + 0x10 * port
+  localparam reg_addr_t RegPortCntBase = 12'h080;
+  localparam int unsigned PortCntStride = 16;
+  localparam int unsigned PortCntBlocked = 0;
+  localparam int unsigned PortCntTailDrop = 4;
+  localparam int unsigned PortCntDiscard = 8;
+
+  // tail-drop thresholds in cells, 0x100 + 0x20 * port + 4 * queue
+  localparam reg_addr_t RegThreshBase = 12'h100;
+  localparam int unsigned ThreshPortStride = 32;
+  localparam logic [31:0] ThreshReset = 32'd504;
+
+  // MAC counters, 0x200 + 0x40 * port + 4 * counter
+  localparam reg_addr_t RegMacCntBase = 12'h200;
+  localparam int unsigned MacCntStride = 64;
+
+endpackage
