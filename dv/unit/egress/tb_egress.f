@@ -1,0 +1,8 @@
++incdir+rtl/common
+rtl/pkg/lrs_pkg.sv
+rtl/common/lrs_fifo.sv
+rtl/common/lrs_ram_sp.sv
+-f rtl/egress/egress.f
+dv/unit/egress/tb_egress_pkg.sv
+dv/unit/egress/tb_egress_env.sv
+dv/unit/egress/tb_egress.sv

@@ -1,0 +1,695 @@
+// One egress port with models of the buffer, the chain walk, the release and the consumer
+module tb_egress_env
+  import lrs_pkg::*;
+  import tb_egress_pkg::*;
+#(
+    parameter int unsigned Port = 0
+) (
+    input  logic clk_i,
+    output logic done_o,
+    output int   errors_o
+);
+
+  localparam bit HasRing = (Port < NumRingPorts);
+  localparam int unsigned StallCycles = 20000;
+  localparam int unsigned PaceCycles = 20;
+
+  // DUT ports
+  logic                 rst_n;
+  port_state_e          state;
+  epoch_t               epoch;
+  queue_thresh_t        thresh;
+  enq_t                 enq;
+  logic                 enq_accept;
+  logic                 enq_offer;
+  logic                 enq_commit;
+  logic                 buf_req;
+  buf_req_t             buf_out;
+  logic                 buf_gnt;
+  logic                 buf_rvalid;
+  logic          [31:0] buf_rdata;
+  logic                 walk_req;
+  cell_t                walk_cell;
+  logic                 walk_gnt;
+  logic                 walk_rvalid;
+  cell_t                walk_next;
+  logic                 rel_req;
+  cell_t                rel_head;
+  logic                 rel_gnt;
+  logic                 tx_valid;
+  logic                 tx_ready;
+  tx_word_t             tx_word;
+  logic                 tail_drop;
+  logic                 discard;
+
+  lrs_egress #(
+      .Port(Port)
+  ) dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .state_i      (state),
+      .epoch_i      (epoch),
+      .thresh_i     (thresh),
+      .enq_i        (enq),
+      .enq_accept_o (enq_accept),
+      .enq_offer_i  (enq_offer),
+      .enq_commit_i (enq_commit),
+      .buf_req_o    (buf_req),
+      .buf_o        (buf_out),
+      .buf_gnt_i    (buf_gnt),
+      .buf_rvalid_i (buf_rvalid),
+      .buf_rdata_i  (buf_rdata),
+      .walk_req_o   (walk_req),
+      .walk_cell_o  (walk_cell),
+      .walk_gnt_i   (walk_gnt),
+      .walk_rvalid_i(walk_rvalid),
+      .walk_next_i  (walk_next),
+      .rel_req_o    (rel_req),
+      .rel_head_o   (rel_head),
+      .rel_gnt_i    (rel_gnt),
+      .tx_valid_o   (tx_valid),
+      .tx_ready_i   (tx_ready),
+      .tx_word_o    (tx_word),
+      .tail_drop_o  (tail_drop),
+      .discard_o    (discard)
+  );
+
+  // buffer contents and cell pool
+  logic     [31:0] mem                  [ BufWords];
+  cell_t           next_of              [ NumCells];
+  int              free_cells           [        $];
+
+  // reference queues
+  tb_frame         queues               [NumQueues] [$];
+  tb_frame         sent                 [        $];
+  tb_frame         unreleased           [int];
+  int              tx_index;
+  tb_frame         offered;
+
+  // responder state
+  int              cycle;
+  int              buf_delay;
+  int              read_due             [        $];
+  int              read_addr            [        $];
+  int              walk_delay;
+  int              walk_due;
+  cell_t           walk_value;
+  int              rel_delay;
+  int              pace_due;
+  bit              in_frame;
+  bit              live;
+  int              since_reset;
+
+  // knobs set by the phases
+  bit              reset_req;
+  tx_mode_e        tx_mode;
+  int              tx_percent;
+  int              max_grant_delay;
+  int              enq_percent;
+  int              stale_percent;
+  int              ring_percent;
+  int              max_len;
+  bit              state_wander;
+  bit              epoch_wander;
+  int              slow_walk_percent;
+
+  // tallies
+  int              errors;
+  int              next_id;
+  int              last_progress;
+  int              n_enq;
+  int              n_drop;
+  int              n_ring_refused;
+  int              n_sent;
+  int              n_discard;
+  int              n_stale;
+  int              n_stale_lookup;
+  int              n_ring_sent_blocking;
+  int              n_ring_discard;
+  int              n_multi_cell;
+  int              n_tstamp;
+  int              n_paced_words;
+  int              n_releases;
+  int              n_reset_accesses;
+  int              n_walk_same_cycle;
+  int              n_fetch_wait;
+  int              n_cell_wait;
+
+  assign errors_o = errors;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("port %0d cycle %0d: %s", Port, cycle, msg);
+  endfunction
+
+  function automatic int depth_of(int q);
+    int sum = 0;
+    for (int i = 0; i < queues[q].size(); i++) sum += queues[q][i].ncells;
+    return sum;
+  endfunction
+
+  function automatic int ring_tests();
+    int n = 0;
+    for (int i = 0; i < queues[QUEUE_RING].size(); i++) n += queues[QUEUE_RING][i].ring_test;
+    return n;
+  endfunction
+
+  function automatic bit model_accept(enq_t e);
+    if (!live) return 0;
+    case (e.queue)
+      QUEUE_DATA0, QUEUE_DATA1, QUEUE_DATA2, QUEUE_DATA3:
+      return depth_of(int'(e.queue)) + int'(e.ncells) <= int'(thresh[e.queue]);
+      QUEUE_RING:
+      return HasRing && queues[QUEUE_RING].size() < RingQueueFrames
+          && !(e.ring_test && ring_tests() != 0);
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit work_pending();
+    foreach (queues[q]) if (queues[q].size() != 0) return 1;
+    return sent.size() != 0 || unreleased.num() != 0;
+  endfunction
+
+  function automatic void scrub_cell(int index);
+    for (int w = 0; w < CellWords; w++) mem[index*CellWords+w] = $urandom;
+    next_of[index] = cell_t'($urandom);
+  endfunction
+
+  function automatic void free_frame(tb_frame f);
+    foreach (f.cells[i]) begin
+      scrub_cell(f.cells[i]);
+      free_cells.push_back(f.cells[i]);
+    end
+  endfunction
+
+  function automatic void reset_model();
+    foreach (queues[q]) queues[q].delete();
+    sent.delete();
+    unreleased.delete();
+    free_cells.delete();
+    for (int c = 0; c < NumCells; c++) begin
+      free_cells.push_back(c);
+      scrub_cell(c);
+    end
+    tx_index  = 0;
+    buf_delay = -1;
+    read_due.delete();
+    read_addr.delete();
+    walk_delay = -1;
+    walk_due = -1;
+    rel_delay = -1;
+    in_frame = 0;
+    pace_due = 0;
+    live = 0;
+  endfunction
+
+  // frame of random size in cells taken from the pool in random order
+  function automatic tb_frame make_frame();
+    tb_frame f = new();
+    int pick;
+    int mode;
+    f.id = next_id++;
+    if ($urandom_range(99) < ring_percent) begin
+      f.queue = QUEUE_RING;
+      f.len = 60;
+      f.ring_test = bit'($urandom_range(1));
+    end else begin
+      f.queue = queue_id_e'($urandom_range(3));
+      f.ring_test = 0;
+      mode = $urandom_range(9);
+      if (mode < 3) f.len = $urandom_range(64, 60);
+      else if (mode < 5) f.len = $urandom_range(59, 1);
+      else if (mode < 8) f.len = $urandom_range(max_len, 65);
+      else f.len = CellBytes * $urandom_range(max_len / CellBytes, 1) + $urandom_range(8) - 4;
+      if (f.len < 1) f.len = 1;
+      if (f.len > max_len) f.len = max_len;
+    end
+    f.tstamp = ($urandom_range(3) == 0);
+    f.epoch = ($urandom_range(99) < stale_percent) ? epoch - epoch_t'(1 + $urandom_range(2)) :
+        epoch;
+    f.ncells = (f.len + CellBytes - 1) / CellBytes;
+    if (free_cells.size() < f.ncells) return null;
+    for (int i = 0; i < f.ncells; i++) begin
+      pick = $urandom_range(free_cells.size() - 1);
+      f.cells.push_back(free_cells[pick]);
+      free_cells.delete(pick);
+    end
+    f.head = cell_t'(f.cells[0]);
+    for (int i = 0; i + 1 < f.ncells; i++) next_of[f.cells[i]] = cell_t'(f.cells[i+1]);
+    for (int w = 0; w < f.nwords(); w++) begin
+      f.words.push_back($urandom);
+      mem[f.cells[w/CellWords]*CellWords+w%CellWords] = f.words[w];
+    end
+    return f;
+  endfunction
+
+  function automatic enq_t enq_of(tb_frame f);
+    enq_t e;
+    e.head = f.head;
+    e.tail = cell_t'(f.cells[f.ncells-1]);
+    e.ncells = frame_cells_t'(f.ncells);
+    e.len = frame_len_t'(f.len);
+    e.queue = f.queue;
+    e.ring_test = f.ring_test;
+    e.tstamp = f.tstamp;
+    e.mask = port_mask_t'($urandom) | port_mask_t'(1 << Port);
+    for (int p = 0; p < NumPorts; p++) e.epochs[p] = epoch_t'($urandom);
+    e.epochs[Port] = f.epoch;
+    return e;
+  endfunction
+
+  // responders, driven in the middle of the cycle from the DUT's registered requests
+  task automatic drive();
+    // buffer arbiter and RAM
+    buf_gnt = 0;
+    if (buf_req && buf_out.we !== 1'b0) fail("write request from the reader");
+    if (buf_req) begin
+      if (buf_delay < 0) buf_delay = $urandom_range(max_grant_delay);
+      if (buf_delay == 0) begin
+        buf_gnt = 1;
+        read_due.push_back(cycle + BufReadLatency);
+        read_addr.push_back(int'(buf_out.addr));
+        buf_delay = -1;
+      end else begin
+        buf_delay--;
+      end
+    end
+    buf_rvalid = 0;
+    buf_rdata  = $urandom;
+    if (read_due.size() != 0 && read_due[0] == cycle) begin
+      buf_rvalid = 1;
+      buf_rdata  = mem[read_addr[0]];
+      void'(read_due.pop_front());
+      void'(read_addr.pop_front());
+    end
+
+    // next-cell walk
+    walk_gnt = 0;
+    walk_rvalid = 0;
+    walk_next = cell_t'($urandom);
+    if (walk_due == cycle) begin
+      walk_rvalid = 1;
+      walk_next = walk_value;
+      walk_due = -1;
+    end
+    if (walk_req) begin
+      if (walk_delay < 0) walk_delay = $urandom_range(3);
+      if (walk_delay == 0) begin
+        walk_gnt   = 1;
+        walk_value = next_of[walk_cell];
+        walk_due   = cycle + $urandom_range(4);
+        if ($urandom_range(99) < slow_walk_percent) walk_due = cycle + $urandom_range(60, 30);
+        walk_delay = -1;
+        if (walk_due == cycle) begin
+          walk_rvalid = 1;
+          walk_next = walk_value;
+          walk_due = -1;
+          n_walk_same_cycle++;
+        end
+      end else begin
+        walk_delay--;
+      end
+    end
+
+    // release
+    rel_gnt = 0;
+    if (rel_req) begin
+      if (rel_delay < 0) rel_delay = $urandom_range(3);
+      if (rel_delay == 0) begin
+        rel_gnt   = 1;
+        rel_delay = -1;
+      end else begin
+        rel_delay--;
+      end
+    end
+
+    // consumer
+    case (tx_mode)
+      TX_RANDOM: tx_ready = ($urandom_range(99) < tx_percent);
+      TX_PACED:  tx_ready = (cycle >= pace_due);
+      TX_ALWAYS: tx_ready = 1;
+      default:   tx_ready = 0;
+    endcase
+
+    // port state
+    if (state_wander && $urandom_range(1499) == 0) begin
+      case ($urandom_range(
+          9
+      ))
+        0: state = PORT_DISABLED;
+        1, 2: state = PORT_BLOCKING;
+        default: state = PORT_FORWARDING;
+      endcase
+    end
+    if (epoch_wander && $urandom_range(2999) == 0) epoch = epoch + 1'b1;
+
+    // enqueue offer, or unrelated values that must not matter
+    offered   = null;
+    enq_offer = 0;
+    if (since_reset < 2 || ($urandom_range(99) < enq_percent)) offered = make_frame();
+    if (offered != null) begin
+      enq = enq_of(offered);
+      enq_offer = 1;
+    end else begin
+      enq = enq_t'({$urandom, $urandom});
+      enq.ncells = frame_cells_t'($urandom_range(MaxFrameCells, 1));
+    end
+  endtask
+
+  task automatic check_tx();
+    tb_frame       f;
+    int            w;
+    logic          last;
+    logic    [1:0] bytes;
+    if (sent.size() == 0) begin
+      fail("word sent with no frame scheduled");
+      return;
+    end
+    f = sent[0];
+    w = tx_index;
+    last = (w == f.nwords() - 1);
+    bytes = last ? 2'((f.len - 1) % 4) : 2'd3;
+    if (tx_word.data !== f.words[w]) begin
+      fail($sformatf(
+           "frame %0d word %0d data %08h, expected %08h", f.id, w, tx_word.data, f.words[w]));
+    end
+    if (tx_word.last !== last || (last && tx_word.bytes !== bytes)) begin
+      fail($sformatf(
+           "frame %0d word %0d last %0b bytes %0d, expected %0b %0d",
+           f.id,
+           w,
+           tx_word.last,
+           tx_word.bytes,
+           last,
+           bytes
+           ));
+    end
+    if (tx_word.tstamp !== (w == 0 && f.tstamp)) begin
+      fail($sformatf("frame %0d word %0d tstamp %0b", f.id, w, tx_word.tstamp));
+    end
+    if (tx_word.abort !== 1'b0) fail("abort set");
+    tx_index++;
+    if (last) begin
+      void'(sent.pop_front());
+      tx_index = 0;
+      unreleased[int'(f.head)] = f;
+      n_sent++;
+      if (f.ncells > 1) n_multi_cell++;
+      if (f.tstamp) n_tstamp++;
+    end
+  endtask
+
+  // reference updates, sampled late in the cycle when every DUT output has settled
+  task automatic monitor(bit model_accept_now);
+    tb_frame f;
+    int      top;
+    bit      send;
+
+    foreach (queues[q]) begin
+      if (int'(dut.u_queues.depth_q[q]) != depth_of(q)) begin
+        fail($sformatf("queue %0d depth %0d, expected %0d", q, dut.u_queues.depth_q[q], depth_of(q)
+             ));
+      end
+    end
+
+    // scheduler decision against the reference queues
+    if (dut.deq) begin
+      top = -1;
+      for (int q = 0; q < NumQueues; q++) if (queues[q].size() != 0) top = q;
+      if (top < 0) begin
+        fail("dequeue from empty queues");
+      end else begin
+        f = queues[top].pop_front();
+        if (int'(dut.pick_queue) != top || dut.pick.head !== f.head) begin
+          fail($sformatf(
+               "dequeued queue %0d head %0d, expected queue %0d head %0d",
+               dut.pick_queue,
+               dut.pick.head,
+               top,
+               f.head
+               ));
+        end
+        if (top == int'(QUEUE_RING)) send = (state != PORT_DISABLED);
+        else send = (state == PORT_FORWARDING) && (f.epoch == epoch);
+        if (discard !== !send)
+          fail($sformatf("frame %0d discard %0b, expected %0b", f.id, discard, !send));
+        if (send) begin
+          sent.push_back(f);
+          if (top == int'(QUEUE_RING) && state == PORT_BLOCKING) n_ring_sent_blocking++;
+        end else begin
+          unreleased[int'(f.head)] = f;
+          n_discard++;
+          if (top == int'(QUEUE_RING)) n_ring_discard++;
+          if (top != int'(QUEUE_RING) && state == PORT_FORWARDING) n_stale++;
+          if (top != int'(QUEUE_RING) && f.stale_at_enqueue) n_stale_lookup++;
+        end
+        last_progress = cycle;
+      end
+    end else if (discard !== 1'b0) begin
+      fail("discard without a dequeue");
+    end
+
+    // enqueue
+    if (enq_accept !== model_accept_now) begin
+      fail($sformatf(
+           "accept %0b, expected %0b (queue %0d cells %0d)",
+           enq_accept,
+           model_accept_now,
+           enq.queue,
+           enq.ncells
+           ));
+    end
+    if (tail_drop !== (enq_offer && !model_accept_now)) fail("tail drop mismatch");
+    if (offered != null) begin
+      if (enq_commit) begin
+        queues[offered.queue].push_back(offered);
+        offered.stale_at_enqueue = (offered.epoch != epoch);
+        n_enq++;
+        if (since_reset == 1) n_reset_accesses++;
+      end else begin
+        free_frame(offered);
+        n_drop++;
+        if (offered.queue == QUEUE_RING) n_ring_refused++;
+      end
+    end
+
+    // transmit stream
+    if (tx_mode == TX_PACED && in_frame && cycle >= pace_due && !tx_valid) begin
+      fail("transmit underrun");
+      in_frame = 0;
+    end
+    if (tx_valid && tx_ready) begin
+      check_tx();
+      last_progress = cycle;
+      in_frame = !tx_word.last;
+      pace_due = cycle + PaceCycles + (cycle % 2);
+      if (tx_mode == TX_PACED) n_paced_words++;
+    end
+
+    // release
+    if (rel_req && rel_gnt) begin
+      if (!unreleased.exists(int'(rel_head))) begin
+        fail($sformatf("release of head %0d, which is not done", rel_head));
+      end else begin
+        free_frame(unreleased[int'(rel_head)]);
+        unreleased.delete(int'(rel_head));
+        n_releases++;
+      end
+      last_progress = cycle;
+    end
+
+    // corners reached inside the unit
+    if (dut.u_queues.fetch_wait_q) n_fetch_wait++;
+    if (dut.u_reader.cell_wait_q) n_cell_wait++;
+
+    if (work_pending() && cycle - last_progress > StallCycles) begin
+      fail("no progress");
+      last_progress = cycle;
+    end
+  endtask
+
+  // one pass per cycle: respond at the falling edge, then check
+  initial begin
+    bit accept_now;
+    rst_n = 0;
+    reset_req = 1;
+    since_reset = 0;
+    cycle = 0;
+    state = PORT_FORWARDING;
+    epoch = epoch_t'($urandom);
+    thresh = '0;
+    enq = '0;
+    enq_offer = 0;
+    enq_commit = 0;
+    buf_gnt = 0;
+    buf_rvalid = 0;
+    buf_rdata = '0;
+    walk_gnt = 0;
+    walk_rvalid = 0;
+    walk_next = '0;
+    rel_gnt = 0;
+    tx_ready = 0;
+    offered = null;
+    reset_model();
+    forever begin
+      @(negedge clk_i);
+      cycle++;
+      if (reset_req) begin
+        rst_n = 0;
+        reset_model();
+        enq_offer = 0;
+        enq_commit = 0;
+        buf_gnt = 0;
+        buf_rvalid = 0;
+        walk_gnt = 0;
+        walk_rvalid = 0;
+        rel_gnt = 0;
+        since_reset = 0;
+      end else begin
+        rst_n = 1;
+        drive();
+        accept_now = model_accept(enq);
+        #1;
+        enq_commit = enq_offer && enq_accept;
+        #1;
+        monitor(accept_now);
+        live = 1;
+        since_reset++;
+      end
+    end
+  end
+
+  task automatic randomize_thresholds(int low, int high);
+    for (int q = 0; q < NumQueues; q++) thresh[q] = cell_count_t'($urandom_range(high, low));
+  endtask
+
+  task automatic wait_drained(int limit);
+    int start = cycle;
+    enq_percent = 0;
+    while (work_pending() && cycle - start < limit) @(negedge clk_i);
+    @(negedge clk_i);
+    if (work_pending()) begin
+      fail($sformatf(
+           "not drained: %0d queued to send, %0d unreleased", sent.size(), unreleased.num()));
+    end
+  endtask
+
+  task automatic require(string what, int count);
+    if (count == 0) fail($sformatf("never exercised: %s", what));
+  endtask
+
+  // phases
+  initial begin
+    done_o = 0;
+    errors = 0;
+    next_id = 0;
+    last_progress = 0;
+    tx_mode = TX_RANDOM;
+    tx_percent = 60;
+    max_grant_delay = 10;
+    enq_percent = 0;
+    stale_percent = 0;
+    ring_percent = 0;
+    max_len = MaxTaggedWireBytes - FcsBytes;
+    state_wander = 0;
+    epoch_wander = 0;
+    slow_walk_percent = 0;
+    repeat (4) @(negedge clk_i);
+    reset_req = 0;
+
+    // mixed traffic with wandering state and epoch
+    randomize_thresholds(4, 48);
+    enq_percent   = 8;
+    stale_percent = 15;
+    ring_percent  = 20;
+    state_wander  = 1;
+    epoch_wander  = 1;
+    repeat (30000) @(negedge clk_i);
+
+    // reset in mid-traffic, with an offer in the first cycle after it
+    reset_req = 1;
+    repeat (3) @(negedge clk_i);
+    reset_req = 0;
+    repeat (8000) @(negedge clk_i);
+
+    // blocked then disabled: data and then ring frames go unsent
+    state_wander = 0;
+    epoch_wander = 0;
+    tx_mode = TX_HOLD;
+    state = PORT_BLOCKING;
+    ring_percent = 40;
+    enq_percent = 20;
+    randomize_thresholds(20, 60);
+    repeat (2000) @(negedge clk_i);
+    state = PORT_DISABLED;
+    repeat (2000) @(negedge clk_i);
+    state   = PORT_FORWARDING;
+    tx_mode = TX_ALWAYS;
+    wait_drained(100000);
+
+    // flush with frames queued: the old epoch drains unsent
+    tx_mode = TX_HOLD;
+    stale_percent = 0;
+    ring_percent = 10;
+    enq_percent = 20;
+    repeat (1000) @(negedge clk_i);
+    epoch = epoch + 1'b1;
+    repeat (1000) @(negedge clk_i);
+    tx_mode = TX_RANDOM;
+    tx_percent = 30;
+    wait_drained(200000);
+
+    // paced consumer at line rate
+    tx_mode = TX_PACED;
+    state = PORT_FORWARDING;
+    stale_percent = 0;
+    ring_percent = 5;
+    enq_percent = 2;
+    max_grant_delay = 10;
+    randomize_thresholds(30, 100);
+    repeat (60000) @(negedge clk_i);
+    wait_drained(200000);
+
+    // full speed: immediate grants and an eager consumer
+    tx_mode = TX_ALWAYS;
+    max_grant_delay = 0;
+    slow_walk_percent = 20;
+    enq_percent = 10;
+    ring_percent = 10;
+    repeat (10000) @(negedge clk_i);
+    wait_drained(100000);
+
+    repeat (10) @(negedge clk_i);
+    foreach (queues[q]) begin
+      if (dut.u_queues.depth_q[q] != '0) fail($sformatf("queue %0d not empty at the end", q));
+    end
+    if (free_cells.size() != NumCells) fail("cells missing from the pool at the end");
+
+    require("frame sent", n_sent);
+    require("frame discarded", n_discard);
+    require("stale epoch discard", n_stale);
+    require("discard of a frame looked up before a flush", n_stale_lookup);
+    require("tail drop", n_drop);
+    require("ring frame refused", n_ring_refused);
+    require("multi-cell frame", n_multi_cell);
+    require("timestamped frame", n_tstamp);
+    require("paced word", n_paced_words);
+    require("enqueue in the second cycle after reset", n_reset_accesses);
+    require("walk answered in its grant cycle", n_walk_same_cycle);
+    require("head load waiting for the link RAM", n_fetch_wait);
+    require("read waiting for a cell pointer", n_cell_wait);
+    if (HasRing) begin
+      require("ring frame sent while blocking", n_ring_sent_blocking);
+      require("ring frame discarded while disabled", n_ring_discard);
+    end
+    $display("port %0d: %0d enqueued, %0d refused (%0d ring), %0d sent, %0d discarded (%0d stale)",
+             Port, n_enq, n_drop, n_ring_refused, n_sent, n_discard, n_stale);
+    $display("port %0d: %0d released, %0d paced words, %0d multi-cell, %0d errors", Port,
+             n_releases, n_paced_words, n_multi_cell, errors);
+    $display("port %0d: corners %0d walk same cycle, %0d link waits, %0d pointer waits", Port,
+             n_walk_same_cycle, n_fetch_wait, n_cell_wait);
+    done_o = 1;
+  end
+
+endmodule

@@ -1,0 +1,293 @@
+// Frame reader of one egress port
+//
+// We take one frame at a time, walk its cell chain and read its words from the shared buffer into a
+// small FIFO that feeds the transmit stream. The next-cell pointer is fetched as soon as we enter a
+// cell, so the chain walk stays ahead of the reads. Reads are only issued against free FIFO slots,
+// which lets the returning data be pushed without backpressure.
+module lrs_egress_reader
+  import lrs_pkg::*;
+#(
+    parameter int unsigned FifoDepth = 4
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              job_valid_i,
+    output logic              job_ready_o,
+    input  cell_t             job_head_i,
+    input  frame_len_t        job_len_i,
+    input  logic              job_tstamp_i,
+    output logic              buf_req_o,
+    output buf_req_t          buf_o,
+    input  logic              buf_gnt_i,
+    input  logic              buf_rvalid_i,
+    input  logic       [31:0] buf_rdata_i,
+    output logic              walk_req_o,
+    output cell_t             walk_cell_o,
+    input  logic              walk_gnt_i,
+    input  logic              walk_rvalid_i,
+    input  cell_t             walk_next_i,
+    output logic              tx_valid_o,
+    input  logic              tx_ready_i,
+    output tx_word_t          tx_word_o,
+    output logic              done_valid_o,
+    input  logic              done_ready_i,
+    output cell_t             done_head_o
+);
+
+  `include "lrs_assert.svh"
+
+  // verilator lint_off SYNCASYNCNET
+  // The assertions read the reset in their disable iff, which is not a synchronous use.
+
+  localparam int unsigned SlotW = $clog2(FifoDepth + 1);
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
+  localparam int unsigned TxWordW = $bits(tx_word_t);
+  localparam frame_len_t CellWordsLen = frame_len_t'(CellWords);
+  localparam logic [WordOffW-1:0] LastOffset = WordOffW'(CellWords - 1);
+
+  typedef enum logic [1:0] {
+    READ_IDLE,
+    READ_BUSY,
+    READ_DONE
+  } read_state_e;
+
+  typedef struct packed {
+    logic       first;
+    logic       last;
+    logic [1:0] bytes;
+  } tag_t;
+
+  read_state_e                      state_q;
+  cell_t                            frame_head_q;
+  logic                             frame_tstamp_q;
+  logic        [               1:0] last_bytes_q;
+
+  frame_len_t                       read_left_q;
+  logic                             read_first_q;
+  logic        [      WordOffW-1:0] read_offset_q;
+  cell_t                            cell_q;
+  cell_t                            next_cell_q;
+  logic                             next_valid_q;
+  logic                             cell_wait_q;
+
+  logic                             walk_req_q;
+  cell_t                            walk_cell_q;
+  logic                             walk_wait_q;
+  logic                             walk_return;
+
+  logic        [         SlotW-1:0] slots_q;
+  logic        [BufReadLatency-1:0] tag_valid_q;
+  tag_t        [BufReadLatency-1:0] tag_q;
+  tag_t                             tag_issue;
+
+  logic                             job_fire;
+  logic                             read_fire;
+  logic                             tx_fire;
+  logic                             cell_end;
+  logic                             walk_start;
+  cell_t                            walk_start_cell;
+  frame_len_t                       job_words;
+  frame_len_t                       left_after;
+
+  tx_word_t                         push_word;
+  logic                             push_ready;
+  logic        [       TxWordW-1:0] fifo_out;
+  logic        [    FifoCountW-1:0] fifo_count;
+
+  assign job_ready_o = (state_q == READ_IDLE);
+  assign job_fire = job_valid_i && job_ready_o;
+  assign job_words = (job_len_i + frame_len_t'(3)) >> 2;
+  assign done_valid_o = (state_q == READ_DONE);
+  assign done_head_o = frame_head_q;
+
+  // buffer reads against free FIFO slots
+  assign buf_req_o = (state_q == READ_BUSY) && (read_left_q != '0) && !cell_wait_q
+      && (slots_q < SlotW'(FifoDepth));
+  assign buf_o.we = 1'b0;
+  assign buf_o.addr = {cell_q, read_offset_q};
+  assign buf_o.wdata = '0;
+  assign read_fire = buf_req_o && buf_gnt_i;
+  assign cell_end = read_fire && (read_offset_q == LastOffset) && (read_left_q != frame_len_t'(1));
+
+  assign left_after = cell_end ? read_left_q - frame_len_t'(1) : read_left_q;
+
+  assign tag_issue.first = read_first_q;
+  assign tag_issue.last = (read_left_q == frame_len_t'(1));
+  assign tag_issue.bytes = tag_issue.last ? last_bytes_q : 2'd3;
+
+  // next-cell walk
+  assign walk_req_o = walk_req_q;
+  assign walk_cell_o = walk_cell_q;
+  assign walk_return = walk_rvalid_i && (walk_wait_q || (walk_req_q && walk_gnt_i));
+
+  always_comb begin
+    walk_start = 1'b0;
+    walk_start_cell = cell_q;
+    if (job_fire) begin
+      walk_start = (job_words > CellWordsLen);
+      walk_start_cell = job_head_i;
+    end else if (cell_end && next_valid_q) begin
+      walk_start = (left_after > CellWordsLen);
+      walk_start_cell = next_cell_q;
+    end else if ((cell_end || cell_wait_q) && walk_return) begin
+      walk_start = (left_after > CellWordsLen);
+      walk_start_cell = walk_next_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_req_q  <= 1'b0;
+      walk_cell_q <= '0;
+      walk_wait_q <= 1'b0;
+    end else begin
+      if (walk_req_q && walk_gnt_i) begin
+        walk_req_q  <= 1'b0;
+        walk_wait_q <= !walk_rvalid_i;
+      end else if (walk_return) begin
+        walk_wait_q <= 1'b0;
+      end
+      if (walk_start) begin
+        walk_req_q  <= 1'b1;
+        walk_cell_q <= walk_start_cell;
+      end
+    end
+  end
+
+  // frame and read position
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= READ_IDLE;
+      frame_head_q <= '0;
+      frame_tstamp_q <= 1'b0;
+      last_bytes_q <= '0;
+      read_left_q <= '0;
+      read_first_q <= 1'b0;
+      read_offset_q <= '0;
+      cell_q <= '0;
+      next_cell_q <= '0;
+      next_valid_q <= 1'b0;
+      cell_wait_q <= 1'b0;
+    end else begin
+      case (state_q)
+        READ_IDLE: begin
+          if (job_fire) begin
+            state_q <= READ_BUSY;
+          end
+        end
+        READ_BUSY: begin
+          if (tx_fire && tx_word_o.last) begin
+            state_q <= READ_DONE;
+          end
+        end
+        READ_DONE: begin
+          if (done_ready_i) begin
+            state_q <= READ_IDLE;
+          end
+        end
+        default: state_q <= READ_IDLE;
+      endcase
+
+      if (job_fire) begin
+        frame_head_q <= job_head_i;
+        frame_tstamp_q <= job_tstamp_i;
+        last_bytes_q <= 2'(job_len_i - frame_len_t'(1));
+        read_left_q <= job_words;
+        read_first_q <= 1'b1;
+        read_offset_q <= '0;
+        cell_q <= job_head_i;
+        next_valid_q <= 1'b0;
+        cell_wait_q <= 1'b0;
+      end
+
+      if (read_fire) begin
+        read_left_q   <= read_left_q - frame_len_t'(1);
+        read_first_q  <= 1'b0;
+        read_offset_q <= read_offset_q + 1'b1;
+      end
+
+      // move to the next cell, or wait for its pointer
+      if (cell_end) begin
+        if (next_valid_q) begin
+          cell_q <= next_cell_q;
+          next_valid_q <= 1'b0;
+        end else if (walk_return) begin
+          cell_q <= walk_next_i;
+        end else begin
+          cell_wait_q <= 1'b1;
+        end
+      end else if (walk_return) begin
+        if (cell_wait_q) begin
+          cell_q <= walk_next_i;
+          cell_wait_q <= 1'b0;
+        end else begin
+          next_cell_q  <= walk_next_i;
+          next_valid_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // read tags, aligned with the fixed read latency
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q <= '0;
+      tag_q <= '0;
+      slots_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[BufReadLatency-2:0], read_fire};
+      tag_q <= {tag_q[BufReadLatency-2:0], tag_issue};
+      slots_q <= slots_q + SlotW'(read_fire) - SlotW'(tx_fire);
+    end
+  end
+
+  // The abort bit stays low until urgent ring frames can cut a data frame short.
+  always_comb begin
+    push_word.data   = buf_rdata_i;
+    push_word.bytes  = tag_q[BufReadLatency-1].bytes;
+    push_word.last   = tag_q[BufReadLatency-1].last;
+    push_word.abort  = 1'b0;
+    push_word.tstamp = tag_q[BufReadLatency-1].first && frame_tstamp_q;
+  end
+
+  lrs_fifo #(
+      .Width(TxWordW),
+      .Depth(FifoDepth)
+  ) u_tx_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (buf_rvalid_i),
+      .in_ready_o (push_ready),
+      .in_data_i  (TxWordW'(push_word)),
+      .out_valid_o(tx_valid_o),
+      .out_ready_i(tx_ready_i),
+      .out_data_o (fifo_out),
+      .count_o    (fifo_count)
+  );
+
+  assign tx_word_o = tx_word_t'(fifo_out);
+  assign tx_fire   = tx_valid_o && tx_ready_i;
+
+  // checks
+  `LRS_ASSERT(JobHasBytes, job_fire |-> job_len_i != '0, clk_i, rst_ni)
+  `LRS_ASSERT(ReturnMatchesTag, buf_rvalid_i == tag_valid_q[BufReadLatency-1], clk_i, rst_ni)
+  `LRS_ASSERT(PushHasRoom, buf_rvalid_i |-> push_ready, clk_i, rst_ni)
+  `LRS_ASSERT(SlotsCoverFifo, fifo_count <= slots_q, clk_i, rst_ni)
+  `LRS_ASSERT(SlotsBounded, slots_q <= SlotW'(FifoDepth), clk_i, rst_ni)
+  `LRS_ASSERT(TxOnlyWhenBusy, tx_valid_o |-> state_q == READ_BUSY, clk_i, rst_ni)
+  `LRS_ASSERT(WalkOneAtATime, walk_start |-> !walk_req_q && (!walk_wait_q || walk_return), clk_i,
+              rst_ni)
+  `LRS_ASSERT(WalkOnlyWhenWaiting, walk_rvalid_i |-> walk_wait_q || (walk_req_q && walk_gnt_i),
+              clk_i, rst_ni)
+  `LRS_ASSERT(NoPointerOverwrite, walk_return |-> !next_valid_q, clk_i, rst_ni)
+  `LRS_ASSERT(BufReqStable, buf_req_o && !buf_gnt_i |=> buf_req_o && $stable(buf_o), clk_i, rst_ni)
+  `LRS_ASSERT(WalkReqStable, walk_req_o && !walk_gnt_i |=> walk_req_o && $stable(walk_cell_o),
+              clk_i, rst_ni)
+  `LRS_ASSERT(TxStable, tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(tx_word_o), clk_i,
+              rst_ni)
+  `LRS_ASSERT(DoneStable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_head_o),
+              clk_i, rst_ni)
+  `LRS_ASSERT_KNOWN(InputsKnown, {job_valid_i, buf_gnt_i, buf_rvalid_i, walk_gnt_i, walk_rvalid_i,
+                                  tx_ready_i, done_ready_i}, clk_i, rst_ni)
+
+endmodule
