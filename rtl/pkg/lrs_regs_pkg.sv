@@ -16,35 +16,45 @@ package lrs_regs_pkg;
   localparam int unsigned CtrlCpuBcast = 0;
   localparam int unsigned CtrlCpuPromisc = 1;
   localparam int unsigned CtrlRingManager = 2;
+  localparam int unsigned CtrlW = 3;
   localparam logic [31:0] CtrlReset = 32'h0000_0001;
 
   localparam reg_addr_t RegStationLo = 12'h00C;  // address bits [31:0]
   localparam reg_addr_t RegStationHi = 12'h010;  // address bits [47:32]
-  localparam reg_addr_t RegMcastLo = 12'h014;    // bins 31..0
-  localparam reg_addr_t RegMcastHi = 12'h018;    // bins 63..32
-  localparam reg_addr_t RegPcpMap = 12'h01C;     // two bits per PCP value
+  localparam reg_addr_t RegMcastLo = 12'h014;  // bins 31..0
+  localparam reg_addr_t RegMcastHi = 12'h018;  // bins 63..32
+  localparam reg_addr_t RegPcpMap = 12'h01C;  // two bits per PCP value
   localparam logic [31:0] PcpMapReset = 32'h0000_FA50;
   localparam reg_addr_t RegRingEtype = 12'h020;
   localparam reg_addr_t RegRingGroupLo = 12'h024;
   localparam reg_addr_t RegRingGroupHi = 12'h028;
 
   // ports
-  localparam reg_addr_t RegPortState = 12'h030;   // two bits per port, software control
+  localparam reg_addr_t RegPortState = 12'h030;  // two bits per port, software control
   localparam logic [31:0] PortStateReset = 32'h0000_02A5;
   localparam reg_addr_t RegPortStatus = 12'h034;  // read only
-  localparam reg_addr_t RegDefaultPrio = 12'h038; // two bits per port
+  localparam int unsigned PortStatusLink = 16;  // link up, one bit per MAC port
+  localparam int unsigned PortStatusDown = 20;  // RMII domain in reset, one bit per MAC port
+  localparam reg_addr_t RegDefaultPrio = 12'h038;  // two bits per port
 
   // forwarding database commands
   localparam reg_addr_t RegFdbMacLo = 12'h040;
   localparam reg_addr_t RegFdbMacHi = 12'h044;
-  localparam reg_addr_t RegFdbEntry = 12'h048;    // port, static, epoch, age, valid
-  localparam reg_addr_t RegFdbCmd = 12'h04C;      // write starts, read gives busy and result
-  localparam reg_addr_t RegFdbFlush = 12'h050;    // port mask
+  localparam reg_addr_t RegFdbEntry = 12'h048;  // port, static, epoch, age, valid
+  localparam int unsigned FdbEntryPort = 0;
+  localparam int unsigned FdbEntryStatic = 3;
+  localparam int unsigned FdbEntryEpoch = 4;
+  localparam int unsigned FdbEntryAge = 8;
+  localparam int unsigned FdbEntryValid = 9;
+  localparam reg_addr_t RegFdbCmd = 12'h04C;  // write starts, read gives busy and result
+  localparam int unsigned FdbCmdBusy = 31;
+  localparam reg_addr_t RegFdbFlush = 12'h050;  // port mask, write only
 
   // global counters
   localparam reg_addr_t RegCntLearnFull = 12'h060;
   localparam reg_addr_t RegCntNoCell = 12'h064;
-  localparam reg_addr_t RegFreeCells = 12'h068;    // read only
+  localparam reg_addr_t RegFreeCells = 12'h068;  // read only
+  localparam reg_addr_t RegCntCpuTxErr = 12'h06C;
 
   // per-port counters, 0x080 + 0x10 * port
   localparam reg_addr_t RegPortCntBase = 12'h080;
@@ -52,6 +62,7 @@ package lrs_regs_pkg;
   localparam int unsigned PortCntBlocked = 0;
   localparam int unsigned PortCntTailDrop = 4;
   localparam int unsigned PortCntDiscard = 8;
+  localparam int unsigned NumPortCnt = 3;
 
   // tail-drop thresholds in cells, 0x100 + 0x20 * port + 4 * queue
   localparam reg_addr_t RegThreshBase = 12'h100;

@@ -1,0 +1,3 @@
+rtl/cls/lrs_parser.sv
+rtl/cls/lrs_classifier.sv
+rtl/cls/lrs_cpu_tx.sv

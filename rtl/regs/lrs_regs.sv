@@ -1,0 +1,442 @@
+// APB register file of the switch.
+// Every access completes in its access phase. A write first reads the addressed register through
+// the read multiplexer and merges the enabled bytes into that value, so each writable register
+// takes its new value from one place. The switch counters live here, the MAC counters stay in the
+// MACs and are only read and cleared from here.
+module lrs_regs
+  import lrs_pkg::*;
+  import lrs_regs_pkg::*;
+(
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           psel_i,
+    input  logic                                           penable_i,
+    input  logic                                           pwrite_i,
+    input  logic          [           11:0]                paddr_i,
+    input  logic          [           31:0]                pwdata_i,
+    input  logic          [            3:0]                pstrb_i,
+    input  logic          [            2:0]                pprot_i,
+    output logic          [           31:0]                prdata_o,
+    output logic                                           pready_o,
+    output logic                                           pslverr_o,
+    output cls_cfg_t                                       cfg_o,
+    output queue_thresh_t [   NumPorts-1:0]                thresh_o,
+    input  logic          [NumMacPorts-1:0]                link_up_i,
+    input  logic          [NumMacPorts-1:0]                rmii_down_i,
+    output port_state_e   [   NumPorts-1:0]                state_o,
+    output logic                                           fdb_cpu_valid_o,
+    input  logic                                           fdb_cpu_ready_i,
+    output fdb_cpu_req_t                                   fdb_cpu_req_o,
+    input  logic                                           fdb_cpu_done_i,
+    input  fdb_cpu_rsp_t                                   fdb_cpu_rsp_i,
+    output logic                                           fdb_flush_valid_o,
+    output port_mask_t                                     fdb_flush_mask_o,
+    input  mac_cnt_t      [NumMacPorts-1:0]                mac_cnt_i,
+    output logic          [NumMacPorts-1:0][NumMacCnt-1:0] mac_cnt_clr_o,
+    input  logic                                           learn_full_i,
+    input  logic          [ NumSources-1:0]                no_cell_i,
+    input  logic                                           cpu_tx_err_i,
+    input  logic          [   NumPorts-1:0]                blocked_i,
+    input  logic          [   NumPorts-1:0]                tail_drop_i,
+    input  logic          [   NumPorts-1:0]                discard_i,
+    input  cell_count_t                                    free_cells_i
+);
+
+  `include "lrs_assert.svh"
+
+  // verilator lint_off SYNCASYNCNET
+  // The assertions read the reset in their disable iff, which is not a synchronous use.
+
+  localparam int unsigned NumGlobalCnt = 3;
+  localparam int unsigned CntLearnFull = 0;
+  localparam int unsigned CntNoCell = 1;
+  localparam int unsigned CntCpuTxErr = 2;
+  localparam int unsigned StateW = 2 * NumPorts;
+  localparam int unsigned CellCountW = $bits(cell_count_t);
+  localparam logic [1:0] CmdReserved = 2'd3;
+
+  typedef logic [2:0] cnt_step_t;
+
+  // Protection attributes and the byte offset within a word are ignored.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], fdb_cpu_rsp_i.entry.mac};
+
+  // access phase
+  logic active_q;
+  logic access, write_access, write_en, read_access;
+  reg_addr_t addr;
+
+  assign pready_o = active_q;
+  assign access = psel_i && penable_i && active_q;
+  assign write_access = access && pwrite_i;
+  assign write_en = write_access && (pstrb_i != '0);
+  assign read_access = access && !pwrite_i;
+  assign addr = {paddr_i[11:2], 2'b00};
+
+  // array regions
+  localparam int unsigned PortCntShift = $clog2(PortCntStride);
+  localparam int unsigned ThreshShift = $clog2(ThreshPortStride);
+  localparam int unsigned MacCntShift = $clog2(MacCntStride);
+  localparam reg_addr_t PortCntEnd = reg_addr_t'(32'(RegPortCntBase) + NumPorts * PortCntStride);
+  localparam reg_addr_t ThreshEnd = reg_addr_t'(32'(RegThreshBase) + NumPorts * ThreshPortStride);
+  localparam reg_addr_t MacCntEnd = reg_addr_t'(32'(RegMacCntBase) + NumMacPorts * MacCntStride);
+
+  logic port_cnt_hit, thresh_hit, mac_cnt_hit;
+  logic [2:0] cnt_port, thresh_port, thresh_queue;
+  logic [1:0] cnt_sel, mac_port;
+  logic [3:0] mac_sel;
+
+  assign cnt_port = addr[PortCntShift+:3];
+  assign cnt_sel = addr[2+:2];
+  assign port_cnt_hit = addr >= RegPortCntBase && addr < PortCntEnd && 32'(cnt_sel) < NumPortCnt;
+
+  assign thresh_port = addr[ThreshShift+:3];
+  assign thresh_queue = addr[2+:3];
+  assign thresh_hit = addr >= RegThreshBase && addr < ThreshEnd && 32'(thresh_queue) < NumQueues;
+
+  assign mac_port = addr[MacCntShift+:2];
+  assign mac_sel = addr[2+:4];
+  assign mac_cnt_hit = addr >= RegMacCntBase && addr < MacCntEnd && 32'(mac_sel) < NumMacCnt;
+
+  // register state
+  logic [CtrlW-1:0] ctrl_q;
+  mac_addr_t station_q, ring_group_q, fdb_mac_q;
+  logic [63:0] mcast_q;
+  logic [15:0] pcp_map_q, ring_etype_q;
+  logic [StateW-1:0] port_state_q, default_prio_q;
+  queue_thresh_t [NumPorts-1:0] thresh_q;
+  logic [NumGlobalCnt-1:0][31:0] global_cnt_q;
+  logic [NumPorts-1:0][NumPortCnt-1:0][31:0] port_cnt_q;
+
+  logic fdb_busy_q, fdb_valid_q;
+  fdb_cpu_req_t fdb_req_q;
+  fdb_res_e fdb_res_q;
+  port_id_t entry_port_q;
+  logic entry_static_q, entry_age_q, entry_valid_q;
+  epoch_t entry_epoch_q;
+
+  logic flush_valid_q;
+  port_mask_t flush_mask_q;
+
+  // effective port state
+  logic [NumPorts-1:0][1:0] sw_state;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      sw_state[p] = port_state_q[2*p+:2];
+      state_o[p]  = (sw_state[p] == 2'd3) ? PORT_DISABLED : port_state_e'(sw_state[p]);
+      if (p < NumMacPorts && (!link_up_i[p] || rmii_down_i[p])) begin
+        state_o[p] = PORT_DISABLED;
+      end
+    end
+  end
+
+  // read multiplexer
+  logic [31:0] rdata, wdata;
+  logic mapped, read_only, write_only;
+  logic [NumPorts-1:0][1:0] state_bits;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      state_bits[p] = state_o[p];
+    end
+  end
+
+  always_comb begin
+    rdata = '0;
+    mapped = 1'b1;
+    read_only = 1'b0;
+    write_only = 1'b0;
+
+    if (port_cnt_hit) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned c = 0; c < NumPortCnt; c++) begin
+          if (32'(cnt_port) == p && 32'(cnt_sel) == c) begin
+            rdata = port_cnt_q[p][c];
+          end
+        end
+      end
+    end else if (thresh_hit) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned q = 0; q < NumQueues; q++) begin
+          if (32'(thresh_port) == p && 32'(thresh_queue) == q) begin
+            rdata = 32'(thresh_q[p][q]);
+          end
+        end
+      end
+    end else if (mac_cnt_hit) begin
+      for (int unsigned c = 0; c < NumMacCnt; c++) begin
+        if (32'(mac_sel) == c) begin
+          rdata = mac_cnt_i[mac_port][c];
+        end
+      end
+    end else begin
+      unique case (addr)
+        RegId: begin
+          rdata = IdValue;
+          read_only = 1'b1;
+        end
+        RegVersion: begin
+          rdata = VersionValue;
+          read_only = 1'b1;
+        end
+        RegCtrl: rdata = 32'(ctrl_q);
+        RegStationLo: rdata = station_q[31:0];
+        RegStationHi: rdata = 32'(station_q[47:32]);
+        RegMcastLo: rdata = mcast_q[31:0];
+        RegMcastHi: rdata = mcast_q[63:32];
+        RegPcpMap: rdata = 32'(pcp_map_q);
+        RegRingEtype: rdata = 32'(ring_etype_q);
+        RegRingGroupLo: rdata = ring_group_q[31:0];
+        RegRingGroupHi: rdata = 32'(ring_group_q[47:32]);
+        RegPortState: rdata = 32'(port_state_q);
+        RegPortStatus: begin
+          rdata[StateW-1:0] = state_bits;
+          rdata[PortStatusLink+:NumMacPorts] = link_up_i;
+          rdata[PortStatusDown+:NumMacPorts] = rmii_down_i;
+          read_only = 1'b1;
+        end
+        RegDefaultPrio: rdata = 32'(default_prio_q);
+        RegFdbMacLo: rdata = fdb_mac_q[31:0];
+        RegFdbMacHi: rdata = 32'(fdb_mac_q[47:32]);
+        RegFdbEntry: begin
+          rdata[FdbEntryPort+:PortIdW] = entry_port_q;
+          rdata[FdbEntryStatic] = entry_static_q;
+          rdata[FdbEntryEpoch+:EpochW] = entry_epoch_q;
+          rdata[FdbEntryAge] = entry_age_q;
+          rdata[FdbEntryValid] = entry_valid_q;
+        end
+        RegFdbCmd: begin
+          rdata[FdbCmdBusy] = fdb_busy_q;
+          rdata[1:0] = fdb_res_q;
+        end
+        RegFdbFlush: write_only = 1'b1;
+        RegCntLearnFull: rdata = global_cnt_q[CntLearnFull];
+        RegCntNoCell: rdata = global_cnt_q[CntNoCell];
+        RegCntCpuTxErr: rdata = global_cnt_q[CntCpuTxErr];
+        RegFreeCells: begin
+          rdata = 32'(free_cells_i);
+          read_only = 1'b1;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+
+    for (int unsigned b = 0; b < 4; b++) begin
+      wdata[8*b+:8] = pstrb_i[b] ? pwdata_i[8*b+:8] : rdata[8*b+:8];
+    end
+  end
+
+  assign prdata_o  = read_access ? rdata : '0;
+  assign pslverr_o = access && (!mapped || (pwrite_i ? read_only : write_only));
+
+  // configuration registers
+  logic [NumPorts-1:0][NumQueues-1:0] thresh_we;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        thresh_we[p][q] = write_en && thresh_hit && 32'(thresh_port) == p && 32'(thresh_queue) == q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      ctrl_q <= CtrlReset[CtrlW-1:0];
+      station_q <= '0;
+      mcast_q <= '0;
+      pcp_map_q <= PcpMapReset[15:0];
+      ring_etype_q <= lrs_ring_pkg::DefaultEtype;
+      ring_group_q <= lrs_ring_pkg::DefaultGroup;
+      port_state_q <= PortStateReset[StateW-1:0];
+      default_prio_q <= '0;
+      fdb_mac_q <= '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned q = 0; q < NumQueues; q++) begin
+          thresh_q[p][q] <= ThreshReset[CellCountW-1:0];
+        end
+      end
+    end else begin
+      active_q <= 1'b1;
+      if (write_en && !thresh_hit && !port_cnt_hit && !mac_cnt_hit) begin
+        unique case (addr)
+          RegCtrl: ctrl_q <= wdata[CtrlW-1:0];
+          RegStationLo: station_q[31:0] <= wdata;
+          RegStationHi: station_q[47:32] <= wdata[15:0];
+          RegMcastLo: mcast_q[31:0] <= wdata;
+          RegMcastHi: mcast_q[63:32] <= wdata;
+          RegPcpMap: pcp_map_q <= wdata[15:0];
+          RegRingEtype: ring_etype_q <= wdata[15:0];
+          RegRingGroupLo: ring_group_q[31:0] <= wdata;
+          RegRingGroupHi: ring_group_q[47:32] <= wdata[15:0];
+          RegPortState: port_state_q <= wdata[StateW-1:0];
+          RegDefaultPrio: default_prio_q <= wdata[StateW-1:0];
+          RegFdbMacLo: fdb_mac_q[31:0] <= wdata;
+          RegFdbMacHi: fdb_mac_q[47:32] <= wdata[15:0];
+          default: ;
+        endcase
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned q = 0; q < NumQueues; q++) begin
+          if (thresh_we[p][q]) begin
+            thresh_q[p][q] <= wdata[CellCountW-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cfg_o.station = station_q;
+    cfg_o.cpu_bcast = ctrl_q[CtrlCpuBcast];
+    cfg_o.cpu_promisc = ctrl_q[CtrlCpuPromisc];
+    cfg_o.mcast_hash = mcast_q;
+    for (int unsigned k = 0; k < 8; k++) begin
+      cfg_o.pcp_map[k] = pcp_map_q[2*k+:2];
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      cfg_o.default_prio[p] = default_prio_q[2*p+:2];
+    end
+    cfg_o.ring_etype   = ring_etype_q;
+    cfg_o.ring_group   = ring_group_q;
+    cfg_o.ring_manager = ctrl_q[CtrlRingManager];
+  end
+
+  assign thresh_o = thresh_q;
+
+  // FDB commands
+  logic fdb_start;
+
+  assign fdb_start = write_en && addr == RegFdbCmd && pstrb_i[0] &&
+      pwdata_i[1:0] != CmdReserved && !fdb_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fdb_busy_q <= 1'b0;
+      fdb_valid_q <= 1'b0;
+      fdb_req_q <= '0;
+      fdb_res_q <= FDB_RES_OK;
+      entry_port_q <= '0;
+      entry_static_q <= 1'b0;
+      entry_epoch_q <= '0;
+      entry_age_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+    end else begin
+      if (fdb_start) begin
+        fdb_busy_q <= 1'b1;
+        fdb_valid_q <= 1'b1;
+        fdb_req_q <= '{
+            cmd: fdb_cmd_e'(pwdata_i[1:0]),
+            mac: fdb_mac_q,
+            port: entry_port_q,
+            is_static: entry_static_q
+        };
+      end else if (fdb_valid_q && fdb_cpu_ready_i) begin
+        fdb_valid_q <= 1'b0;
+      end
+
+      // a READ result loads the entry, then a write in the same cycle overrides its own bytes
+      if (fdb_cpu_done_i && fdb_busy_q) begin
+        fdb_busy_q <= 1'b0;
+        fdb_res_q  <= fdb_cpu_rsp_i.res;
+        if (fdb_req_q.cmd == FDB_CMD_READ) begin
+          entry_port_q <= fdb_cpu_rsp_i.entry.port;
+          entry_static_q <= fdb_cpu_rsp_i.entry.is_static;
+          entry_epoch_q <= fdb_cpu_rsp_i.entry.epoch;
+          entry_age_q <= fdb_cpu_rsp_i.entry.age;
+          entry_valid_q <= fdb_cpu_rsp_i.entry.valid;
+        end
+      end
+      if (write_en && addr == RegFdbEntry && pstrb_i[0]) begin
+        entry_port_q   <= wdata[FdbEntryPort+:PortIdW];
+        entry_static_q <= wdata[FdbEntryStatic];
+      end
+    end
+  end
+
+  assign fdb_cpu_valid_o = fdb_valid_q;
+  assign fdb_cpu_req_o   = fdb_req_q;
+
+  // flush
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_valid_q <= 1'b0;
+      flush_mask_q  <= '0;
+    end else begin
+      flush_valid_q <= write_en && addr == RegFdbFlush && pstrb_i[0];
+      if (write_en && addr == RegFdbFlush && pstrb_i[0]) begin
+        flush_mask_q <= pwdata_i[NumPorts-1:0];
+      end
+    end
+  end
+
+  assign fdb_flush_valid_o = flush_valid_q;
+  assign fdb_flush_mask_o  = flush_mask_q;
+
+  // switch counters
+  logic [NumGlobalCnt-1:0] global_clr;
+  cnt_step_t [NumGlobalCnt-1:0] global_step;
+  logic [NumPorts-1:0][NumPortCnt-1:0] port_clr, port_step;
+
+  always_comb begin
+    global_clr = '0;
+    if (write_en) begin
+      global_clr[CntLearnFull] = (addr == RegCntLearnFull);
+      global_clr[CntNoCell] = (addr == RegCntNoCell);
+      global_clr[CntCpuTxErr] = (addr == RegCntCpuTxErr);
+    end
+    global_step[CntLearnFull] = cnt_step_t'(learn_full_i);
+    global_step[CntNoCell] = cnt_step_t'($countones(no_cell_i));
+    global_step[CntCpuTxErr] = cnt_step_t'(cpu_tx_err_i);
+
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned c = 0; c < NumPortCnt; c++) begin
+        port_clr[p][c] = write_en && port_cnt_hit && 32'(cnt_port) == p && 32'(cnt_sel) == c;
+      end
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      port_step[p][PortCntBlocked/4]  = blocked_i[p];
+      port_step[p][PortCntTailDrop/4] = tail_drop_i[p];
+      port_step[p][PortCntDiscard/4]  = discard_i[p];
+    end
+  end
+
+  // A clearing write and an event in the same cycle leave the counter at the event's count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_cnt_q <= '0;
+      port_cnt_q   <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumGlobalCnt; i++) begin
+        global_cnt_q[i] <= sat_inc(global_clr[i] ? '0 : global_cnt_q[i], 32'(global_step[i]));
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned c = 0; c < NumPortCnt; c++) begin
+          port_cnt_q[p][c] <= sat_inc(port_clr[p][c] ? '0 : port_cnt_q[p][c], 32'(port_step[p][c]));
+        end
+      end
+    end
+  end
+
+  // MAC counter clears, in the access phase so the MAC sees the same-cycle rule
+  always_comb begin
+    for (int unsigned p = 0; p < NumMacPorts; p++) begin
+      for (int unsigned c = 0; c < NumMacCnt; c++) begin
+        mac_cnt_clr_o[p][c] = write_en && mac_cnt_hit && 32'(mac_port) == p && 32'(mac_sel) == c;
+      end
+    end
+  end
+
+  // checks
+  `LRS_ASSERT(EnableNeedsSelect, penable_i |-> psel_i, clk_i, rst_ni)
+  `LRS_ASSERT(FdbDoneWhenBusy, fdb_cpu_done_i |-> fdb_busy_q && !fdb_valid_q, clk_i, rst_ni)
+  `LRS_ASSERT(FdbReqHeld, fdb_cpu_valid_o && !fdb_cpu_ready_i |=> fdb_cpu_valid_o && $stable
+                          (fdb_cpu_req_o), clk_i, rst_ni)
+  `LRS_ASSERT(OneMacClear, $onehot0(mac_cnt_clr_o), clk_i, rst_ni)
+  `LRS_ASSERT_KNOWN(ApbKnown, {psel_i, penable_i}, clk_i, rst_ni)
+
+endmodule

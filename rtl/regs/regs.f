@@ -1,0 +1,1 @@
+rtl/regs/lrs_regs.sv
