@@ -228,7 +228,7 @@ A frame is classified when its first 16 bytes have arrived and forwarded when it
      - every Forwarding port but the source
      - if its hash bin is set, or promiscuous
 
-The CPU port is included only when it is Forwarding and the frame did not come from it. Promiscuous means ``CtrlCpuPromisc`` is set.
+The CPU port is included only when it is Forwarding and the frame did not come from it. Promiscuous means ``CtrlCpuPromisc`` is set. A group destination address is flooded whatever the table holds, and a group address equal to the station address also goes to the CPU. A data frame from the CPU, directed or not, is dropped and counted as blocked while port 4 is not Forwarding.
 
 The multicast hash bin is the six most significant bits of the CRC-32 register after the six destination address bytes have been shifted in, in wire order, into a register preset to all ones, most significant bit first, without final inversion. This is the legacy adapter's rule (the register description "Internal adapter registers", paragraph on the multicast address registers MAR0 to MAR7). In Python, ``bin = int(f"{~zlib.crc32(da) & 0xFFFFFFFF:032b}"[::-1], 2) >> 26``. Bin k is bit k of ``RegMcastLo`` for k below 32 and bit k-32 of ``RegMcastHi``. Example: 01:00:5E:00:00:01 falls in bin 31.
 
@@ -296,7 +296,13 @@ Learning puts the source address into the way that already holds it, live or not
 
 Software commands (``RegFdbCmd``) read, add or delete one entry by address. Add writes the given port and static bit into the way that holds the address or the lowest free way, and fails with result FULL if there is none. Delete invalidates the entry, and read and delete report NOT_FOUND when the address is absent.
 
-A flush of a port mask (``RegFdbFlush``, or the ring engine) makes every dynamic entry of those ports dead for every lookup whose compare comes 16 or more cycles after the command. A background scrub then invalidates the dead entries. When a flush would reuse an epoch value that can still be in the table, the port instead enters a state in which all its dynamic entries are dead and its learns are refused. That state ends only after a complete scrub pass that started after the port's latest flush.
+A flush of a port mask (``RegFdbFlush``, or the ring engine) steps the flush epoch of each port in the mask. Every dynamic entry of those ports is dead for every lookup compared after the flush cycle, well within the 16-cycle bound. Every flush steps the epoch, so every flush also purges the frames queued for those ports (see Buffer and queues). A background scrub reads sets 0 to 511 in order and invalidates every dead dynamic way of a set in one write. It runs while any port has retired epochs that can still be in the table.
+
+A port may have at most 15 retired epochs in the table. The flush that would retire a 16th puts the port into the all-dead state instead: all its dynamic entries are dead, its learns are refused (not counted as full), and a software add of a dynamic entry for it returns FULL. The state ends at the end of the first complete scrub pass that started after the port's latest flush, so a flush during the state restarts the wait.
+
+Every request goes through one in-order pipeline and gets exactly one response, 4 cycles after it is accepted when nothing stalls. After a core reset the table is cleared in 512 cycles, during which no request is accepted. A lookup whose destination and source hash to different sets reads both sets back to back, and both are judged with the epochs of the lookup, so a learn that crosses a flush writes an epoch that is already dead. A learn that would change nothing writes nothing.
+
+Software commands behave as follows. READ returns a live entry with result OK, else NOT_FOUND. ADD writes the port, static bit, the port's current epoch and the age bit, and returns the entry it wrote. DELETE invalidates the address whatever its state and returns OK if the entry was live, else NOT_FOUND. The entry in the result is zero unless the result is OK.
 
 Where requests meet
 -------------------
@@ -309,7 +315,7 @@ Where requests meet
      - Outcome
    * - One FDB set
      - A lookup with learn, a software command and the scrub
-     - They enter one pipeline one at a time. A request for a set with an update still in flight waits, so each sees the complete result of every earlier one. The order of entry between the learn port and the software port is free.
+     - They enter one pipeline one at a time. A request for a set with an update still in flight waits, so each sees the complete result of every earlier one. Between lookups and software commands, the one not served last goes first when both are waiting. The scrub takes idle slots, and one slot in every 16 when it has been refused 15 times in a row.
    * - One address learned from two ports
      - Back-to-back learns
      - The later learn wins. The address stays in one way.
@@ -335,7 +341,9 @@ Where requests meet
 Registers
 ---------
 
-APB4 access has no wait states: ``pready_o`` is high in every access phase once the core is out of reset. An access to an address that is not in the table ends with ``pslverr_o`` high, writes no register and reads zero. Byte strobes apply to writable registers.
+APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and in the first cycle after it, when it is low and an access waits. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``) or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set.
+
+A value of 3 in a ``RegPortState`` field reads back as written and acts as Disabled. A command written to ``RegFdbCmd`` while it is busy, including in the cycle its result arrives, is ignored, as is the code 3. The address, port and static bit are captured when a command starts. When a read command completes in the same cycle as a software write of ``RegFdbEntry``, the write's port and static bit win.
 
 .. list-table::
    :header-rows: 1
@@ -409,7 +417,7 @@ APB4 access has no wait states: ``pready_o`` is high in every access phase once 
      - ``RegPortStatus``
      - RO
      - 
-     - [n] link up, [8+n] RMII domain in reset (ports 0 to 3), [17+2n:16+2n] effective state of port n
+     - [2n+1:2n] effective state of port n, [16+n] link up and [20+n] RMII domain in reset of port n (ports 0 to 3)
    * - 0x038
      - ``RegDefaultPrio``
      - RW
@@ -429,7 +437,7 @@ APB4 access has no wait states: ``pready_o`` is high in every access phase once 
      - ``RegFdbEntry``
      - RW
      - 0
-     - Write: [2:0] port, [3] static. Read: the last read result
+     - [2:0] port, [3] static, [7:4] epoch (RO), [8] age (RO), [9] valid (RO). A read command loads every field with the entry found
    * - 0x04C
      - ``RegFdbCmd``
      - RW
@@ -455,6 +463,11 @@ APB4 access has no wait states: ``pready_o`` is high in every access phase once 
      - RO
      - 512
      - Free cells
+   * - 0x06C
+     - ``RegCntCpuTxErr``
+     - RC
+     - 0
+     - CPU frames dropped for their length or keep
    * - 0x080 + 0x10 n
      - ``RegPortCnt`` n
      - RC
