@@ -1,0 +1,2 @@
+-f rtl/mac/mac.f
+dv/unit/mac/tb_mac.sv
