@@ -11,11 +11,12 @@ package lrs_gray_pkg;
     return bin ^ (bin >> 1);
   endfunction
 
+  // prefix XOR in log depth, the ripple form is too slow for a 32-bit bus at 64 MHz
   function automatic gray_word_t gray2bin(gray_word_t gray);
     gray_word_t bin;
-    bin[GrayMaxW-1] = gray[GrayMaxW-1];
-    for (int i = GrayMaxW - 2; i >= 0; i--) begin
-      bin[i] = bin[i+1] ^ gray[i];
+    bin = gray;
+    for (int shift = 1; shift < GrayMaxW; shift = shift * 2) begin
+      bin = bin ^ (bin >> shift);
     end
     return bin;
   endfunction

@@ -390,7 +390,7 @@ module lrs_mac
       cnt_q <= '0;
     end else begin
       for (int unsigned k = 0; k < NumMacCnt; k++) begin
-        cnt_q[k] <= sat_inc(cnt_clr_i[k] ? 32'd0 : cnt_q[k], step[k]);
+        cnt_q[k] <= cnt_clr_i[k] ? step[k] : sat_inc(cnt_q[k], step[k]);
       end
     end
   end

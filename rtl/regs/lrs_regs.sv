@@ -412,11 +412,13 @@ module lrs_regs
       port_cnt_q   <= '0;
     end else begin
       for (int unsigned i = 0; i < NumGlobalCnt; i++) begin
-        global_cnt_q[i] <= sat_inc(global_clr[i] ? '0 : global_cnt_q[i], 32'(global_step[i]));
+        global_cnt_q[i] <= global_clr[i] ? 32'(global_step[i])
+                                         : sat_inc(global_cnt_q[i], 32'(global_step[i]));
       end
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned c = 0; c < NumPortCnt; c++) begin
-          port_cnt_q[p][c] <= sat_inc(port_clr[p][c] ? '0 : port_cnt_q[p][c], 32'(port_step[p][c]));
+          port_cnt_q[p][c] <= port_clr[p][c] ? 32'(port_step[p][c])
+                                            : sat_inc(port_cnt_q[p][c], 32'(port_step[p][c]));
         end
       end
     end

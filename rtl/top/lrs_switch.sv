@@ -1,0 +1,459 @@
+// Lepel-RSW five-port ring switch
+//
+// Four RMII MACs and the CPU transmit stream feed ingress writers that store
+// frames in the shared cell buffer. At the end of each frame the classifier
+// asks the FDB for a lookup with learn and enqueues the frame to the egress
+// units, which read it back out to the MACs and to the CPU receive stream.
+`include "lrs_assert.svh"
+
+module lrs_switch
+  import lrs_pkg::*;
+(
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  logic [NumMacPorts-1:0]     rmii_ref_clk_i,
+  input  logic [NumMacPorts-1:0]     rmii_rst_ni,
+  input  logic [NumMacPorts-1:0]     rmii_crs_dv_i,
+  input  logic [NumMacPorts-1:0][1:0] rmii_rxd_i,
+  input  logic [NumMacPorts-1:0]     rmii_rx_er_i,
+  output logic [NumMacPorts-1:0]     rmii_tx_en_o,
+  output logic [NumMacPorts-1:0][1:0] rmii_txd_o,
+  input  logic [NumMacPorts-1:0]     phy_link_i,
+  input  logic                       psel_i,
+  input  logic                       penable_i,
+  input  logic                       pwrite_i,
+  input  logic [11:0]                paddr_i,
+  input  logic [31:0]                pwdata_i,
+  input  logic [3:0]                 pstrb_i,
+  input  logic [2:0]                 pprot_i,
+  output logic [31:0]                prdata_o,
+  output logic                       pready_o,
+  output logic                       pslverr_o,
+  input  logic                       s_axis_tvalid_i,
+  output logic                       s_axis_tready_o,
+  input  logic [31:0]                s_axis_tdata_i,
+  input  logic [3:0]                 s_axis_tkeep_i,
+  input  logic                       s_axis_tlast_i,
+  input  logic [7:0]                 s_axis_tuser_i,
+  output logic                       m_axis_tvalid_o,
+  input  logic                       m_axis_tready_i,
+  output logic [31:0]                m_axis_tdata_o,
+  output logic [3:0]                 m_axis_tkeep_o,
+  output logic                       m_axis_tlast_o,
+  output logic                       irq_o
+);
+
+  // core reset
+  logic rst_n;
+
+  lrs_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // time base
+  // The binary time and the tick drive the ring engine's timers, which are not fitted yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [31:0] time_bin;
+  logic        tick_us;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [31:0] time_gray;
+
+  lrs_timebase u_timebase (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .time_o     (time_bin),
+    .tick_us_o  (tick_us),
+    .time_gray_o(time_gray)
+  );
+
+  // configuration and state
+  cls_cfg_t                            cfg;
+  queue_thresh_t [NumPorts-1:0]        thresh;
+  port_state_e [NumPorts-1:0]          state;
+  port_epochs_t                        epochs;
+  logic [NumMacPorts-1:0]              link_up;
+  logic [NumMacPorts-1:0]              rmii_down;
+  mac_cnt_t [NumMacPorts-1:0]          mac_cnt;
+  logic [NumMacPorts-1:0][NumMacCnt-1:0] mac_cnt_clr;
+
+  // source streams
+  // Source 5 belongs to the ring engine. Its writer and the ring engine's receive side are not
+  // fitted yet, so its handshake returns and the ring-control outputs below are unused.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumSources-1:0]       src_valid;
+  logic [NumSources-1:0]       src_ready;
+  word_t [NumSources-1:0]      src_word;
+  rx_status_t [NumSources-1:0] src_status;
+  src_ctrl_t [NumSources-1:0]  src_ctrl;
+  logic [NumSources-1:0]       src_fire;
+
+  // egress streams
+  logic [NumPorts-1:0]    tx_valid;
+  logic [NumPorts-1:0]    tx_ready;
+  tx_word_t [NumPorts-1:0] tx_word;
+
+  // port MACs
+  for (genvar port = 0; port < NumMacPorts; port++) begin : g_mac
+    lrs_mac u_mac (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .rmii_clk_i   (rmii_ref_clk_i[port]),
+      .rmii_rst_ni  (rmii_rst_ni[port]),
+      .rmii_crs_dv_i(rmii_crs_dv_i[port]),
+      .rmii_rxd_i   (rmii_rxd_i[port]),
+      .rmii_rx_er_i (rmii_rx_er_i[port]),
+      .rmii_tx_en_o (rmii_tx_en_o[port]),
+      .rmii_txd_o   (rmii_txd_o[port]),
+      .phy_link_i   (phy_link_i[port]),
+      .time_gray_i  (time_gray),
+      .rx_valid_o   (src_valid[port]),
+      .rx_ready_i   (src_ready[port]),
+      .rx_word_o    (src_word[port]),
+      .rx_status_o  (src_status[port]),
+      .tx_valid_i   (tx_valid[port]),
+      .tx_ready_o   (tx_ready[port]),
+      .tx_word_i    (tx_word[port]),
+      .link_up_o    (link_up[port]),
+      .rmii_down_o  (rmii_down[port]),
+      .cnt_o        (mac_cnt[port]),
+      .cnt_clr_i    (mac_cnt_clr[port])
+    );
+
+    assign src_ctrl[port] = '0;
+  end
+
+  // CPU transmit
+  logic cpu_tx_err;
+
+  lrs_cpu_tx u_cpu_tx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .s_axis_tvalid_i(s_axis_tvalid_i),
+    .s_axis_tready_o(s_axis_tready_o),
+    .s_axis_tdata_i (s_axis_tdata_i),
+    .s_axis_tkeep_i (s_axis_tkeep_i),
+    .s_axis_tlast_i (s_axis_tlast_i),
+    .s_axis_tuser_i (s_axis_tuser_i),
+    .src_valid_o    (src_valid[CpuPort]),
+    .src_ready_i    (src_ready[CpuPort]),
+    .src_word_o     (src_word[CpuPort]),
+    .src_status_o   (src_status[CpuPort]),
+    .src_ctrl_o     (src_ctrl[CpuPort]),
+    .tx_err_o       (cpu_tx_err)
+  );
+
+  // The ring engine's frame generator is source 5. Until it is fitted the
+  // source stays idle and its writer is not built.
+  assign src_valid[SrcRing]  = 1'b0;
+  assign src_word[SrcRing]   = '0;
+  assign src_status[SrcRing] = '0;
+  assign src_ctrl[SrcRing]   = '0;
+  assign src_fire            = src_valid & src_ready;
+
+  // ingress writers
+  logic [NumSources-1:0]       class_valid;
+  logic [NumSources-1:0]       class_ring;
+  logic [NumSources-1:0]       alloc_req;
+  logic [NumSources-1:0]       alloc_ring;
+  logic [NumSources-1:0]       alloc_gnt;
+  logic [NumSources-1:0]       alloc_fail;
+  cell_t                       alloc_cell;
+  logic [NumSources-1:0]       link_req;
+  cell_t [NumSources-1:0]      link_cell;
+  cell_t [NumSources-1:0]      link_next;
+  logic [NumSources-1:0]       link_gnt;
+  logic [NumBufReq-1:0]        buf_req;
+  buf_req_t [NumBufReq-1:0]    buf_req_data;
+  logic [NumBufReq-1:0]        buf_gnt;
+  logic [NumBufReq-1:0]        buf_rvalid;
+  logic [31:0]                 buf_rdata;
+  logic [NumSources-1:0]       rec_valid;
+  logic [NumSources-1:0]       rec_ready;
+  frame_rec_t [NumSources-1:0] rec;
+  logic [NumSources-1:0]       no_cell;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar source = 0; source < NumSources - 1; source++) begin : g_ingress
+    lrs_ingress u_ingress (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .src_valid_i  (src_valid[source]),
+      .src_ready_o  (src_ready[source]),
+      .src_word_i   (src_word[source]),
+      .src_status_i (src_status[source]),
+      .src_ctrl_i   (src_ctrl[source]),
+      .class_valid_i(class_valid[source]),
+      .class_ring_i (class_ring[source]),
+      .alloc_req_o  (alloc_req[source]),
+      .alloc_ring_o (alloc_ring[source]),
+      .alloc_gnt_i  (alloc_gnt[source]),
+      .alloc_fail_i (alloc_fail[source]),
+      .alloc_cell_i (alloc_cell),
+      .link_req_o   (link_req[source]),
+      .link_cell_o  (link_cell[source]),
+      .link_next_o  (link_next[source]),
+      .link_gnt_i   (link_gnt[source]),
+      .buf_req_o    (buf_req[source]),
+      .buf_o        (buf_req_data[source]),
+      .buf_gnt_i    (buf_gnt[source]),
+      .rec_valid_o  (rec_valid[source]),
+      .rec_ready_i  (rec_ready[source]),
+      .rec_o        (rec[source]),
+      .no_cell_o    (no_cell[source])
+    );
+  end
+
+  assign src_ready[SrcRing]    = 1'b0;
+  assign alloc_req[SrcRing]    = 1'b0;
+  assign alloc_ring[SrcRing]   = 1'b0;
+  assign link_req[SrcRing]     = 1'b0;
+  assign link_cell[SrcRing]    = '0;
+  assign link_next[SrcRing]    = '0;
+  assign buf_req[SrcRing]      = 1'b0;
+  assign buf_req_data[SrcRing] = '0;
+  assign rec_valid[SrcRing]    = 1'b0;
+  assign rec[SrcRing]          = '0;
+  assign no_cell[SrcRing]      = 1'b0;
+
+  // classifier and forwarding decision
+  // verilator lint_off UNUSEDSIGNAL
+  logic                       ring_rx_valid;
+  port_id_t                   ring_rx_port;
+  lrs_ring_pkg::ring_fields_t ring_rx;
+  logic [31:0]                ring_rx_tstamp;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                 fdb_req_valid;
+  logic                 fdb_req_ready;
+  fdb_req_t             fdb_req;
+  logic                 fdb_rsp_valid;
+  fdb_rsp_t             fdb_rsp;
+  logic                 enq_valid;
+  logic                 enq_ready;
+  enq_t                 enq_request;
+  enq_t                 enq_final;
+  port_mask_t           enq_accept;
+  port_mask_t           enq_offer;
+  logic [NumPorts-1:0]  blocked;
+
+  lrs_classifier u_classifier (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg),
+    .state_i         (state),
+    .epochs_i        (epochs),
+    .src_fire_i      (src_fire),
+    .src_word_i      (src_word),
+    .class_valid_o   (class_valid),
+    .class_ring_o    (class_ring),
+    .rec_valid_i     (rec_valid),
+    .rec_ready_o     (rec_ready),
+    .rec_i           (rec),
+    .fdb_req_valid_o (fdb_req_valid),
+    .fdb_req_ready_i (fdb_req_ready),
+    .fdb_req_o       (fdb_req),
+    .fdb_rsp_valid_i (fdb_rsp_valid),
+    .fdb_rsp_i       (fdb_rsp),
+    .enq_valid_o     (enq_valid),
+    .enq_ready_i     (enq_ready),
+    .enq_o           (enq_request),
+    .enq_accept_i    (enq_accept),
+    .ring_rx_valid_o (ring_rx_valid),
+    .ring_rx_port_o  (ring_rx_port),
+    .ring_rx_o       (ring_rx),
+    .ring_rx_tstamp_o(ring_rx_tstamp),
+    .blocked_o       (blocked)
+  );
+
+  // Each destination accepts or tail-drops on its own. The queue manager sets
+  // the reference count from the destinations that accepted.
+  always_comb begin
+    enq_final      = enq_request;
+    enq_final.mask = enq_request.mask & enq_accept;
+  end
+
+  assign enq_offer = {NumPorts{enq_valid & enq_ready}} & enq_request.mask;
+
+  // forwarding database
+  logic         fdb_cpu_valid;
+  logic         fdb_cpu_ready;
+  fdb_cpu_req_t fdb_cpu_req;
+  logic         fdb_cpu_done;
+  fdb_cpu_rsp_t fdb_cpu_rsp;
+  logic         fdb_flush_valid;
+  port_mask_t   fdb_flush_mask;
+  logic         learn_full;
+
+  lrs_fdb u_fdb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .req_valid_i  (fdb_req_valid),
+    .req_ready_o  (fdb_req_ready),
+    .req_i        (fdb_req),
+    .rsp_valid_o  (fdb_rsp_valid),
+    .rsp_o        (fdb_rsp),
+    .cpu_valid_i  (fdb_cpu_valid),
+    .cpu_ready_o  (fdb_cpu_ready),
+    .cpu_req_i    (fdb_cpu_req),
+    .cpu_done_o   (fdb_cpu_done),
+    .cpu_rsp_o    (fdb_cpu_rsp),
+    .flush_valid_i(fdb_flush_valid),
+    .flush_mask_i (fdb_flush_mask),
+    .epochs_o     (epochs),
+    .learn_full_o (learn_full)
+  );
+
+  // queue manager and cell buffer
+  logic [NumPorts-1:0]  walk_req;
+  cell_t [NumPorts-1:0] walk_cell;
+  logic [NumPorts-1:0]  walk_gnt;
+  logic [NumPorts-1:0]  walk_rvalid;
+  cell_t                walk_next;
+  logic [NumPorts-1:0]  rel_req;
+  cell_t [NumPorts-1:0] rel_head;
+  logic [NumPorts-1:0]  rel_gnt;
+  cell_count_t          free_cells;
+
+  lrs_qm u_qm (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .alloc_req_i  (alloc_req),
+    .alloc_ring_i (alloc_ring),
+    .alloc_gnt_o  (alloc_gnt),
+    .alloc_fail_o (alloc_fail),
+    .alloc_cell_o (alloc_cell),
+    .link_req_i   (link_req),
+    .link_cell_i  (link_cell),
+    .link_next_i  (link_next),
+    .link_gnt_o   (link_gnt),
+    .walk_req_i   (walk_req),
+    .walk_cell_i  (walk_cell),
+    .walk_gnt_o   (walk_gnt),
+    .walk_rvalid_o(walk_rvalid),
+    .walk_next_o  (walk_next),
+    .enq_valid_i  (enq_valid),
+    .enq_ready_o  (enq_ready),
+    .enq_i        (enq_final),
+    .rel_req_i    (rel_req),
+    .rel_head_i   (rel_head),
+    .rel_gnt_o    (rel_gnt),
+    .free_cells_o (free_cells)
+  );
+
+  lrs_buf u_buf (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_n),
+    .req_i     (buf_req),
+    .req_data_i(buf_req_data),
+    .gnt_o     (buf_gnt),
+    .rvalid_o  (buf_rvalid),
+    .rdata_o   (buf_rdata)
+  );
+
+  // egress units
+  logic [NumPorts-1:0] tail_drop;
+  logic [NumPorts-1:0] discard;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_egress
+    lrs_egress #(
+      .Port(port)
+    ) u_egress (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .state_i      (state[port]),
+      .epoch_i      (epochs[port]),
+      .thresh_i     (thresh[port]),
+      .enq_i        (enq_request),
+      .enq_accept_o (enq_accept[port]),
+      .enq_offer_i  (enq_offer[port]),
+      .enq_commit_i (enq_offer[port] & enq_accept[port]),
+      .buf_req_o    (buf_req[BufReqEgress0+port]),
+      .buf_o        (buf_req_data[BufReqEgress0+port]),
+      .buf_gnt_i    (buf_gnt[BufReqEgress0+port]),
+      .buf_rvalid_i (buf_rvalid[BufReqEgress0+port]),
+      .buf_rdata_i  (buf_rdata),
+      .walk_req_o   (walk_req[port]),
+      .walk_cell_o  (walk_cell[port]),
+      .walk_gnt_i   (walk_gnt[port]),
+      .walk_rvalid_i(walk_rvalid[port]),
+      .walk_next_i  (walk_next),
+      .rel_req_o    (rel_req[port]),
+      .rel_head_o   (rel_head[port]),
+      .rel_gnt_i    (rel_gnt[port]),
+      .tx_valid_o   (tx_valid[port]),
+      .tx_ready_i   (tx_ready[port]),
+      .tx_word_o    (tx_word[port]),
+      .tail_drop_o  (tail_drop[port]),
+      .discard_o    (discard[port])
+    );
+  end
+
+  // CPU receive stream
+  assign m_axis_tvalid_o    = tx_valid[CpuPort];
+  assign tx_ready[CpuPort]  = m_axis_tready_i;
+  assign m_axis_tdata_o     = tx_word[CpuPort].data;
+  assign m_axis_tlast_o     = tx_word[CpuPort].last;
+
+  always_comb begin
+    m_axis_tkeep_o = 4'hF;
+    if (tx_word[CpuPort].last) begin
+      unique case (tx_word[CpuPort].bytes)
+        2'd0:    m_axis_tkeep_o = 4'h1;
+        2'd1:    m_axis_tkeep_o = 4'h3;
+        2'd2:    m_axis_tkeep_o = 4'h7;
+        default: m_axis_tkeep_o = 4'hF;
+      endcase
+    end
+  end
+
+  // registers
+  lrs_regs u_regs (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .psel_i           (psel_i),
+    .penable_i        (penable_i),
+    .pwrite_i         (pwrite_i),
+    .paddr_i          (paddr_i),
+    .pwdata_i         (pwdata_i),
+    .pstrb_i          (pstrb_i),
+    .pprot_i          (pprot_i),
+    .prdata_o         (prdata_o),
+    .pready_o         (pready_o),
+    .pslverr_o        (pslverr_o),
+    .cfg_o            (cfg),
+    .thresh_o         (thresh),
+    .link_up_i        (link_up),
+    .rmii_down_i      (rmii_down),
+    .state_o          (state),
+    .fdb_cpu_valid_o  (fdb_cpu_valid),
+    .fdb_cpu_ready_i  (fdb_cpu_ready),
+    .fdb_cpu_req_o    (fdb_cpu_req),
+    .fdb_cpu_done_i   (fdb_cpu_done),
+    .fdb_cpu_rsp_i    (fdb_cpu_rsp),
+    .fdb_flush_valid_o(fdb_flush_valid),
+    .fdb_flush_mask_o (fdb_flush_mask),
+    .mac_cnt_i        (mac_cnt),
+    .mac_cnt_clr_o    (mac_cnt_clr),
+    .learn_full_i     (learn_full),
+    .no_cell_i        (no_cell),
+    .cpu_tx_err_i     (cpu_tx_err),
+    .blocked_i        (blocked),
+    .tail_drop_i      (tail_drop),
+    .discard_i        (discard),
+    .free_cells_i     (free_cells)
+  );
+
+  // Interrupt causes come with the CPU receive ring.
+  assign irq_o = 1'b0;
+
+  // checks
+  `LRS_ASSERT(enq_mask_accepted, enq_valid |-> ((enq_final.mask & ~enq_request.mask) == '0),
+              clk_i, rst_n)
+  `LRS_ASSERT(cpu_rx_known, m_axis_tvalid_o |-> !$isunknown({m_axis_tdata_o, m_axis_tlast_o}),
+              clk_i, rst_n)
+  `LRS_ASSERT(cpu_rx_stable, m_axis_tvalid_o && !m_axis_tready_i |=>
+              m_axis_tvalid_o && $stable({m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o}),
+              clk_i, rst_n)
+
+endmodule
