@@ -1,0 +1,131 @@
+# Lepel-RSW build and test
+
+SHELL := /bin/bash
+BUILD := build
+RTL_F := rtl/lrs_switch.f
+SEEDS ?= 1 2 3
+PDK_ROOT ?= /opt/pdk
+
+include tools/tools.mk
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VL_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique
+
+.PHONY: all lint test elab test-unit test-vl test-top test-top-vl clean
+all: lint elab test
+
+# lint: Verilator -Wall and slang on the shipped build, plain and as synthesis reads it
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module lrs_switch rtl/lint.vlt -f $(RTL_F)
+	$(SLANG) -q --top lrs_switch -f $(RTL_F)
+	$(SLANG) -q --top lrs_switch -DSYNTHESIS -f $(RTL_F) $(SRAM_MODEL_FILES)
+
+test: test-unit test-vl test-top test-top-vl
+
+field = $(word $(2),$(subst :, ,$(1)))
+
+# unit testbenches: name, file list, top
+UNIT_TESTS := \
+	afifo:dv/unit/afifo/afifo.f:tb_afifo \
+	mac:dv/unit/mac/tb_mac.f:tb_mac \
+	fdb:dv/unit/fdb/tb_fdb.f:tb_fdb \
+	qm:dv/unit/qm/qm.f:tb_qm \
+	egress:dv/unit/egress/tb_egress.f:tb_egress \
+	cls:dv/unit/cls/tb_cls.f:tb_cls
+
+define unit_seed_rule
+test-unit-$(call field,$(1),1)-$(2):
+	$$(call poppy_test,$(call field,$(1),2),$(call field,$(1),3),$(2),$$(BUILD)/unit/$(call field,$(1),1)/seed$(2).log,+seed=$(2))
+test-unit: test-unit-$(call field,$(1),1)-$(2)
+test-unit-$(call field,$(1),1): test-unit-$(call field,$(1),1)-$(2)
+endef
+
+define unit_vl_rule
+test-vl-$(call field,$(1),1):
+	@mkdir -p $$(BUILD)/vl/$(call field,$(1),1)
+	@echo "verilator $(call field,$(1),3)"
+	@$$(VERILATOR) $$(VL_FLAGS) --timescale 1ns/1ps --top-module $(call field,$(1),3) -f $(call field,$(1),2) \
+	  -Mdir $$(BUILD)/vl/$(call field,$(1),1) -o sim > $$(BUILD)/vl/$(call field,$(1),1)/build.log 2>&1 \
+	  || { tail -n 30 $$(BUILD)/vl/$(call field,$(1),1)/build.log; exit 1; }
+	@for seed in $$(SEEDS); do \
+	  $$(BUILD)/vl/$(call field,$(1),1)/sim +verilator+seed+$$$$seed +seed=$$$$seed \
+	    > $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log 2>&1 \
+	  && grep -q PASSED $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log \
+	  || { tail -n 30 $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log; \
+	       echo "FAIL verilator $(call field,$(1),3) seed $$$$seed"; exit 1; }; done
+test-vl: test-vl-$(call field,$(1),1)
+endef
+
+$(foreach unit,$(UNIT_TESTS),$(foreach seed,$(SEEDS),$(eval $(call unit_seed_rule,$(unit),$(seed)))))
+$(foreach unit,$(UNIT_TESTS),$(eval $(call unit_vl_rule,$(unit))))
+
+# Top-level tests come from the test list: harness, test, seeds, then the words "random-init" for
+# a random start of every register and "known-issue" for a test that is known to fail. A known
+# issue is run and reported but does not fail the target.
+TOP_TESTS := $(shell awk '!/^\#/ && NF >= 3 { ri = "x"; ki = "x"; last = NF; \
+	for (i = 3; i <= NF; i++) { if ($$i == "random-init") ri = "ri"; if ($$i == "known-issue") ki = "ki" } \
+	for (i = 3; i <= NF; i++) if ($$i ~ /^[0-9]+$$/) print $$1 ":" $$2 ":" $$i ":" ri ":" ki }' \
+	dv/tests/tests.list 2>/dev/null)
+TB_FILES := -f $(RTL_F) -f dv/model/model.f -f dv/tb/tb.f
+DPI_SRC := dv/tb/lrs_dpi.c
+DPI_LIB := $(BUILD)/dpi/liblrs_dpi.so
+PCAP_CHECK := python3 dv/scripts/check_pcaps.py
+
+$(DPI_LIB): $(DPI_SRC)
+	@mkdir -p $(dir $@)
+	gcc -O2 -shared -fPIC -o $@ $< -lz
+
+run_name = $(call field,$(1),1)_$(call field,$(1),2)_s$(call field,$(1),3)$(if $(filter ri,$(call field,$(1),4)),_ri)
+known = $(filter ki,$(call field,$(1),5))
+
+define top_rule
+run-top-$(call run_name,$(1)): $$(DPI_LIB)
+	@mkdir -p $$(BUILD)/top/$(call run_name,$(1))
+	$$(call poppy_test,$$(RTL_F) -f dv/model/model.f -f dv/tb/tb.f -sv_lib $$(basename $$(DPI_LIB)),$(call field,$(1),1),$(call field,$(1),3),$$(BUILD)/top/$(call run_name,$(1))/sim.log,+TEST=$(call field,$(1),2) +RUN_DIR=$$(BUILD)/top/$(call run_name,$(1)) $(if $(filter ri,$(call field,$(1),4)),$$(POPPY_RANDOM_INIT)))
+	@$$(PCAP_CHECK) $$(BUILD)/top/$(call run_name,$(1)) > $$(BUILD)/top/$(call run_name,$(1))/pcap.log 2>&1 \
+	  || { cat $$(BUILD)/top/$(call run_name,$(1))/pcap.log; echo "FAIL pcap check $(call run_name,$(1))"; exit 1; }
+
+run-top-vl-$(call run_name,$(1)): $$(BUILD)/vl/$(call field,$(1),1)/sim
+	@mkdir -p $$(BUILD)/top-vl/$(call run_name,$(1))
+	@echo "verilator $(call run_name,$(1))"
+	@$$(BUILD)/vl/$(call field,$(1),1)/sim +TEST=$(call field,$(1),2) +RUN_DIR=$$(BUILD)/top-vl/$(call run_name,$(1)) \
+	  +verilator+seed+$(call field,$(1),3) +verilator+error+limit+100 \
+	  $(if $(filter ri,$(call field,$(1),4)),+verilator+rand+reset+2) \
+	  > $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log 2>&1 \
+	  && grep -q PASSED $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log \
+	  || { tail -n 30 $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log; echo "FAIL verilator $(call run_name,$(1))"; exit 1; }
+	@$$(PCAP_CHECK) $$(BUILD)/top-vl/$(call run_name,$(1)) > $$(BUILD)/top-vl/$(call run_name,$(1))/pcap.log 2>&1 \
+	  || { cat $$(BUILD)/top-vl/$(call run_name,$(1))/pcap.log; echo "FAIL pcap check $(call run_name,$(1))"; exit 1; }
+
+ifeq ($(call known,$(1)),)
+test-top-$(call run_name,$(1)): run-top-$(call run_name,$(1))
+test-top-vl-$(call run_name,$(1)): run-top-vl-$(call run_name,$(1))
+else
+test-top-$(call run_name,$(1)):
+	@$$(MAKE) --no-print-directory run-top-$(call run_name,$(1)) \
+	  && echo "KNOWN ISSUE $(call run_name,$(1)) passes now" \
+	  || echo "KNOWN ISSUE $(call run_name,$(1)) fails, as listed in the README"
+test-top-vl-$(call run_name,$(1)):
+	@$$(MAKE) --no-print-directory run-top-vl-$(call run_name,$(1)) \
+	  && echo "KNOWN ISSUE verilator $(call run_name,$(1)) passes now" \
+	  || echo "KNOWN ISSUE verilator $(call run_name,$(1)) fails, as listed in the README"
+endif
+test-top: test-top-$(call run_name,$(1))
+test-top-vl: test-top-vl-$(call run_name,$(1))
+endef
+$(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
+
+# one Verilator build per harness
+TB_SOURCES := $(DPI_SRC) $(shell cat $(RTL_F) dv/tb/tb.f dv/model/model.f 2>/dev/null | grep -v '^[+-]') \
+	$(wildcard dv/tests/*.svh dv/model/*.svh rtl/common/*.svh)
+
+$(BUILD)/vl/tb_%/sim: $(TB_SOURCES)
+	@mkdir -p $(dir $@)
+	@echo "verilator build tb_$*"
+	@$(VERILATOR) $(VL_FLAGS) --timescale 1ns/1ps --top-module tb_$* $(TB_FILES) $(DPI_SRC) -LDFLAGS -lz \
+	  -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)
