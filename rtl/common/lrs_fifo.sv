@@ -45,6 +45,7 @@ module lrs_fifo #(
       end
     end
   end
+
   assign count_o = count_q;
 
   // pointers and count

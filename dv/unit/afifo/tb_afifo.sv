@@ -3,6 +3,11 @@
 
 module tb_afifo;
 
+  // verilator lint_off BLKSEQ
+  // The monitors update the scoreboard in place at each edge.
+  // verilator lint_off ZERODLY
+  // Clock periods and reset times are random, so their delays are not constants.
+
   localparam int unsigned Width = 32;
   localparam int unsigned Depth = 8;
   localparam int unsigned PtrW = $clog2(Depth) + 1;
