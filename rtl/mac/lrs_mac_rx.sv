@@ -73,7 +73,7 @@ module lrs_mac_rx
   logic [2:0] pack_cnt_q;
   logic word_full, room, data_push, overflow_now;
 
-  logic [31:0] tstamp_gray_q, tstamp_q;
+  logic [31:0] tstamp_gray_q, tstamp_bin_q, tstamp_q;
 
   rx_err_t err;
   frame_len_t len;
@@ -250,12 +250,16 @@ module lrs_mac_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tstamp_gray_q <= '0;
+      tstamp_bin_q <= '0;
       tstamp_q <= '0;
     end else begin
       if (sfd) begin
         tstamp_gray_q <= time_gray_i;
       end
-      tstamp_q <= gray2bin(tstamp_gray_q) + TstampAdjust;
+      // Conversion and correction take a cycle each to meet the RMII clock. The result is read
+      // many cycles after the SFD, so the extra stage costs nothing.
+      tstamp_bin_q <= gray2bin(tstamp_gray_q);
+      tstamp_q <= tstamp_bin_q + TstampAdjust;
     end
   end
 

@@ -71,7 +71,7 @@ module lrs_mac_tx
 
   logic tx_en_q, sfd_out_q;
   logic [1:0] txd_q;
-  logic [31:0] tstamp_gray_q, tstamp_q;
+  logic [31:0] tstamp_gray_q, tstamp_bin_q, tstamp_q;
 
   assign token_avail = (token_t'(gray2bin(GrayMaxW'(token_gray_i))) != tokens_used_q);
   assign start = (state_q == TX_IDLE) && token_avail && !drop_q && !fifo_held_i;
@@ -294,12 +294,16 @@ module lrs_mac_tx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tstamp_gray_q <= '0;
+      tstamp_bin_q <= '0;
       tstamp_q <= '0;
     end else begin
       if (sfd_out_q) begin
         tstamp_gray_q <= time_gray_i;
       end
-      tstamp_q <= gray2bin(tstamp_gray_q) + TstampAdjust;
+      // Conversion and correction take a cycle each to meet the RMII clock. The result is read
+      // many cycles after the SFD, so the extra stage costs nothing.
+      tstamp_bin_q <= gray2bin(tstamp_gray_q);
+      tstamp_q <= tstamp_bin_q + TstampAdjust;
     end
   end
 

@@ -378,6 +378,30 @@ module lrs_regs
   assign fdb_flush_mask_o  = flush_mask_q;
 
   // switch counters
+  // Events are registered before they are counted, because tail drops come straight from the
+  // egress accept adders and would otherwise share a cycle with the counter carry chain.
+  logic learn_full_q, cpu_tx_err_q;
+  logic [NumSources-1:0] no_cell_q;
+  logic [NumPorts-1:0] blocked_q, tail_drop_q, discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      learn_full_q <= 1'b0;
+      cpu_tx_err_q <= 1'b0;
+      no_cell_q    <= '0;
+      blocked_q    <= '0;
+      tail_drop_q  <= '0;
+      discard_q    <= '0;
+    end else begin
+      learn_full_q <= learn_full_i;
+      cpu_tx_err_q <= cpu_tx_err_i;
+      no_cell_q    <= no_cell_i;
+      blocked_q    <= blocked_i;
+      tail_drop_q  <= tail_drop_i;
+      discard_q    <= discard_i;
+    end
+  end
+
   logic [NumGlobalCnt-1:0] global_clr;
   cnt_step_t [NumGlobalCnt-1:0] global_step;
   logic [NumPorts-1:0][NumPortCnt-1:0] port_clr, port_step;
@@ -389,9 +413,9 @@ module lrs_regs
       global_clr[CntNoCell] = (addr == RegCntNoCell);
       global_clr[CntCpuTxErr] = (addr == RegCntCpuTxErr);
     end
-    global_step[CntLearnFull] = cnt_step_t'(learn_full_i);
-    global_step[CntNoCell] = cnt_step_t'($countones(no_cell_i));
-    global_step[CntCpuTxErr] = cnt_step_t'(cpu_tx_err_i);
+    global_step[CntLearnFull] = cnt_step_t'(learn_full_q);
+    global_step[CntNoCell] = cnt_step_t'($countones(no_cell_q));
+    global_step[CntCpuTxErr] = cnt_step_t'(cpu_tx_err_q);
 
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned c = 0; c < NumPortCnt; c++) begin
@@ -399,9 +423,9 @@ module lrs_regs
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      port_step[p][PortCntBlocked/4]  = blocked_i[p];
-      port_step[p][PortCntTailDrop/4] = tail_drop_i[p];
-      port_step[p][PortCntDiscard/4]  = discard_i[p];
+      port_step[p][PortCntBlocked/4]  = blocked_q[p];
+      port_step[p][PortCntTailDrop/4] = tail_drop_q[p];
+      port_step[p][PortCntDiscard/4]  = discard_q[p];
     end
   end
 
