@@ -349,16 +349,33 @@ module lrs_mac
   logic [NumMacCnt-1:0][31:0] step;
   mac_cnt_t cnt_q;
 
-  assign rx_done = rx_valid_o && rx_ready_i && rx_word_o.last;
-  assign tx_done = result_valid;
-  assign err = rx_status_o.err;
+  // Frame ends are registered before they are counted, to keep the ingress handshake off the
+  // counter carry chains.
+  frame_len_t rx_len;
+  tx_result_t tx_result;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_done   <= 1'b0;
+      err       <= '0;
+      rx_len    <= '0;
+      tx_done   <= 1'b0;
+      tx_result <= '0;
+    end else begin
+      rx_done   <= rx_valid_o && rx_ready_i && rx_word_o.last;
+      err       <= rx_status_o.err;
+      rx_len    <= rx_status_o.len;
+      tx_done   <= result_valid;
+      tx_result <= result;
+    end
+  end
 
   always_comb begin
     step = '0;
     if (rx_done) begin
       if (err == '0) begin
         step[MAC_CNT_RX_FRAMES] = 32'd1;
-        step[MAC_CNT_RX_BYTES]  = 32'(rx_status_o.len);
+        step[MAC_CNT_RX_BYTES]  = 32'(rx_len);
       end else if (err.overflow) begin
         step[MAC_CNT_OVERFLOW] = 32'd1;
       end else if (err.rx_er) begin
@@ -375,11 +392,11 @@ module lrs_mac
         step[MAC_CNT_FCS] = 32'd1;
       end
     end
-    if (tx_done && result.kind == TX_GOOD) begin
+    if (tx_done && tx_result.kind == TX_GOOD) begin
       step[MAC_CNT_TX_FRAMES] = 32'd1;
-      step[MAC_CNT_TX_BYTES]  = 32'(result.len);
+      step[MAC_CNT_TX_BYTES]  = 32'(tx_result.len);
     end
-    if (tx_done && result.kind == TX_UNDERRUN) begin
+    if (tx_done && tx_result.kind == TX_UNDERRUN) begin
       step[MAC_CNT_UNDERRUN] = 32'd1;
     end
   end
