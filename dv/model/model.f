@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/lrs_model_pkg.sv
