@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Run each mutant of the table on a copy of the tree against its test.
+# A mutant is killed when its test fails at run time; a build error is no kill.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+work=build/mutants
+mkdir -p "$work"
+survivors=0
+while IFS=$'\t' read -r id file line kind old new target; do
+  [[ "$id" == \#* ]] && continue
+  copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv tools Makefile "$copy"/
+  current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+  if [[ "$current" != "$old" ]]; then
+    echo "$id GONE  $file:$line no longer holds the drawn text"
+    survivors=$((survivors + 1))
+    continue
+  fi
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  log="$copy/run.log"
+  make -C "$copy" --no-print-directory SEEDS=1 "$target" > "$log" 2>&1
+  status=$?
+  if [[ $status -eq 0 ]]; then
+    echo "$id SURVIVED  $file:$line ($target)"
+    survivors=$((survivors + 1))
+  elif grep -qE "ERROR|FATAL|FAIL |Assertion|failed|watchdog" "$log" \
+       && ! grep -qE "^%Error|error: |syntax error" "$log"; then
+    echo "$id killed  $file:$line ($target)"
+  else
+    echo "$id NO BUILD  $file:$line, see $log"
+    survivors=$((survivors + 1))
+  fi
+done < "$table"
+echo "mutants not killed: $survivors"
+[[ $survivors -eq 0 ]]
