@@ -74,7 +74,10 @@ module lrs_mac_tx
   logic [31:0] tstamp_gray_q, tstamp_bin_q, tstamp_q;
 
   assign token_avail = (token_t'(gray2bin(GrayMaxW'(token_gray_i))) != tokens_used_q);
-  assign start = (state_q == TX_IDLE) && token_avail && !drop_q && !fifo_held_i;
+  // A waiting frame starts in the last gap cycle, so back-to-back frames keep exactly 48 idle
+  // clocks between them.
+  assign start = ((state_q == TX_IDLE) || (state_q == TX_GAP && gap_q == GapLast)) && token_avail
+      && !drop_q && !fifo_held_i;
   assign active = (state_q == TX_PREAMBLE) || (state_q == TX_DATA) || (state_q == TX_PAD)
       || (state_q == TX_FCS);
   assign byte_end = active && (dibit_q == 2'd3);
