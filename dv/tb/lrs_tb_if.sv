@@ -36,19 +36,25 @@ interface lrs_rmii_if;
     logic       crs_dv_next;
     logic [1:0] rxd_next;
     logic       rx_er_next;
-    core.clock_edge($realtime, tx_en, txd, crs_dv_next, rxd_next, rx_er_next);
+    core.clock_edge($realtime, (rst_n === 1'b0) ? 1'b0 : tx_en, txd, crs_dv_next, rxd_next,
+                    rx_er_next);
     crs_dv <= crs_dv_next;
     rxd <= rxd_next;
     rx_er <= rx_er_next;
     link <= core.link;
   end
 
+  // With a random start the switch's registers hold any value until a clock edge has passed in
+  // reset, so the reset checks start one edge after reset is seen low.
+  logic reset_held;
+  always @(posedge ref_clk) reset_held <= (rst_n === 1'b0);
+
   tx_known_a :
   assert property (@(posedge ref_clk) rst_n === 1'b1 |-> !$isunknown({tx_en, txd}))
   else $error("TX_EN or TXD unknown");
 
   tx_reset_a :
-  assert property (@(posedge ref_clk) rst_n === 1'b0 |-> tx_en === 1'b0)
+  assert property (@(posedge ref_clk) rst_n === 1'b0 && reset_held |-> tx_en === 1'b0)
   else $error("TX_EN high in RMII reset");
 endinterface
 
@@ -73,13 +79,18 @@ interface lrs_apb_if (
   assert property (@(posedge clk) psel && penable |-> !$isunknown({pready, pslverr}))
   else $error("PREADY or PSLVERR unknown in an access phase");
 
+  // With a random start the switch's registers hold any value until a clock edge has passed in
+  // reset, so the reset checks start one edge after reset is seen low.
+  logic reset_held;
+  always @(posedge clk) reset_held <= (rst_n === 1'b0);
+
   read_known_a :
   assert property (@(posedge clk) psel && penable && pready && !pwrite && !pslverr
                    |-> !$isunknown(prdata))
   else $error("PRDATA unknown on a completed read");
 
   ready_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> pready !== 1'b1)
+  assert property (@(posedge clk) !rst_n && reset_held |-> pready !== 1'b1)
   else $error("PREADY high in core reset");
 endinterface
 
@@ -98,6 +109,11 @@ interface lrs_axis_if (
   logic        tlast;
   logic [7:0]  tuser;
 
+  // With a random start the switch's registers hold any value until a clock edge has passed in
+  // reset, so the reset checks start one edge after reset is seen low.
+  logic reset_held;
+  always @(posedge clk) reset_held <= (rst_n === 1'b0);
+
   valid_known_a :
   assert property (@(posedge clk) rst_n |-> !$isunknown({tvalid, tready}))
   else $error("TVALID or TREADY unknown");
@@ -112,10 +128,10 @@ interface lrs_axis_if (
   else $error("beat changed or withdrawn before TREADY");
 
   quiet_in_reset_a :
-  assert property (@(posedge clk) !rst_n && dut_source |-> tvalid !== 1'b1)
+  assert property (@(posedge clk) !rst_n && reset_held && dut_source |-> tvalid !== 1'b1)
   else $error("TVALID high in core reset");
 
   closed_in_reset_a :
-  assert property (@(posedge clk) !rst_n && !dut_source |-> tready !== 1'b1)
+  assert property (@(posedge clk) !rst_n && reset_held && !dut_source |-> tready !== 1'b1)
   else $error("TREADY high in core reset");
 endinterface

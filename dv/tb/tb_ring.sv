@@ -28,7 +28,12 @@ module tb_ring;
   longint unsigned             cycles;
   longint unsigned             max_cycles;
 
+  // Power-on reset falls just after time zero, so the asynchronous resets see an edge and clear
+  // the registers at once, also when they start from random values.
   initial begin
+    rst_n = '1;
+    rmii_rst_n = '1;
+    #0.1;
     rst_n = '0;
     rmii_rst_n = '0;
   end

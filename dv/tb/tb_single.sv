@@ -34,7 +34,12 @@ module tb_single;
     end
   end
 
+  // Power-on reset falls just after time zero, so the asynchronous resets see an edge and clear
+  // the registers at once, also when they start from random values.
   initial begin
+    rst_n = 1'b1;
+    rmii_rst_n = '1;
+    #0.1;
     rst_n = 1'b0;
     rmii_rst_n = '0;
   end
