@@ -136,7 +136,7 @@ While the logic behind a port is in reset, that port accepts no transfer. ``prea
    * - ``rst_ni``
      - All core state returns to its reset value: registers, counters, FDB (all entries invalid), queues and free list (all 512 cells free). The RMII halves are held idle: ``rmii_tx_en_o`` is low, and the receiver discards until the next SFD that starts after the core is out of reset. A frame in transmission when the core reset arrives is ended at once with the complemented FCS, so the link partner drops it as aborted.
 
-After any reset ends, the first APB access is served normally, the first ``s_axis`` beat is accepted once ``s_axis_tready_o`` is high, and a frame whose SFD arrives after the release is received.
+After any reset ends, the first APB access is served normally, and the first ``s_axis`` beat is accepted once ``s_axis_tready_o`` is high. After an RMII reset the receiver waits for ``rmii_crs_dv_i`` to be low before it looks for a frame, so a frame whose carrier rises at the first reference clock edge after ``rmii_rst_ni`` rises is dropped without being counted, while a frame whose carrier rises three or more edges after it is received. After a core reset the receiver takes the first SFD that starts after the core is out of reset.
 
 RMII
 ----
@@ -173,12 +173,12 @@ Frame length below counts from the destination address through the FCS. A good f
      - The received FCS is the complement of the correct FCS (a sender's abort), or the port's RMII domain was reset while the frame was being received
    * - 6
      - Alignment
-     - Bits after the last whole byte and a bad FCS
+     - A whole nibble or more after the last whole byte, and a bad FCS
    * - 7
      - FCS
      - Bad FCS otherwise
 
-Trailing bits after the last whole byte are discarded, so a frame with trailing bits and a correct FCS is good.
+Bits after the last whole byte are discarded, so a frame with trailing bits and a correct FCS is good. An RMII PHY delivers whole nibbles, so a lone dibit at the end of a frame is taken as noise: it is discarded and does not make an alignment error.
 
 Timestamps
 ----------

@@ -144,7 +144,8 @@ package lrs_model_pkg;
     if (wire_len < MinWireBytes) return RX_RUNT;
     if (wire_len > (vlan ? MaxTaggedWireBytes : MaxWireBytes)) return RX_OVERSIZE;
     if (fault.abort_fcs) return RX_ABORTED;
-    if (fault.bad_fcs && fault.trailing_bits != 0) return RX_ALIGN;
+    // A lone dibit that does not complete a nibble is not an alignment error.
+    if (fault.bad_fcs && fault.trailing_bits >= 4) return RX_ALIGN;
     if (fault.bad_fcs) return RX_FCS;
     return RX_GOOD;
   endfunction

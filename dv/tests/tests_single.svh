@@ -675,7 +675,9 @@ task automatic test_core_reset();
   bytes_t first_cpu = cpu_frame(BroadcastMac, CpuMac, 60);
   lrs_frame first_rmii = lrs_frame::build(BroadcastMac, station_mac(2), 80);
   start_test(2_500_000);
+  // A frame in transmission at the core reset ends with the complemented FCS.
   foreach (station[p]) station[p].bad_fcs_allowed = 4;
+  foreach (phy[p]) phy[p].pcap.bad_fcs_allowed = 1;
   env.open_all();
   learn_stations();
 
@@ -731,6 +733,7 @@ task automatic test_rmii_reset();
   lrs_frame first_frame;
   start_test(2_500_000);
   foreach (station[p]) station[p].bad_fcs_allowed = 2;
+  foreach (phy[p]) phy[p].pcap.bad_fcs_allowed = 1;
   env.open_all();
   learn_stations();
 
@@ -755,7 +758,9 @@ task automatic test_rmii_reset();
   @(posedge rmii_ref_clk[1]);
   rmii_rst_n[1] = 1'b1;
   model.rmii_in_reset[1] = 0;
-  void'(env.send(1, first_frame));
+  // A carrier that rises at the first edge after the release is dropped and not counted, so the
+  // model is not told of this frame and the scoreboard flags it if it arrives anywhere.
+  station[1].send(first_frame);
   while (!phy[1].playing) @(posedge rmii_ref_clk[1]);
   phy[1].gap_clocks = MinGapClocks;
   wait_quiet();
@@ -978,8 +983,11 @@ task automatic test_ring_queue_limit();
   end_test();
 endtask
 
+`include "test_linerate.svh"
+
 task automatic run_test(string name);
   case (name)
+    "linerate": test_linerate();
     "smoke": test_smoke();
     "learn_forward": test_learn_forward();
     "flood": test_flood();
