@@ -13,20 +13,25 @@ while IFS=$'\t' read -r id file line kind old new target; do
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy"/
-  current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
-  if [[ "$current" != "$old" ]]; then
+  # Edits above the drawn line move it, so the drawn text is looked for within 40 lines.
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+near = sorted(range(len(lines)), key=lambda k: abs(k + 1 - number))
+hits = [k for k in near if abs(k + 1 - number) <= 40 and lines[k].strip() == old]
+if not hits:
+    sys.exit(1)
+k = hits[0]
+indent = lines[k][: len(lines[k]) - len(lines[k].lstrip())]
+lines[k] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
     echo "$id GONE  $file:$line no longer holds the drawn text"
     survivors=$((survivors + 1))
     continue
   fi
-  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
   log="$copy/run.log"
   make -C "$copy" --no-print-directory SEEDS=1 "$target" > "$log" 2>&1
   status=$?
