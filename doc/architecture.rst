@@ -1,0 +1,116 @@
+Lepel-RSW architecture
+======================
+
+Lepel-RSW is a store-and-forward switch built around one shared cell buffer and one forwarding database. Every frame, whichever port it comes from, is written into 128-byte cells as it arrives, classified and looked up once it has ended, and then read back out by each destination port. This page explains how the units fit together and why the numbers work. The pin-level behaviour is in the interface specification.
+
+Data path
+---------
+
+.. code-block:: text
+
+     RMII 0..3                                                         RMII 0..3
+   -----------> lrs_mac (rx) --+                              +--> lrs_mac (tx) ----------->
+                               |                              |
+   s_axis ----> lrs_cpu_tx ----+--> lrs_ingress x5 --+        +--< lrs_egress x5 ---> m_axis
+                               |        |   |        |        |        |   |
+                               v        |   v        v        |        |   v
+                        lrs_classifier  |  lrs_buf (16384 x 32, 11-way arbiter)
+                          |      |      |                              |
+                          v      +------+--> lrs_qm (free list, chains, reference counts)
+                        lrs_fdb        enqueue ----------------------> lrs_egress queues
+
+A MAC receives a frame in its RMII domain, checks it and passes 32-bit words with an end status (error flags, length, SFD timestamp) through an asynchronous FIFO into the core. The CPU transmit adapter turns ``s_axis`` beats into the same word stream. Each of these five sources has its own ingress writer. The writer holds the first four words until the parser for that source has seen the destination address and EtherType, because the class of the frame (ring control or data) decides whether the first cell may come from the ring-control reserve. From then on it writes words into cells as they arrive and links each new cell to the previous one.
+
+At the end of the frame the writer hands a frame record (head and tail cell, length, status) to the classifier. The classifier serves the sources round robin and sends one lookup-with-learn request per data frame to the FDB, so the decision sees the table as it is after any flush that came before the frame ended. Several requests can be in flight, and responses come back in order. The decision gives a destination mask and a queue. Each egress unit says whether the frame fits under its queue's threshold, the queue manager writes a reference count equal to the number of destinations that accepted, and each accepting egress unit appends the frame to its queue. A frame with no destination left has its chain returned to the free list at once.
+
+Each egress unit picks its next frame by strict priority, walks the cell chain and reads the words back through the buffer arbiter into the MAC transmit FIFO, or into the CPU receive stream for port 4. When the last destination has finished with a frame, its whole chain goes back onto the free list in one write.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Job
+   * - ``lrs_mac`` (x4)
+     - ``rtl/mac``
+     - RMII receive and transmit, FCS, frame checks, timestamps, asynchronous FIFOs, MAC counters
+   * - ``lrs_cpu_tx``
+     - ``rtl/cls``
+     - ``s_axis`` into a source stream, length and keep checks
+   * - ``lrs_ingress`` (x5)
+     - ``rtl/buf``
+     - Header hold, cell writing, chain links, truncation
+   * - ``lrs_classifier``
+     - ``rtl/cls``
+     - Parser per source, ring-control recognition, multicast hash, forwarding decision
+   * - ``lrs_fdb``
+     - ``rtl/fdb``
+     - 2,048-entry table, lookup, learning, software commands, epochs and flush, scrub
+   * - ``lrs_qm``
+     - ``rtl/buf``
+     - Free list with prefetch, next-cell RAM, descriptors, reference counts, release
+   * - ``lrs_buf``
+     - ``rtl/buf``
+     - Cell data RAM behind the 11-way registered round-robin arbiter
+   * - ``lrs_egress`` (x5)
+     - ``rtl/egress``
+     - Queue lists, tail drop, strict-priority scheduler, discard, reader
+   * - ``lrs_regs``
+     - ``rtl/regs``
+     - APB4 register file and switch counters
+   * - ``lrs_timebase``
+     - ``rtl/common``
+     - 32-bit core-cycle count, 1 µs tick, Gray copy for the RMII domains
+
+The ring engine (test frames, loss detection, link reports, topology changes, port-state control) is a planned unit. Its buffer requester slot and its source index are reserved, and until it is fitted ports 0 and 1 take their state from the port-state register.
+
+Memories
+--------
+
+Every RAM sits behind ``lrs_ram_sp``. In simulation it is a behavioural array. For synthesis, an array over 4,096 bits becomes an IHP SG13G2 single-port SRAM macro with ``A_DLY`` tied high, and smaller arrays stay in flops. The macros need 6.4 to 9.4 ns from clock to data at the slow corner against a 15.6 ns period, so the wrapper registers read data before any logic sees it, giving two cycles of read latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Macro
+   * - Cell data
+     - 16384 x 32
+     - 2 x 8192 x 32
+   * - FDB ways
+     - 4 x 512 x 64
+     - 4 x 512 x 64
+   * - Next-cell links
+     - 512 x 9
+     - 512 x 16
+   * - Queue links, per port
+     - 512 x 26
+     - 512 x 32
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Figure
+   * - Buffer bandwidth
+     - 32 bits at 64 MHz is 2.05 Gbps, against 800 Mbps for four ports in and out plus CPU traffic
+   * - Service per buffer requester
+     - at least one access in 11 cycles, where a MAC needs one word in 20.5 cycles
+   * - 64-byte frames at line rate
+     - 148,810 frames/s per port, one every 430 core cycles per port
+   * - FDB requests
+     - under one million per second against 64 million pipeline slots, two set reads each at most
+   * - Ring-control cells
+     - two receptions, two queues of two and one generated frame need 7 of the 8 reserved cells
+
+Clock domains
+-------------
+
+The core runs at 64 MHz. Each RMII port has its own 50 MHz reference clock, which may be up to 100 ppm away from its neighbours. The only crossings are the MAC FIFOs, the Gray-coded time base, the link inputs and the reset indications, each through ``lrs_sync`` or ``lrs_afifo``. A Gray sample is always within one count of the true time, so the difference of two timestamps is within two core cycles.
