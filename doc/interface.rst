@@ -302,6 +302,8 @@ A port may have at most 15 retired epochs in the table. The flush that would ret
 
 Every request goes through one in-order pipeline and gets exactly one response, 4 cycles after it is accepted when nothing stalls. After a core reset the table is cleared in 512 cycles, during which no request is accepted. A lookup whose destination and source hash to different sets reads both sets back to back, and both are judged with the epochs of the lookup, so a learn that crosses a flush writes an epoch that is already dead. A learn that would change nothing writes nothing.
 
+Dynamic entries age. ``RegFdbAgePeriod`` holds the aging period in milliseconds, and 0 turns aging off. At the start of every period the scrub walks all 512 sets once: a live dynamic entry whose age bit is set has it cleared, and one whose age bit is already clear is removed. Every learn of the address, and every software add, sets the age bit again. An idle dynamic entry is therefore removed between one and two periods after its last learn, give or take the time a pass takes (515 cycles on an idle table, up to about 9,200 cycles under full load). A new period value takes effect at the first millisecond at which the running count reaches it, and writing 0 also drops a pass that is due but not started. Static entries never age and are never flushed.
+
 Software commands behave as follows. READ returns a live entry with result OK, else NOT_FOUND. ADD writes the port, static bit, the port's current epoch and the age bit, and returns the entry it wrote. DELETE invalidates the address whatever its state and returns OK if the entry was live, else NOT_FOUND. The entry in the result is zero unless the result is OK.
 
 Where requests meet
@@ -448,6 +450,11 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - WO
      - 
      - [4:0] flush the ports in the mask
+   * - 0x054
+     - ``RegFdbAgePeriod``
+     - RW
+     - 300,000
+     - [19:0] aging period in milliseconds, 0 turns aging off
    * - 0x060
      - ``RegCntLearnFull``
      - RC

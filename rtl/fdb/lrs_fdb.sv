@@ -4,6 +4,8 @@
 // software commands and the scrub walker share one in-order pipeline: issue a set read, wait
 // for the registered read data, compare the four ways, then write back and respond. A read
 // whose set has a write still in flight waits at issue, so operations on one set never overlap.
+// An aging pass of the walker clears the age bit of each live dynamic way, or removes the way
+// when the bit was already clear, and a learn sets the bit again.
 module lrs_fdb
   import lrs_pkg::*;
 (
@@ -21,6 +23,8 @@ module lrs_fdb
     output fdb_cpu_rsp_t cpu_rsp_o,
     input  logic         flush_valid_i,
     input  port_mask_t   flush_mask_i,
+    input  logic         tick_us_i,
+    input  logic [19:0]  age_period_i,
     output port_epochs_t epochs_o,
     output logic         learn_full_o
 );
@@ -49,6 +53,7 @@ module lrs_fdb
     logic      takes_snapshot;
     logic      uses_snapshot;
     logic      last_set;
+    logic      age;
     mac_addr_t da;
     mac_addr_t key;
     port_id_t  port;
@@ -98,7 +103,7 @@ module lrs_fdb
   port_mask_t dead;
   logic scrub_needed;
   logic pass_start, pass_end;
-  logic init_busy, walk_want, walk_urgent, walk_last;
+  logic init_busy, walk_want, walk_urgent, walk_last, walk_aging;
   fdb_set_t walk_set;
 
   // issue
@@ -129,7 +134,7 @@ module lrs_fdb
   // RAM
   logic [FdbWays-1:0] ram_req, ram_we;
   fdb_set_t ram_addr;
-  logic [RamW-1:0] ram_wdata;
+  logic [FdbWays-1:0][RamW-1:0] ram_wdata;
   logic [FdbWays-1:0][RamW-1:0] ram_rdata;
 
   // compare
@@ -137,19 +142,22 @@ module lrs_fdb
   port_epochs_t cmp_epochs;
   port_mask_t cmp_dead;
   way_mask_t live, da_match, key_match, free, stale, free_pick, hit, target;
+  way_mask_t aged, expired;
+  fdb_entry_t [FdbWays-1:0] aged_row;
   fdb_entry_t key_entry, new_entry;
   port_id_t hit_port;
   epoch_t src_epoch;
   logic src_dead;
   way_mask_t write_mask;
   fdb_entry_t write_entry;
+  fdb_entry_t [FdbWays-1:0] write_row;
   logic full;
   fdb_cpu_rsp_t cpu_rsp;
 
   // write back and respond
   way_mask_t s3_we_q;
   fdb_set_t s3_set_q;
-  fdb_entry_t s3_wdata_q;
+  fdb_entry_t [FdbWays-1:0] s3_wdata_q;
   logic s3_pass_end_q;
   logic s3_rsp_valid_q, s3_cpu_done_q, s3_full_q;
   fdb_rsp_t s3_rsp_q;
@@ -171,6 +179,8 @@ module lrs_fdb
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .scrub_needed_i(scrub_needed),
+      .tick_us_i     (tick_us_i),
+      .age_period_i  (age_period_i),
       .issue_i       (grant_walk),
       .pass_end_i    (pass_end),
       .init_busy_o   (init_busy),
@@ -178,6 +188,7 @@ module lrs_fdb
       .urgent_o      (walk_urgent),
       .set_o         (walk_set),
       .last_o        (walk_last),
+      .aging_o       (walk_aging),
       .pass_start_o  (pass_start)
   );
 
@@ -284,6 +295,7 @@ module lrs_fdb
     walk_op.set = walk_set;
     walk_op.may_write = 1'b1;
     walk_op.last_set = walk_last;
+    walk_op.age = walk_aging;
   end
 
   // same-set stall
@@ -365,7 +377,9 @@ module lrs_fdb
   // The reset clear owns every way, a write back owns its ways, and an issued read all four.
   always_comb begin
     ram_addr = issue_op.set;
-    ram_wdata = RamW'(s3_wdata_q);
+    for (int w = 0; w < FdbWays; w++) begin
+      ram_wdata[w] = RamW'(s3_wdata_q[w]);
+    end
     ram_req = issue ? '1 : '0;
     ram_we = '0;
     if (init_busy) begin
@@ -390,7 +404,7 @@ module lrs_fdb
         .req_i  (ram_req[w]),
         .we_i   (ram_we[w]),
         .addr_i (ram_addr),
-        .wdata_i(ram_wdata),
+        .wdata_i(ram_wdata[w]),
         .rdata_o(ram_rdata[w])
     );
   end
@@ -437,6 +451,10 @@ module lrs_fdb
       key_match[w] = row[w].valid && (row[w].mac == s2_op_q.key);
       free[w] = !live[w];
       stale[w] = row[w].valid && !live[w];
+      aged[w] = live[w] && !row[w].is_static && row[w].age;
+      expired[w] = live[w] && !row[w].is_static && !row[w].age;
+      aged_row[w] = row[w];
+      aged_row[w].age = 1'b0;
     end
     hit = da_match & live;
     free_pick = free & ~(free - 1'b1);
@@ -518,9 +536,9 @@ module lrs_fdb
         endcase
       end
 
-      // scrub
+      // scrub and aging
       OP_WALK: begin
-        write_mask  = stale;
+        write_mask  = s2_op_q.age ? (stale | aged | expired) : stale;
         write_entry = '0;
       end
 
@@ -532,6 +550,15 @@ module lrs_fdb
     if (!s2_valid_q) begin
       write_mask = '0;
       full = 1'b0;
+    end
+
+    // Each way has its own macro, so an aging write can clear the age bit in some ways and
+    // remove others in the same cycle.
+    for (int w = 0; w < FdbWays; w++) begin
+      write_row[w] = write_entry;
+      if (s2_op_q.kind == OP_WALK && s2_op_q.age && aged[w]) begin
+        write_row[w] = aged_row[w];
+      end
     end
   end
 
@@ -551,7 +578,7 @@ module lrs_fdb
     end else begin
       s3_we_q <= write_mask;
       s3_set_q <= s2_op_q.set;
-      s3_wdata_q <= write_entry;
+      s3_wdata_q <= write_row;
       s3_pass_end_q <= s2_valid_q && (s2_op_q.kind == OP_WALK) && s2_op_q.last_set;
       s3_rsp_valid_q <= s2_valid_q && (s2_op_q.kind == OP_REQ) && s2_op_q.respond;
       s3_rsp_q.hit <= s2_op_q.lookup && (hit != '0);
@@ -622,12 +649,23 @@ module lrs_fdb
     for (genvar v = w + 1; v < FdbWays; v++) begin : g_pair
       logic valid_w, valid_v;
       mac_addr_t mac_w, mac_v;
-      assign valid_w = write_mask[w] ? write_entry.valid : row[w].valid;
-      assign valid_v = write_mask[v] ? write_entry.valid : row[v].valid;
-      assign mac_w   = write_mask[w] ? write_entry.mac : row[w].mac;
-      assign mac_v   = write_mask[v] ? write_entry.mac : row[v].mac;
+      assign valid_w = write_mask[w] ? write_row[w].valid : row[w].valid;
+      assign valid_v = write_mask[v] ? write_row[v].valid : row[v].valid;
+      assign mac_w   = write_mask[w] ? write_row[w].mac : row[w].mac;
+      assign mac_v   = write_mask[v] ? write_row[v].mac : row[v].mac;
       `LRS_ASSERT(a_unique, s2_valid_q |-> !(valid_w && valid_v && mac_w == mac_v), clk_i, rst_ni)
     end
+  end
+
+  // walker writes
+  // A pass only removes dead ways and, when aging, clears the age bit or removes live dynamic
+  // ways. Static entries are never touched.
+  for (genvar w = 0; w < FdbWays; w++) begin : g_walk
+    `LRS_ASSERT(a_walk_dynamic_only,
+                s2_valid_q && s2_op_q.kind == OP_WALK && write_mask[w] |->
+                    row[w].valid && !row[w].is_static &&
+                    (write_row[w] == '0 || (s2_op_q.age && write_row[w] == aged_row[w])),
+                clk_i, rst_ni)
   end
 
   // responses in order

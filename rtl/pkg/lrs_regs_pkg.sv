@@ -49,6 +49,9 @@ package lrs_regs_pkg;
   localparam reg_addr_t RegFdbCmd = 12'h04C;  // write starts, read gives busy and result
   localparam int unsigned FdbCmdBusy = 31;
   localparam reg_addr_t RegFdbFlush = 12'h050;  // port mask, write only
+  localparam reg_addr_t RegFdbAgePeriod = 12'h054;  // milliseconds, 0 turns aging off
+  localparam int unsigned AgePeriodW = 20;
+  localparam logic [31:0] AgePeriodReset = 32'd300_000;
 
   // global counters
   localparam reg_addr_t RegCntLearnFull = 12'h060;

@@ -31,6 +31,7 @@ module lrs_regs
     input  fdb_cpu_rsp_t                                   fdb_cpu_rsp_i,
     output logic                                           fdb_flush_valid_o,
     output port_mask_t                                     fdb_flush_mask_o,
+    output logic          [           19:0]                fdb_age_period_o,
     input  mac_cnt_t      [NumMacPorts-1:0]                mac_cnt_i,
     output logic          [NumMacPorts-1:0][NumMacCnt-1:0] mac_cnt_clr_o,
     input  logic                                           learn_full_i,
@@ -119,6 +120,7 @@ module lrs_regs
 
   logic flush_valid_q;
   port_mask_t flush_mask_q;
+  logic [AgePeriodW-1:0] age_period_q;
 
   // effective port state
   logic [NumPorts-1:0][1:0] sw_state;
@@ -213,6 +215,7 @@ module lrs_regs
           rdata[1:0] = fdb_res_q;
         end
         RegFdbFlush: write_only = 1'b1;
+        RegFdbAgePeriod: rdata = 32'(age_period_q);
         RegCntLearnFull: rdata = global_cnt_q[CntLearnFull];
         RegCntNoCell: rdata = global_cnt_q[CntNoCell];
         RegCntCpuTxErr: rdata = global_cnt_q[CntCpuTxErr];
@@ -255,6 +258,7 @@ module lrs_regs
       port_state_q <= PortStateReset[StateW-1:0];
       default_prio_q <= '0;
       fdb_mac_q <= '0;
+      age_period_q <= AgePeriodReset[AgePeriodW-1:0];
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned q = 0; q < NumQueues; q++) begin
           thresh_q[p][q] <= ThreshReset[CellCountW-1:0];
@@ -277,6 +281,7 @@ module lrs_regs
           RegDefaultPrio: default_prio_q <= wdata[StateW-1:0];
           RegFdbMacLo: fdb_mac_q[31:0] <= wdata;
           RegFdbMacHi: fdb_mac_q[47:32] <= wdata[15:0];
+          RegFdbAgePeriod: age_period_q <= wdata[AgePeriodW-1:0];
           default: ;
         endcase
       end
@@ -376,6 +381,7 @@ module lrs_regs
 
   assign fdb_flush_valid_o = flush_valid_q;
   assign fdb_flush_mask_o  = flush_mask_q;
+  assign fdb_age_period_o  = age_period_q;
 
   // switch counters
   // Events are registered before they are counted, because tail drops come straight from the

@@ -53,11 +53,11 @@ module lrs_switch
   );
 
   // time base
-  // The binary time and the tick drive the ring engine's timers, which are not fitted yet.
+  // The binary time drives the ring engine's timers, which are not fitted yet.
   // verilator lint_off UNUSEDSIGNAL
   logic [31:0] time_bin;
-  logic        tick_us;
   // verilator lint_on UNUSEDSIGNAL
+  logic        tick_us;
   logic [31:0] time_gray;
 
   lrs_timebase u_timebase (
@@ -284,6 +284,7 @@ module lrs_switch
   logic         fdb_flush_valid;
   port_mask_t   fdb_flush_mask;
   logic         learn_full;
+  logic [19:0]  fdb_age_period;
 
   lrs_fdb u_fdb (
     .clk_i        (clk_i),
@@ -300,6 +301,8 @@ module lrs_switch
     .cpu_rsp_o    (fdb_cpu_rsp),
     .flush_valid_i(fdb_flush_valid),
     .flush_mask_i (fdb_flush_mask),
+    .tick_us_i    (tick_us),
+    .age_period_i (fdb_age_period),
     .epochs_o     (epochs),
     .learn_full_o (learn_full)
   );
@@ -433,6 +436,7 @@ module lrs_switch
     .fdb_cpu_rsp_i    (fdb_cpu_rsp),
     .fdb_flush_valid_o(fdb_flush_valid),
     .fdb_flush_mask_o (fdb_flush_mask),
+    .fdb_age_period_o (fdb_age_period),
     .mac_cnt_i        (mac_cnt),
     .mac_cnt_clr_o    (mac_cnt_clr),
     .learn_full_i     (learn_full),

@@ -6,10 +6,24 @@ module tb_fdb;
   import tb_fdb_pkg::*;
 
   localparam realtime Period = 15.625ns;
-  localparam longint WatchdogCycles = 600_000;
+  localparam longint WatchdogCycles = 1_000_000;
   localparam longint ResponseLimit = 200;
   localparam longint ClearLimit = 520;
   localparam int RandomRequests = 4000;
+
+  // The microsecond tick comes every 4 cycles instead of 64, so an aging period of a few
+  // milliseconds passes in some ten thousand cycles.
+  localparam int TickCycles = 4;
+  localparam longint CyclesPerMs = 1000 * TickCycles;
+  localparam longint TickJitter = 2 * TickCycles + 8;
+
+  // Latest visit of a set after its aging period began, in cycles. With only directed traffic
+  // and no flush in the last pass, a pass takes at most 4 cycles a set (read, write back and
+  // a same-set wait), and it may have to wait for one pass in progress. Under random traffic
+  // the walker may lose 15 slots in a row before it takes one, plus a write back and a
+  // same-set wait, so we allow 20 cycles a set.
+  localparam longint QuietVisitSpan = 2 * 512 * 4;
+  localparam longint LoadedVisitSpan = 2 * 512 * 20;
 
   // Drivers and the monitor update testbench state with blocking assignments on purpose, so
   // each sees the other's changes in order within a time step.
@@ -37,6 +51,8 @@ module tb_fdb;
   fdb_cpu_rsp_t cpu_rsp;
   logic flush_valid;
   port_mask_t flush_mask;
+  logic tick_us;
+  logic [19:0] age_period;
   port_epochs_t epochs;
   logic learn_full;
 
@@ -55,6 +71,8 @@ module tb_fdb;
       .cpu_rsp_o    (cpu_rsp),
       .flush_valid_i(flush_valid),
       .flush_mask_i (flush_mask),
+      .tick_us_i    (tick_us),
+      .age_period_i (age_period),
       .epochs_o     (epochs),
       .learn_full_o (learn_full)
   );
@@ -105,7 +123,10 @@ module tb_fdb;
   counts_t last_counts;
 
   // counts
-  int full_expected, full_seen;
+  int full_expected, full_possible, full_seen;
+  int aged_out, age_bits_clear;
+  int race_order[2];
+  longint pass_begin, pass_min = 1_000_000, pass_max = 0;
   int responses, hits, cpu_done_count, flush_count, stale_learns, stall_cycles, resets;
   int cpu_results[3];
   longint reset_release, clear_cycles;
@@ -149,7 +170,15 @@ module tb_fdb;
       405,
       440,
       445,
-      451
+      451,
+      20,
+      21,
+      22,
+      23,
+      24,
+      25,
+      26,
+      27
   };
 
   function automatic bit directed_set(int set);
@@ -186,6 +215,15 @@ module tb_fdb;
     cpu_req = '0;
     flush_valid = 1'b0;
     flush_mask = '0;
+    tick_us = 1'b0;
+    age_period = '0;
+  end
+
+  // microsecond tick
+  int tick_count = 0;
+  always @(negedge clk) begin
+    tick_us = (tick_count == TickCycles - 1);
+    tick_count = (tick_count == TickCycles - 1) ? 0 : tick_count + 1;
   end
 
   always @(negedge clk) begin
@@ -258,8 +296,10 @@ module tb_fdb;
     if (open.req.learn && at[open.req.src] != model.counts[open.req.src]) stale_learns++;
 
     expected = model.request(open.req.da, open.req.sa, int'(open.req.src), open.req.lookup,
-                             open.req.learn, at, cycle);
-    if (rsp.hit !== expected.hit || (expected.hit && int'(rsp.port) != expected.port)) begin
+                             open.req.learn, at, cycle, rsp.hit);
+    if (expected.hit_maybe && !rsp.hit) aged_out++;
+    if ((!expected.hit_maybe && rsp.hit !== expected.hit) || $isunknown(rsp.hit) ||
+        (rsp.hit && int'(rsp.port) != expected.port)) begin
       fail($sformatf(
            "response %0d for %h: hit %0b port %0d, expected hit %0b port %0d",
            open.id,
@@ -274,12 +314,13 @@ module tb_fdb;
 
     full_before = full_expected;
     if (expected.full) full_expected++;
-    if (full_seen < full_before || full_seen > full_expected) begin
+    if (expected.full || expected.full_maybe) full_possible++;
+    if (full_seen < full_before || full_seen > full_possible) begin
       fail($sformatf(
            "learn_full pulses %0d, expected %0d to %0d at response %0d",
            full_seen,
            full_before,
-           full_expected,
+           full_possible,
            open.id
            ));
     end
@@ -288,7 +329,8 @@ module tb_fdb;
   function automatic bit cpu_matches(cpu_result_t expected, fdb_cpu_rsp_t seen);
     if (int'(seen.res) != expected.res) return 0;
     if (expected.res != 0) return seen.entry == '0;
-    return seen.entry.valid && seen.entry.is_static == expected.is_static && seen.entry.age &&
+    if (expected.age != 2 && 32'(seen.entry.age) != expected.age) return 0;
+    return seen.entry.valid && seen.entry.is_static == expected.is_static &&
         int'(seen.entry.port) == expected.port &&
         32'(seen.entry.epoch) == 32'(expected.count % EpochValues) && seen.entry.mac == expected.mac;
   endfunction
@@ -307,30 +349,30 @@ module tb_fdb;
     cpu_log[open.id] = cpu_rsp;
     if (int'(cpu_rsp.res) < 3) cpu_results[int'(cpu_rsp.res)]++;
 
-    // A command that met a flush in flight may have seen either side of it.
+    if (cpu_rsp.res == FDB_RES_OK && !cpu_rsp.entry.age) age_bits_clear++;
+
+    // A command that met a flush in flight may have seen either side of it, and one that
+    // met an aging visit either side of that.
     matched = 0;
     for (longint k = open.accepted - 1; k <= cycle && !matched; k++) begin
       counts_t at;
-      cpu_result_t expected;
       bit seen_before;
       at = model.counts_at(k);
       seen_before = 0;
       foreach (tried[i]) if (tried[i] == at) seen_before = 1;
       if (!seen_before) begin
+        int views;
         tried.push_back(at);
-        expected = model.command(int'(open.req.cmd), open.req.mac, int'(open.req.port),
-                                 open.req.is_static, at, cycle, 0);
-        if (cpu_matches(expected, cpu_rsp)) begin
-          matched = 1;
-          expected = model.command(
-              int'(open.req.cmd),
-              open.req.mac,
-              int'(open.req.port),
-              open.req.is_static,
-              at,
-              cycle,
-              1
-          );
+        views = model.command_unsure(open.req.mac, at, cycle) ? 2 : 1;
+        for (int view = 0; view < views && !matched; view++) begin
+          cpu_result_t expected;
+          expected = model.command(int'(open.req.cmd), open.req.mac, int'(open.req.port),
+                                   open.req.is_static, at, cycle, 0, view);
+          if (cpu_matches(expected, cpu_rsp)) begin
+            matched = 1;
+            expected = model.command(int'(open.req.cmd), open.req.mac, int'(open.req.port),
+                                     open.req.is_static, at, cycle, 1, view);
+          end
         end
       end
     end
@@ -389,6 +431,16 @@ module tb_fdb;
         fail($sformatf("epochs_o port %0d is %0d, model count %0d", p, epochs[p], model.counts[p]));
     end
   endtask
+
+  // Aging pass lengths, for the log only
+  always @(posedge clk) begin
+    if (rst_n && dut.u_walker.pass_start_o && dut.u_walker.aging_o) pass_begin = cycle;
+    if (rst_n && dut.pass_end && dut.u_walker.aging_q && pass_begin != 0) begin
+      if (cycle - pass_begin < pass_min) pass_min = cycle - pass_begin;
+      if (cycle - pass_begin > pass_max) pass_max = cycle - pass_begin;
+      pass_begin = 0;
+    end
+  end
 
   always @(posedge clk) begin
     cycle++;
@@ -534,6 +586,17 @@ module tb_fdb;
     while (flush_pending.size() > 0) @(posedge clk);
   endtask
 
+  // While learn_half is 0 or 1, sources come from that half of the pool only, so the other
+  // half can age out under traffic.
+  int learn_half = -1;
+
+  function automatic mac_t pick_source();
+    int half;
+    if (learn_half < 0 || $urandom_range(19) == 0) return pick(1);
+    half = pool.size() / 2;
+    return pool[learn_half*half+$urandom_range(half-1)];
+  endfunction
+
   function automatic mac_t pick(bit allow_group);
     if (allow_group && $urandom_range(19) == 0) return random_mac(1);
     return pool[$urandom_range(pool.size()-1)];
@@ -575,9 +638,7 @@ module tb_fdb;
           pick(
               1
           ),
-          pick(
-              1
-          ),
+          pick_source(),
           $urandom_range(
               NumPorts - 1
           ),
@@ -649,6 +710,7 @@ module tb_fdb;
     open_cpus.delete();
     purge_at.delete();
     full_expected = 0;
+    full_possible = 0;
     full_seen = 0;
     last_counts = '0;
     model.clear();
@@ -659,6 +721,7 @@ module tb_fdb;
     @(negedge clk);
     rst_n = 1'b1;
     reset_release = cycle;
+    model.set_period(cycle, int'(age_period), CyclesPerMs, TickJitter);
     clear_measured = 0;
     while (!clear_measured) @(posedge clk);
     if (clear_cycles > ClearLimit) begin
@@ -926,6 +989,190 @@ module tb_fdb;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Aging
+  // ---------------------------------------------------------------------------------------
+
+  task automatic set_age_period(int ms);
+    @(negedge clk);
+    age_period = 20'(ms);
+    model.set_period(cycle, ms, CyclesPerMs, TickJitter);
+  endtask
+
+  task automatic wait_until(longint at);
+    while (cycle < at) @(posedge clk);
+  endtask
+
+  // Response cycle of a learn, when its age bit is set
+  task automatic learn_now(mac_t mac, int port, output longint at);
+    int id;
+    id = send(random_mac(1), mac, port, 0, 1);
+    wait_response(id);
+    at = cycle;
+  endtask
+
+  // Wait until an aging pass is about to read a set.
+  task automatic wait_walker_at(int set, int ahead);
+    int target;
+    target = set - ahead;
+    while (!(dut.u_walker.active_q && dut.u_walker.aging_q && int'(dut.u_walker.set_q) == target))
+      @(posedge clk);
+  endtask
+
+  // An idle entry stays for at least one period less the pass time and is gone within two
+  // periods and the pass time. A refreshed, a static and an added entry are checked beside it.
+  task automatic step_age_idle();
+    mac_t idle, busy, fixed, added;
+    longint learned, refreshed, keep_until, gone_after;
+    longint period;
+    period = 3 * CyclesPerMs;
+    model.visit_span = QuietVisitSpan;
+    idle  = mac_in_set(20, random_mac(0), 0);
+    busy  = mac_in_set(20, random_mac(0), 0);
+    fixed = mac_in_set(21, random_mac(0), 0);
+    added = mac_in_set(21, random_mac(0), 0);
+    set_age_period(3);
+    expect_command(FDB_CMD_ADD, fixed, 2, 1, FDB_RES_OK, "age, static add");
+    expect_command(FDB_CMD_ADD, added, 2, 0, FDB_RES_OK, "age, dynamic add");
+    learn_now(busy, 3, refreshed);
+    learn_now(idle, 3, learned);
+    keep_until = learned + period - QuietVisitSpan - RefreshSlack - 16;
+    gone_after = learned + 2 * period + QuietVisitSpan + RefreshSlack + 16;
+    while (cycle < gone_after) begin
+      if (cycle - refreshed > period / 2) learn_now(busy, 3, refreshed);
+      expect_lookup(busy, 1, 3, "age, refreshed entry");
+      expect_lookup(fixed, 1, 2, "age, static entry");
+      if (cycle < keep_until) expect_lookup(idle, 1, 3, "age, idle entry too early");
+      else void'(send(idle, random_mac(1), 0, 1, 0));
+      wait_cycles(500);
+    end
+    expect_lookup(idle, 0, 0, "age, idle entry after two periods");
+    expect_lookup(added, 0, 0, "age, added entry after two periods");
+    expect_lookup(fixed, 1, 2, "age, static entry after two periods");
+    expect_command(FDB_CMD_READ, fixed, 0, 0, FDB_RES_OK, "age, static read");
+    if (!cpu_log[cpu_id-1].entry.age) fail("age, static entry lost its age bit");
+    expect_command(FDB_CMD_READ, busy, 0, 0, FDB_RES_OK, "age, refreshed read");
+    wait_idle();
+  endtask
+
+  // Period 0 stops aging. Turning it on again, and changing it, take effect within one
+  // new period.
+  task automatic step_age_off_and_change();
+    mac_t kept, later, quick;
+    longint start, learned;
+    model.visit_span = QuietVisitSpan;
+    kept  = mac_in_set(22, random_mac(0), 0);
+    later = mac_in_set(23, random_mac(0), 0);
+    quick = mac_in_set(23, random_mac(0), 0);
+
+    set_age_period(2);
+    learn_now(kept, 1, learned);
+    set_age_period(0);
+    wait_cycles(int'(QuietVisitSpan));
+    start = cycle;
+    while (cycle < start + 5 * 2 * CyclesPerMs) begin
+      expect_lookup(kept, 1, 1, "age off");
+      wait_cycles(2000);
+    end
+
+    // on again
+    set_age_period(2);
+    start = cycle;
+    wait_until(start + 2 * 2 * CyclesPerMs + QuietVisitSpan + 2 * TickJitter + 32);
+    expect_lookup(kept, 0, 0, "age on again");
+
+    // from a long period to a short one
+    set_age_period(40);
+    learn_now(later, 1, learned);
+    wait_cycles(2 * CyclesPerMs);
+    expect_lookup(later, 1, 1, "age, long period");
+    set_age_period(1);
+    start = cycle;
+    wait_until(start + 2 * CyclesPerMs + QuietVisitSpan + 2 * TickJitter + 32);
+    expect_lookup(later, 0, 0, "age, shortened period");
+
+    // and back to a long one
+    learn_now(quick, 1, learned);
+    set_age_period(40);
+    start = cycle;
+    wait_cycles(6 * CyclesPerMs);
+    expect_lookup(quick, 1, 1, "age, lengthened period");
+    wait_idle();
+  endtask
+
+  // A learn, an add, a delete and a read of one set arrive as an aging pass reaches it, at
+  // offsets on either side of the walker's read. Each entry has already had its age bit
+  // cleared, so the visit removes whatever the requests have not refreshed first.
+  task automatic step_age_race();
+    model.visit_span = QuietVisitSpan;
+    set_age_period(2);
+    for (int offset = -2; offset <= 3; offset++) begin
+      mac_t learned, added, deleted, read;
+      int set;
+      longint at;
+      set = 24 + (offset + 2) % 4;
+      learned = mac_in_set(set, random_mac(0), 0);
+      added   = mac_in_set(set, random_mac(0), 0);
+      deleted = mac_in_set(set, random_mac(0), 0);
+      read    = mac_in_set(set, random_mac(0), 0);
+      learn_now(learned, 2, at);
+      learn_now(added, 2, at);
+      learn_now(deleted, 2, at);
+      learn_now(read, 2, at);
+      wait_idle();
+
+      // one visit clears the age bits
+      wait_walker_at(set, 0);
+      while (dut.u_walker.active_q) @(posedge clk);
+      expect_command(FDB_CMD_READ, read, 0, 0, FDB_RES_OK, "race, age bit cleared");
+      if (cpu_log[cpu_id-1].entry.age) fail("race: age bit still set after a visit");
+
+      // the next visit meets the requests
+      wait_walker_at(set, offset);
+      @(negedge clk);
+      void'(send(random_mac(1), learned, 4, 0, 1));
+      void'(command(FDB_CMD_ADD, added, 4, 0));
+      void'(command(FDB_CMD_DELETE, deleted, 0, 0));
+      void'(command(FDB_CMD_READ, read, 0, 0));
+      wait_idle();
+      expect_lookup(learned, 1, 4, $sformatf("race, learn at offset %0d", offset));
+      expect_lookup(added, 1, 4, $sformatf("race, add at offset %0d", offset));
+      expect_lookup(deleted, 0, 0, $sformatf("race, delete at offset %0d", offset));
+      void'(send(read, random_mac(1), 0, 1, 0));
+
+      // A learn that went first had its age bit cleared by the visit, and one that went
+      // after it wrote a new entry with the bit set.
+      expect_command(FDB_CMD_READ, learned, 0, 0, FDB_RES_OK, "race, learned entry");
+      race_order[cpu_log[cpu_id-1].entry.age]++;
+      wait_idle();
+    end
+    $display("tb_fdb: race, %0d learns before the visit and %0d after", race_order[0],
+             race_order[1]);
+    if (race_order[0] == 0 || race_order[1] == 0) fail("race: the learn never fell on both sides");
+    set_age_period(0);
+    wait_cycles(int'(QuietVisitSpan));
+  endtask
+
+  // Random traffic with a short period. Sources come from one half of the pool, then the
+  // other, so the first half ages out while lookups still ask for it.
+  task automatic step_age_random();
+    int earlier;
+    earlier = aged_out;
+    model.visit_span = LoadedVisitSpan;
+    set_age_period(6);
+    valid_percent = 80;
+    learn_half = 0;
+    random_phase(RandomRequests, 4);
+    learn_half = 1;
+    random_phase(RandomRequests * 2, 4);
+    learn_half = -1;
+    valid_percent = 100;
+    set_age_period(0);
+    wait_cycles(int'(LoadedVisitSpan));
+    model.visit_span = QuietVisitSpan;
+    $display("tb_fdb: random aging with %0d lookups that saw an entry aged out", aged_out - earlier);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------------------
 
@@ -975,9 +1222,16 @@ module tb_fdb;
     wait_ports_alive();
     random_phase(RandomRequests / 4, 2);
 
+    step_age_idle();
+    step_age_off_and_change();
+    step_age_race();
+    wait_ports_alive();
+    step_age_random();
+
     wait_idle();
-    if (full_seen != full_expected) begin
-      fail($sformatf("learn_full pulses %0d, expected %0d", full_seen, full_expected));
+    if (full_seen < full_expected || full_seen > full_possible) begin
+      fail($sformatf(
+           "learn_full pulses %0d, expected %0d to %0d", full_seen, full_expected, full_possible));
     end
     if (model.errors != 0) errors += model.errors;
 
@@ -986,6 +1240,10 @@ module tb_fdb;
     $display("tb_fdb: %0d flushes, %0d learns refused as full, %0d learns across a flush",
              flush_count, full_seen, stale_learns);
     $display("tb_fdb: %0d stall cycles, %0d resets, %0d cycles", stall_cycles, resets, cycle);
+    $display("tb_fdb: %0d lookups missed an aged entry, %0d reads saw a clear age bit", aged_out,
+             age_bits_clear);
+    $display("tb_fdb: aging passes took %0d to %0d cycles", pass_min, pass_max);
+    if (aged_out == 0 || age_bits_clear == 0) fail("aging was never seen in random traffic");
     $display("tb_fdb: %0d to %0d cycles from request to response", latency_min, latency_max);
     if (errors != 0) $fatal(1, "tb_fdb: FAILED with %0d errors", errors);
     $display("tb_fdb: PASSED");

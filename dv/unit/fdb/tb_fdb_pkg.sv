@@ -24,6 +24,30 @@ package tb_fdb_pkg;
   localparam longint QuietWindow = 20000;
   localparam int QuietFlushes = 14;
 
+  // A learn's write lands at most this many cycles after its response, which is when the
+  // model hears of it.
+  localparam longint RefreshSlack = 8;
+
+  // aging state of a dynamic entry
+  typedef enum int {
+    AGE_SET,
+    AGE_CLEAR,
+    AGE_EITHER,
+    AGE_MAYBE_GONE,
+    AGE_GONE
+  } age_state_e;
+
+  // One stretch of constant aging period. The periods begin at phase, phase + step, and so on,
+  // where phase is only known to lie between first_lo and first_hi. Starts up to stop are
+  // possible, and those up to sure_until certainly start an aging pass.
+  typedef struct {
+    longint first_lo;
+    longint first_hi;
+    longint step;
+    longint stop;
+    longint sure_until;
+  } age_regime_t;
+
   typedef logic [47:0] mac_t;
   typedef logic [PortCount-1:0][31:0] counts_t;
 
@@ -37,6 +61,8 @@ package tb_fdb_pkg;
     int     port;
     bit     is_static;
     longint count;      // flush count of its port when written, never wrapped
+    longint refreshed;  // cycle the age bit was last set
+    bit     doubtful;   // may have been refused by a full set
   } entry_t;
 
   // set of an address: XOR of its 9-bit slices from bit 0 up, the top slice three bits wide
@@ -60,8 +86,10 @@ package tb_fdb_pkg;
 
   typedef struct {
     bit hit;
+    bit hit_maybe;
     int port;
     bit full;
+    bit full_maybe;
   } req_result_t;
 
   typedef struct {
@@ -71,6 +99,7 @@ package tb_fdb_pkg;
     int     port;
     longint count;
     mac_t   mac;
+    int     age;        // 0, 1, or 2 for either
   } cpu_result_t;
 
   /* verilator lint_off DECLFILENAME */
@@ -86,6 +115,11 @@ package tb_fdb_pkg;
     longint  burst_start  [PortCount];
     longint  burst_last   [PortCount];
 
+    // aging
+    age_regime_t regimes[$];
+    int          period_ms;
+    longint      visit_span;  // latest visit of a set after its period began
+
     int      errors;
 
     function new();
@@ -94,6 +128,8 @@ package tb_fdb_pkg;
 
     function void clear();
       entries.delete();
+      regimes.delete();
+      period_ms = 0;
       change_cycle.delete();
       change_counts.delete();
       counts = '0;
@@ -208,7 +244,8 @@ package tb_fdb_pkg;
         if (!entries[mac].is_static) begin
           int p;
           p = entries[mac].port;
-          if (entries[mac].count < longint'(oldest[p]) || status(p, cycle) == DEAD) begin
+          if (entries[mac].count < longint'(oldest[p]) || status(p, cycle) == DEAD ||
+              age_state(entries[mac], cycle) == AGE_GONE) begin
             dead_macs.push_back(mac);
           end
         end
@@ -217,12 +254,108 @@ package tb_fdb_pkg;
     endfunction
 
     // ------------------------------------------------------------------------------------
+    // aging
+    // ------------------------------------------------------------------------------------
+
+    // A new period takes effect somewhere between now and one full new period from now, and
+    // a start that falls at the change may or may not run. Turning aging off may also drop a
+    // pass that has not begun.
+    function void set_period(longint cycle, int ms, longint cycles_per_ms, longint jitter);
+      if (regimes.size() > 0 && regimes[$].stop > cycle) begin
+        regimes[$].stop = cycle + jitter;
+        regimes[$].sure_until = (ms == 0) ? cycle - visit_span : cycle - jitter;
+      end
+      if (ms != 0) begin
+        regimes.push_back('{
+            first_lo: cycle - jitter,
+            first_hi: cycle + longint'(ms) * cycles_per_ms + jitter,
+            step: longint'(ms) * cycles_per_ms,
+            stop: 64'h7FFF_FFFF_FFFF_FFFF,
+            sure_until: 64'h7FFF_FFFF_FFFF_FFFF
+        });
+      end
+      period_ms = ms;
+    endfunction
+
+    // starts k >= 0 of one phase in (low, high]
+    function automatic longint starts_in(longint phase, longint step, longint low, longint high);
+      longint first, last;
+      if (high <= low || high < phase) return 0;
+      first = (low < phase) ? 0 : (low - phase) / step + 1;
+      last  = (high - phase) / step;
+      return (last >= first) ? last - first + 1 : 0;
+    endfunction
+
+    // Fewest and most period starts of one regime in (low, high], over every phase it allows.
+    // The count only changes where a start crosses an edge, so those phases are enough.
+    function automatic void regime_starts(age_regime_t r, longint low, longint high, bit sure,
+                                          output longint fewest, output longint most);
+      longint limit, candidates[$];
+      limit = sure ? r.sure_until : r.stop;
+      if (limit < high) high = limit;
+      fewest = 64'h7FFF_FFFF_FFFF_FFFF;
+      most = 0;
+      if (high <= low || high < r.first_lo) begin
+        fewest = 0;
+        return;
+      end
+      candidates.push_back(r.first_lo);
+      candidates.push_back(r.first_hi);
+      for (longint m = 0; r.first_lo + m * r.step <= high + r.step; m++) begin
+        longint edges[4];
+        edges = '{low - m * r.step, low + 1 - m * r.step, high - m * r.step,
+                  high + 1 - m * r.step};
+        foreach (edges[i]) begin
+          if (edges[i] >= r.first_lo && edges[i] <= r.first_hi) candidates.push_back(edges[i]);
+        end
+      end
+      foreach (candidates[i]) begin
+        longint n;
+        n = starts_in(candidates[i], r.step, low, high);
+        if (n < fewest) fewest = n;
+        if (n > most) most = n;
+      end
+    endfunction
+
+    // An entry whose age bit was set at cycle t goes at the second aging visit after t. A
+    // visit comes between the start of its period and visit_span cycles later.
+    function age_state_e age_state(entry_t entry, longint cycle);
+      longint possible, certain;
+      if (entry.is_static) return AGE_SET;
+      possible = 0;
+      certain  = 0;
+      foreach (regimes[i]) begin
+        longint fewest, most;
+        regime_starts(regimes[i], entry.refreshed - RefreshSlack - visit_span, cycle, 0, fewest,
+                      most);
+        possible += most;
+        regime_starts(regimes[i], entry.refreshed + RefreshSlack, cycle - visit_span, 1, fewest,
+                      most);
+        certain += fewest;
+      end
+      if (certain >= 2) return AGE_GONE;
+      if (possible == 0) return AGE_SET;
+      if (possible == 1 && certain == 1) return AGE_CLEAR;
+      if (possible == 1) return AGE_EITHER;
+      return AGE_MAYBE_GONE;
+    endfunction
+
+    // An observation settles an entry that the model was unsure of.
+    function void settle(mac_t mac, bit present);
+      if (!entries.exists(mac)) return;
+      if (present) entries[mac].doubtful = 0;
+      else entries.delete(mac);
+    endfunction
+
+    // ------------------------------------------------------------------------------------
     // entries access
     // ------------------------------------------------------------------------------------
 
-    function bit live(mac_t mac, counts_t at, longint cycle);
+    // 0 not live, 1 live, 2 live or already aged out
+    function int presence(mac_t mac, counts_t at, longint cycle);
       entry_t entry;
       port_status_e state;
+      age_state_e age;
       if (!entries.exists(mac)) return 0;
       entry = entries[mac];
       if (entry.is_static) return 1;
@@ -230,28 +363,69 @@ package tb_fdb_pkg;
       state = status(entry.port, cycle);
       if (state == UNKNOWN)
         error($sformatf("entry %h on port %0d of unknown state", mac, entry.port));
-      return state == ALIVE;
+      if (state != ALIVE) return 0;
+      age = age_state(entry, cycle);
+      if (age == AGE_GONE) return 0;
+      if (age == AGE_MAYBE_GONE || entry.doubtful) return 2;
+      return 1;
     endfunction
 
-    function int live_in_set(int set, mac_t except, counts_t at, longint cycle);
-      int n;
-      n = 0;
+    function bit live(mac_t mac, counts_t at, longint cycle);
+      return presence(mac, at, cycle) == 1;
+    endfunction
+
+    // live entries of a set besides one address, fewest and most
+    function void live_in_set(int set, mac_t except, counts_t at, longint cycle,
+                              output int fewest, output int most);
+      fewest = 0;
+      most   = 0;
       foreach (entries[mac]) begin
-        if (mac != except && set_of(mac) == set && live(mac, at, cycle)) n++;
+        if (mac != except && set_of(mac) == set) begin
+          int state;
+          state = presence(mac, at, cycle);
+          if (state == 1) fewest++;
+          if (state != 0) most++;
+        end
       end
-      return n;
     endfunction
 
+    function int age_bit(mac_t mac, longint cycle);
+      case (age_state(entries[mac], cycle))
+        AGE_SET: return 1;
+        AGE_CLEAR: return 0;
+        default: return 2;
+      endcase
+    endfunction
+
+    function void write_entry(mac_t mac, int port, bit is_static, longint count, longint cycle,
+                              bit doubtful);
+      entries[mac] = '{
+          port: port,
+          is_static: is_static,
+          count: count,
+          refreshed: cycle,
+          doubtful: doubtful
+      };
+    endfunction
+
+    // The lookup reads before the learn writes, so a hit the model was unsure of is settled
+    // by the one seen before the learn is applied.
     function req_result_t request(mac_t da, mac_t sa, int src, bit lookup, bit learn, counts_t at,
-                                  longint cycle);
+                                  longint cycle, bit seen_hit);
       req_result_t result;
-      result.hit  = 0;
+      int da_state;
+      result.hit = 0;
+      result.hit_maybe = 0;
       result.port = 0;
       result.full = 0;
+      result.full_maybe = 0;
 
-      if (lookup && live(da, at, cycle)) begin
-        result.hit  = 1;
+      da_state = lookup ? presence(da, at, cycle) : 0;
+      if (da_state != 0) begin
+        result.hit = (da_state == 1);
+        result.hit_maybe = (da_state == 2);
         result.port = entries[da].port;
+        if (result.hit_maybe) settle(da, seen_hit);
       end
 
       if (learn && !sa[GroupBit]) begin
@@ -267,54 +441,72 @@ package tb_fdb_pkg;
                 ));
         end
         if (state == ALIVE) begin
-          if (live(sa, at, cycle) && entries[sa].is_static) begin
+          int sa_state, fewest, most;
+          sa_state = presence(sa, at, cycle);
+          live_in_set(set_of(sa), sa, at, cycle, fewest, most);
+          if (sa_state == 1 && entries[sa].is_static) begin
             // static entries never learn
-          end else if (live(
-                  sa, at, cycle
-              ) || live_in_set(
-                  set_of(sa), sa, at, cycle
-              ) < WayCount) begin
-            entries[sa] = '{port: src, is_static: 0, count: longint'(at[src])};
-          end else begin
+          end else if (sa_state == 1 || most < WayCount) begin
+            write_entry(sa, src, 0, longint'(at[src]), cycle, 0);
+          end else if (sa_state == 0 && fewest >= WayCount) begin
             result.full = 1;
+          end else begin
+            result.full_maybe = 1;
+            write_entry(sa, src, 0, longint'(at[src]), cycle, 1);
           end
         end
       end
       return result;
     endfunction
 
+    // Where the model is unsure, view 0 takes the uncertain entries as present and view 1
+    // as gone. Applying a view settles the entries to match it.
     function cpu_result_t command(int cmd, mac_t mac, int port, bit is_static, counts_t at,
-                                  longint cycle, bit apply);
+                                  longint cycle, bit apply, int view = 0);
       cpu_result_t result;
-      result = '{res: 1, valid: 0, is_static: 0, port: 0, count: 0, mac: '0};
+      int mac_state;
+      bit unsure;
+      result = '{res: 1, valid: 0, is_static: 0, port: 0, count: 0, mac: '0, age: 0};
+      mac_state = presence(mac, at, cycle);
+      unsure = (mac_state == 2);
+      if (unsure) mac_state = (view == 0) ? 1 : 0;
       case (cmd)
         0: begin
-          if (live(mac, at, cycle)) begin
-            result = '{0, 1, entries[mac].is_static, entries[mac].port, entries[mac].count, mac};
+          if (mac_state == 1) begin
+            result = '{0, 1, entries[mac].is_static, entries[mac].port, entries[mac].count, mac,
+                       age_bit(mac, cycle)};
           end
+          if (apply && unsure) settle(mac, mac_state == 1);
         end
         1: begin
           port_status_e state;
+          int fewest, most;
           state = status(port, cycle);
           if (!is_static && state == UNKNOWN)
             error($sformatf("add on port %0d of unknown state", port));
+          live_in_set(set_of(mac), mac, at, cycle, fewest, most);
           result.res = 2;
-          if ((is_static || state == ALIVE) && live_in_set(
-                  set_of(mac), mac, at, cycle
-              ) < WayCount) begin
-            result = '{0, 1, is_static, port, longint'(at[port]), mac};
-            if (apply)
-              entries[mac] = '{port: port, is_static: is_static, count: longint'(at[port])};
+          if ((is_static || state == ALIVE) && ((view == 0) ? most : fewest) < WayCount) begin
+            result = '{0, 1, is_static, port, longint'(at[port]), mac, 1};
+            if (apply) write_entry(mac, port, is_static, longint'(at[port]), cycle, 0);
           end
         end
         default: begin
-          if (live(mac, at, cycle)) begin
-            result = '{0, 1, entries[mac].is_static, entries[mac].port, entries[mac].count, mac};
+          if (mac_state == 1) begin
+            result = '{0, 1, entries[mac].is_static, entries[mac].port, entries[mac].count, mac,
+                       age_bit(mac, cycle)};
           end
           if (apply) entries.delete(mac);
         end
       endcase
       return result;
+    endfunction
+
+    // Whether any entry the command depends on is uncertain
+    function bit command_unsure(mac_t mac, counts_t at, longint cycle);
+      int fewest, most;
+      live_in_set(set_of(mac), mac, at, cycle, fewest, most);
+      return presence(mac, at, cycle) == 2 || fewest != most;
     endfunction
 
   endclass
