@@ -133,6 +133,7 @@ module tb_mac;
     logic [3:0] trailing_nibble;
     int rx_er_dibit = -1;
     int toggle_nibbles = 0;
+    int toggle_at[$];  // nibbles after the SFD with CRS_DV low on their first dibit
     int pre_zero = 0;
     int pre_bytes = 7;
     int gap = MinGap;
@@ -149,6 +150,8 @@ module tb_mac;
 
   rx_frame rx_send_q[$];
   rx_frame rx_exp_q[$];
+  rx_frame rx_on_wire;
+  int rx_dibit = -1;
   int unsigned rx_ids = 0;
   bit rx_reset_in_carrier = 1'b0;
 
@@ -239,6 +242,7 @@ module tb_mac;
       nibbles = (crs_s.size() - data_start) / 2;
       toggle_from = nibbles - f.toggle_nibbles;
       for (int j = toggle_from; j < nibbles; j++) crs_s[data_start+2*j] = 1'b0;
+      foreach (f.toggle_at[j]) crs_s[data_start+2*f.toggle_at[j]] = 1'b0;
       if (f.rx_er_dibit >= 0) er_s[data_start+f.rx_er_dibit] = 1'b1;
       repeat (f.gap) begin
         crs_s.push_back(1'b0);
@@ -248,8 +252,10 @@ module tb_mac;
 
       rx_exp_q.push_back(f);
       rx_reset_in_carrier = 1'b0;
+      rx_on_wire = f;
       foreach (crs_s[i]) begin
         @(posedge rmii_clk);
+        rx_dibit = i;
         if (!rmii_rst_n && i < data_start + 2 * nibbles) rx_reset_in_carrier = 1'b1;
         // The MAC samples the final SFD dibit at this edge.
         if (i == sfd_index + 1) begin
@@ -383,6 +389,7 @@ module tb_mac;
     int abort_word = -1;
     int starve_word = -1;
     int starve_cycles = 0;
+    int word_gap = -1;  // core cycles before every later word, random when negative
   endclass
 
   tx_frame tx_send_q[$];
@@ -424,7 +431,7 @@ module tb_mac;
         word.last = (f.abort_word < 0) && (w == nwords - 1);
         word.bytes = word.last ? 2'((f.data.size() - 1) % 4) : 2'd3;
         word.tstamp = (w == 0) && f.tstamp;
-        gap = (w == 0) ? 0 : $urandom_range(0, tx_max_gap);
+        gap = (w == 0) ? 0 : (f.word_gap >= 0) ? f.word_gap : $urandom_range(0, tx_max_gap);
         if (w == f.starve_word) gap += f.starve_cycles;
         repeat (gap) begin
           tx_valid = 1'b0;
@@ -454,7 +461,7 @@ module tb_mac;
   // transmit side: PHY monitor
   logic [1:0] tx_dibits[$];
   logic [31:0] edge_time_now = '0, edge_time_prev = '0, tx_sfd_time;
-  int unsigned tx_idle = 1000, tx_gap_min = 1000;
+  int unsigned tx_idle = 1000, tx_gap_min = 1000, tx_load_gap_min = 1000;
   int unsigned tx_checked = 0, tx_aborted = 0, tx_underruns = 0, tx_cut = 0;
   bit tx_cut_window = 1'b0;
 
@@ -548,6 +555,7 @@ module tb_mac;
         fail($sformatf("inter-frame gap of %0d reference clocks", tx_idle));
       end
       if (tx_dibits.size() == 0 && tx_idle < tx_gap_min) tx_gap_min = tx_idle;
+      if (tx_dibits.size() == 0 && tx_idle < tx_load_gap_min) tx_load_gap_min = tx_idle;
       tx_dibits.push_back(txd);
       // start latency, where the MAC had been idle well before the frame was offered
       if (tx_dibits.size() == 1 && tx_idle > MinGap + 100 && tx_token_time > 0.0) begin
@@ -822,6 +830,55 @@ module tb_mac;
     check_counters("after core reset");
   endtask
 
+  // The first transmit frame after a reset trickles in at one word per 150 cycles, so it must not
+  // start before all its words are in the FIFO.
+  task automatic slow_frame_after(string what);
+    tx_frame t;
+    t = make_tx($urandom_range(13, 16));
+    t.word_gap = 150;
+    tx_send_q.push_back(t);
+    wait_idle();
+    if (tx_last_id != t.id) fail($sformatf("slow frame after %s not sent intact", what));
+    check_counters($sformatf("after a slow frame following %s", what));
+  endtask
+
+  // A frame whose preamble meets an RMII reset is discarded up to the end of its carrier. Its tail
+  // toggles CRS_DV and then carries a good frame with preamble and SFD, which must not be received.
+  task automatic discard_test();
+    rx_frame outer, inner;
+    int unsigned head;
+    wait_idle();
+    inner = make_rx($urandom_range(64, 200), FCS_GOOD, 0);
+    outer = make_rx($urandom_range(24, 60), FCS_GOOD, 0);
+    outer.pre_bytes = 7;
+    head = outer.octets.size();
+    repeat (7) outer.octets.push_back(8'h55);
+    outer.octets.push_back(8'hD5);
+    outer.octets = {outer.octets, inner.octets};
+    for (int j = 0; j < 3; j++) outer.toggle_at.push_back(2 * head + j);
+    outer.toggle_nibbles = 4;
+    rx_send_q.push_back(outer);
+    rx_send_q.push_back(random_rx());
+
+    wait (rx_on_wire == outer && rx_dibit >= 4);
+    @(posedge rmii_clk);
+    rmii_rst_n <= 1'b0;
+    repeat (12) @(posedge rmii_clk);
+    rmii_rst_n <= 1'b1;
+    wait (!rmii_down);
+    if (rx_on_wire != outer || rx_dibit >= 4 * (outer.pre_bytes + 1) + 4 * int'(head)) begin
+      fail("RMII reset did not end ahead of the toggling tail");
+    end
+    slow_frame_after("an RMII reset");
+
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_core(20);
+    clear_tb_counters();
+    rst_n <= 1'b1;
+    slow_frame_after("a core reset");
+  endtask
+
   initial begin : main
     int unsigned seed, n_random;
     rx_frame f;
@@ -883,9 +940,14 @@ module tb_mac;
       f.gap = MinGap;
       rx_send_q.push_back(f);
     end
+    tx_load_gap_min = 1000;
     for (int i = 0; i < 20; i++) tx_send_q.push_back(make_tx($urandom_range(60, 200)));
     wait_idle();
     rx_ready_pct = 80;
+    if (tx_load_gap_min != MinGap) begin
+      fail($sformatf("shortest transmit gap under back-to-back load is %0d reference clocks",
+                     tx_load_gap_min));
+    end
 
     phase("error classes and transmit cases");
     send_error_classes();
@@ -920,6 +982,8 @@ module tb_mac;
     rmii_reset_test();
     phase("core reset");
     core_reset_test();
+    phase("discard after an RMII reset, slow transmit starts");
+    discard_test();
 
     for (int i = 0; i < 10; i++) begin
       rx_send_q.push_back(random_rx());
