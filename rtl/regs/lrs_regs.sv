@@ -161,6 +161,8 @@ module lrs_regs
         end
       end
     end else if (thresh_hit) begin
+      // The ring-control queue is bounded by frames, so its threshold is fixed.
+      read_only = (32'(thresh_queue) == 32'(QUEUE_RING));
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned q = 0; q < NumQueues; q++) begin
           if (32'(thresh_port) == p && 32'(thresh_queue) == q) begin
@@ -241,7 +243,8 @@ module lrs_regs
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        thresh_we[p][q] = write_en && thresh_hit && 32'(thresh_port) == p && 32'(thresh_queue) == q;
+        thresh_we[p][q] = write_en && thresh_hit && 32'(thresh_port) == p && 32'(thresh_queue) == q
+                           && q != 32'(QUEUE_RING);
       end
     end
   end
