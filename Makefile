@@ -13,8 +13,8 @@ SLANG ?= slang
 VL_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique
 
-.PHONY: all lint test elab test-unit test-vl test-top test-top-vl clean
-all: lint elab test
+.PHONY: all lint test elab mutants test-unit test-vl test-top test-top-vl clean
+all: lint elab test mutants
 
 # lint: Verilator -Wall and slang on the shipped build, plain and as synthesis reads it
 lint:
@@ -126,6 +126,11 @@ $(BUILD)/vl/tb_%/sim: $(TB_SOURCES)
 	@echo "verilator build tb_$*"
 	@$(VERILATOR) $(VL_FLAGS) --timescale 1ns/1ps --top-module tb_$* $(TB_FILES) $(DPI_SRC) -LDFLAGS -lz \
 	  -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
+
+# one-line faults on copies of the RTL, and the proofs of the equivalent ones
+mutants:
+	dv/mutants/run.sh
+	dv/mutants/equiv/run.sh
 
 clean:
 	rm -rf $(BUILD)

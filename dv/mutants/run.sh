@@ -7,6 +7,12 @@ table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
 survivors=0
+declare -A resolved
+while IFS=$'\t' read -r id outcome reason; do
+  [[ "$id" == \#* || -z "$id" ]] && continue
+  resolved[$id]=$outcome
+done < dv/mutants/resolved.tsv
+
 while IFS=$'\t' read -r id file line kind old new target; do
   [[ "$id" == \#* ]] && continue
   copy="$work/$id"
@@ -35,7 +41,9 @@ PY
   log="$copy/run.log"
   make -C "$copy" --no-print-directory SEEDS=1 "$target" > "$log" 2>&1
   status=$?
-  if [[ $status -eq 0 ]]; then
+  if [[ $status -eq 0 && -n "${resolved[$id]:-}" ]]; then
+    echo "$id survived, ${resolved[$id]} (see dv/mutants/resolved.tsv)"
+  elif [[ $status -eq 0 ]]; then
     echo "$id SURVIVED  $file:$line ($target)"
     survivors=$((survivors + 1))
   elif grep -qE "ERROR|FATAL|FAIL |Assertion|failed|watchdog" "$log" \
