@@ -274,12 +274,12 @@ CPU port
 
 The CPU sends frames on ``s_axis`` without FCS, one beat per 32-bit word, with ``s_axis_tlast_i`` on the last beat. ``s_axis_tkeep_i`` must be 0xF on every beat but the last, where it is 0x1, 0x3, 0x7 or 0xF. ``s_axis_tuser_i`` is sampled on the first beat. A frame of 14 to 1514 bytes (1518 when bytes 12 and 13 are 0x8100) is switched like a received frame, and the transmitting MAC pads it and adds the FCS. A frame that breaks a length or keep rule is dropped and counted in ``RegCntCpuTxErr``. ``s_axis_tready_o`` is low while the switch cannot take a beat, and always while the core is in reset.
 
-Frames for port 4 leave on ``m_axis`` in the same beat format, without FCS, with ``m_axis_tkeep_o`` marking the valid bytes of the last beat. The switch holds a frame's beats until ``m_axis_tready_i`` takes them, so a CPU that holds ``m_axis_tready_i`` low fills port 4's queues, and their thresholds then drop further frames for it.
+Frames for port 4 leave on ``m_axis`` in the same beat format, without FCS, with ``m_axis_tkeep_o`` marking the valid bytes of the last beat. The switch holds a frame's beats until ``m_axis_tready_i`` takes them, so a CPU that holds ``m_axis_tready_i`` low fills port 4's queues, and their thresholds then drop further frames for it. The reset threshold of 96 cells per queue keeps a stalled port from taking the whole buffer, because a data frame can only take cells while more than eight are free and a threshold near the buffer size would never be reached.
 
 Buffer and queues
 -----------------
 
-Frames are stored in 512 cells of 128 bytes. A frame keeps its cells until its last destination has sent or discarded it. Eight cells are held back for ring-control frames: a data frame can take a cell only while more than eight are free. A frame that cannot get a cell is truncated and dropped, and ``RegCntNoCell`` counts it.
+Frames are stored in 512 cells of 128 bytes. A frame keeps its cells until its last destination has sent or discarded it. Eight cells are held back for ring-control frames received on ports 0 and 1 or made by the ring engine: any other frame can take a cell only while more than eight are free. A frame that cannot get a cell is truncated and dropped, and ``RegCntNoCell`` counts it.
 
 Ports 0 and 1 have a ring-control queue and four data queues. Ports 2 to 4 have four data queues. At enqueue, each destination accepts a data frame only if the queue's depth in cells plus the frame's cells stays within the queue's threshold register. A ring-control queue holds at most two frames, of which at most one is a test frame. A refused destination is dropped and counted in that port's tail-drop counter, while the other destinations still get the frame.
 
@@ -483,7 +483,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
    * - 0x100 + 0x20 n + 4 q
      - ``RegThresh`` n, q
      - RW
-     - 504
+     - 96
      - [9:0] tail-drop threshold in cells of queue q of port n (q = 4 is the ring-control queue, read only)
    * - 0x200 + 0x40 n + 4 k
      - ``RegMacCnt`` n, k

@@ -122,7 +122,9 @@ module lrs_classifier
         .ring_o       (ring_fields[s])
     );
 
-    assign class_ring_o[s] = hdr[s].ring_ctrl;
+    // Only the ring ports and the ring engine may draw on the ring-control reserve, so a local
+    // station sending ring-control frames cannot use it up.
+    assign class_ring_o[s] = hdr[s].ring_ctrl && (s < NumRingPorts || s == SrcRing);
   end
 
   // round-robin take

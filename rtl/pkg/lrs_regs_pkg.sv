@@ -70,7 +70,7 @@ package lrs_regs_pkg;
   // tail-drop thresholds in cells, 0x100 + 0x20 * port + 4 * queue
   localparam reg_addr_t RegThreshBase = 12'h100;
   localparam int unsigned ThreshPortStride = 32;
-  localparam logic [31:0] ThreshReset = 32'd504;
+  localparam logic [31:0] ThreshReset = 32'd96;
 
   // MAC counters, 0x200 + 0x40 * port + 4 * counter
   localparam reg_addr_t RegMacCntBase = 12'h200;

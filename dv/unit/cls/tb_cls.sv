@@ -474,8 +474,9 @@ module tb_cls;
       errors++;
     end
     foreach (ring_class[head]) begin
+      // head 17 is a ring-control frame from local port 3, which may not use the reserve
       expect_equal($sformatf("ring class of head %0d", head), ring_class[head],
-                   (head >= 13 && head <= 17));
+                   (head >= 13 && head <= 16));
     end
 
     if (errors == 0) begin
