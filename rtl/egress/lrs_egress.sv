@@ -1,9 +1,10 @@
 // Egress port: queues, scheduler and frame reader
 //
 // The scheduler takes the head of the highest non-empty queue, ring control first and then data
-// queues 3 to 0. A data frame goes to the reader only while the port forwards and the frame's epoch
-// is still the port's epoch, and a ring-control frame only while the port is not disabled. Any
-// other frame is released unsent on the spot, so a dead or flushed port drains its queues at once.
+// queues 3 to 0. A data frame goes to the reader only while the port forwards, its epoch is still
+// the port's epoch and no flush of the port has come since it was queued. A ring-control frame goes
+// only while the port is not disabled. Any other frame is released unsent on the spot, so a dead or
+// flushed port drains its queues at once.
 module lrs_egress
   import lrs_pkg::*;
 #(
@@ -46,6 +47,11 @@ module lrs_egress
   logic                      queues_ready;
   logic      [NumQueues-1:0] queue_busy;
   qentry_t   [NumQueues-1:0] queue_head;
+  logic      [NumQueues-1:0] queue_stale;
+
+  epoch_t                    epoch_q;
+  logic                      epoch_seen_q;
+  logic                      flush;
 
   logic                      pick_valid;
   queue_id_e                 pick_queue;
@@ -53,6 +59,7 @@ module lrs_egress
   // verilator lint_off UNUSEDSIGNAL
   qentry_t                   pick;
   // verilator lint_on UNUSEDSIGNAL
+  logic                      pick_stale;
   logic                      pick_send;
   logic                      deq;
   logic                      job_ready;
@@ -75,22 +82,41 @@ module lrs_egress
       .ready_o     (queues_ready),
       .busy_o      (queue_busy),
       .head_o      (queue_head),
+      .stale_o     (queue_stale),
       .deq_i       (deq),
-      .deq_queue_i (pick_queue)
+      .deq_queue_i (pick_queue),
+      .flush_i     (flush)
   );
 
   assign tail_drop_o = enq_offer_i && !enq_accept_o;
+
+  // flush detect
+  // The epoch wraps after 16 flushes, so a queued frame's epoch alone can look current again. Every
+  // flush steps the epoch by one, and we take any change as a flush of this port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+      epoch_seen_q <= 1'b0;
+    end else begin
+      epoch_q <= epoch_i;
+      epoch_seen_q <= 1'b1;
+    end
+  end
+
+  assign flush = epoch_seen_q && (epoch_i != epoch_q);
 
   // strict priority, ring queue first
   always_comb begin
     pick_valid = 1'b0;
     pick_queue = QUEUE_DATA0;
     pick = queue_head[0];
+    pick_stale = queue_stale[0];
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_busy[q]) begin
         pick_valid = 1'b1;
         pick_queue = queue_id_e'(q);
         pick = queue_head[q];
+        pick_stale = queue_stale[q];
       end
     end
   end
@@ -100,7 +126,7 @@ module lrs_egress
     if (pick_queue == QUEUE_RING) begin
       pick_send = (state_i != PORT_DISABLED);
     end else begin
-      pick_send = (state_i == PORT_FORWARDING) && (pick.epoch == epoch_i);
+      pick_send = (state_i == PORT_FORWARDING) && (pick.epoch == epoch_i) && !pick_stale;
     end
   end
 
@@ -166,6 +192,8 @@ module lrs_egress
   `LRS_ASSERT(WalkGntOnlyWithReq, walk_gnt_i |-> walk_req_o, clk_i, rst_ni)
   `LRS_ASSERT(DiscardHasRoom, discard_o |-> !rel_pending_q && !done_valid, clk_i, rst_ni)
   `LRS_ASSERT(TailDropOnlyOnRefusal, tail_drop_o |-> !enq_commit_i, clk_i, rst_ni)
+  `LRS_ASSERT(EpochSingleStep, flush |-> epoch_i == epoch_q + 1'b1, clk_i, rst_ni)
+  `LRS_ASSERT(RingNeverStale, !queue_stale[QUEUE_RING], clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(StateKnown, {state_i, epoch_i, enq_offer_i, rel_gnt_i}, clk_i, rst_ni)
 
 endmodule

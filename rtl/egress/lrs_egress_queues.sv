@@ -4,6 +4,8 @@
 // and the link RAM entry at the head cell of a frame holds the entry of the frame queued behind it,
 // so an enqueue costs one RAM write at the tail and a dequeue one RAM read at the old head. While
 // that read is in flight the scheduler holds off, because the queue's new head is not yet known.
+// At a flush we mark every data frame then queued as stale by counting them, and since the queues
+// are first in, first out, the stale frames are always the ones at the front.
 module lrs_egress_queues
   import lrs_pkg::*;
 #(
@@ -21,8 +23,10 @@ module lrs_egress_queues
     output logic                          ready_o,
     output logic          [NumQueues-1:0] busy_o,
     output qentry_t       [NumQueues-1:0] head_o,
+    output logic          [NumQueues-1:0] stale_o,
     input  logic                          deq_i,
-    input  queue_id_e                     deq_queue_i
+    input  queue_id_e                     deq_queue_i,
+    input  logic                          flush_i
 );
 
   `include "lrs_assert.svh"
@@ -35,6 +39,7 @@ module lrs_egress_queues
   localparam int unsigned RingFramesW = $clog2(RingQueueFrames + 1);
   localparam int unsigned SumW = $bits(cell_count_t) + 1;
   localparam int unsigned LinkLatency = 2;
+  localparam int unsigned FramesW = $clog2(NumCells + 1);
 
   typedef struct packed {
     qentry_t      entry;
@@ -70,6 +75,10 @@ module lrs_egress_queues
   cell_t                         enq_tail;
   cell_t                         deq_head;
   logic        [LinkLatency-1:0] fetch_pipe_q;
+
+  logic        [NumDataQueues-1:0][FramesW-1:0] frames_q;
+  logic        [NumDataQueues-1:0][FramesW-1:0] stale_q;
+  logic        [NumDataQueues-1:0][FramesW-1:0] stale_now;
 
   // entry as held by the port
   always_comb begin
@@ -201,6 +210,17 @@ module lrs_egress_queues
     end
   end
 
+  // stale frames
+  // A frame committed in the flush cycle is left out, because its entry already carries the epoch
+  // of its lookup and the epoch check judges it. The head frame counts as stale in that cycle.
+  always_comb begin
+    stale_o = '0;
+    for (int q = 0; q < NumDataQueues; q++) begin
+      stale_now[q] = flush_i ? frames_q[q] : stale_q[q];
+      stale_o[q] = (stale_now[q] != '0);
+    end
+  end
+
   // lists
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,6 +229,8 @@ module lrs_egress_queues
       head_q <= '0;
       ring_frames_q <= '0;
       ring_test_q <= 1'b0;
+      frames_q <= '0;
+      stale_q <= '0;
     end else begin
       depth_q <= depth_d;
 
@@ -222,6 +244,12 @@ module lrs_egress_queues
             head_q[q] <= enq_link;
           end
         end
+      end
+
+      for (int q = 0; q < NumDataQueues; q++) begin
+        frames_q[q] <= frames_q[q] + FramesW'(enq_commit_i && enq_sel[q])
+            - FramesW'(deq_i && deq_sel[q]);
+        stale_q[q] <= stale_now[q] - FramesW'(deq_i && deq_sel[q] && (stale_now[q] != '0));
       end
 
       if (HasRing) begin
@@ -259,6 +287,11 @@ module lrs_egress_queues
   end
   `LRS_ASSERT(RingFramesMatchDepth, (ring_frames_q == '0) == (depth_q[RingQueue] == '0), clk_i,
               rst_ni)
+  for (genvar q = 0; q < NumDataQueues; q++) begin : gen_data_checks
+    `LRS_ASSERT(StaleWithinFrames, stale_q[q] <= frames_q[q], clk_i, rst_ni)
+    `LRS_ASSERT(FramesMatchDepth, (frames_q[q] == '0) == (depth_q[q] == '0), clk_i, rst_ni)
+    `LRS_ASSERT(FramesWithinCells, frames_q[q] <= FramesW'(depth_q[q]), clk_i, rst_ni)
+  end
   `LRS_ASSERT(StrictPriority, deq_i |-> ((busy_o >> (int'(deq_queue_i) + 1)) == '0), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(ControlKnown, {enq_commit_i, deq_i}, clk_i, rst_ni)
 

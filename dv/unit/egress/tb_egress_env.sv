@@ -13,6 +13,7 @@ module tb_egress_env
   localparam bit HasRing = (Port < NumRingPorts);
   localparam int unsigned StallCycles = 20000;
   localparam int unsigned PaceCycles = 20;
+  localparam int BurstLengths[5] = '{16, 17, 32, 40, 23};
 
   // DUT ports
   logic                 rst_n;
@@ -110,8 +111,16 @@ module tb_egress_env
   int              ring_percent;
   int              max_len;
   bit              state_wander;
-  bit              epoch_wander;
+  int              flush_rate;  // per 10,000 cycles
+  int              burst_left;
+  int              burst_spacing;
+  int              burst_due;
   int              slow_walk_percent;
+
+  // flushes of this port since time zero, kept apart from the 4-bit epoch
+  int              flushes;
+  bit              flush_now;
+  int              burst_run;
 
   // tallies
   int              errors;
@@ -124,6 +133,15 @@ module tb_egress_env
   int              n_discard;
   int              n_stale;
   int              n_stale_lookup;
+  int              n_flushes;
+  int              n_flush_queued;
+  int              n_flush_enq;
+  int              n_flush_deq;
+  int              n_flush_enq_deq;
+  int              n_flush_reading;
+  int              n_flush_enq_stale;
+  int              n_long_burst;
+  int              n_wrap_discard;
   int              n_ring_sent_blocking;
   int              n_ring_discard;
   int              n_multi_cell;
@@ -164,6 +182,22 @@ module tb_egress_env
           && !(e.ring_test && ring_tests() != 0);
       default: return 0;
     endcase
+  endfunction
+
+  function automatic int data_frames();
+    int n = 0;
+    for (int q = 0; q < NumDataQueues; q++) n += queues[q].size();
+    return n;
+  endfunction
+
+  // A flush steps the epoch by one, as the database does.
+  function automatic void flush_port();
+    epoch = epoch + 1'b1;
+    flushes++;
+    flush_now = 1;
+    n_flushes++;
+    if (data_frames() != 0) n_flush_queued++;
+    if (sent.size() != 0 && sent[0].queue != QUEUE_RING) n_flush_reading++;
   endfunction
 
   function automatic bit work_pending();
@@ -226,8 +260,13 @@ module tb_egress_env
       if (f.len > max_len) f.len = max_len;
     end
     f.tstamp = ($urandom_range(3) == 0);
-    f.epoch = ($urandom_range(99) < stale_percent) ? epoch - epoch_t'(1 + $urandom_range(2)) :
-        epoch;
+    // Looked up 1 to 15 flushes ago. The entry carries only 4 bits of epoch, so a lookup 16 or
+    // more flushes before its enqueue cannot be told apart at the port.
+    f.lookup_flushes = flushes;
+    if ($urandom_range(99) < stale_percent || (flush_now && $urandom_range(1))) begin
+      f.lookup_flushes = flushes - 1 - (flush_now ? 0 : $urandom_range(14));
+    end
+    f.epoch = epoch - epoch_t'(flushes - f.lookup_flushes);
     f.ncells = (f.len + CellBytes - 1) / CellBytes;
     if (free_cells.size() < f.ncells) return null;
     for (int i = 0; i < f.ncells; i++) begin
@@ -342,7 +381,21 @@ module tb_egress_env
         default: state = PORT_FORWARDING;
       endcase
     end
-    if (epoch_wander && $urandom_range(2999) == 0) epoch = epoch + 1'b1;
+    // flushes, in bursts or at random
+    flush_now = 0;
+    if (burst_left > 0 && cycle >= burst_due) begin
+      flush_port();
+      burst_left--;
+      burst_due = cycle + burst_spacing;
+    end else if ($urandom_range(9999) < flush_rate) begin
+      flush_port();
+    end
+    if (flush_now) begin
+      burst_run = (data_frames() != 0) ? burst_run + 1 : 0;
+      if (burst_run == 17) n_long_burst++;
+    end else if (burst_left == 0) begin
+      burst_run = 0;
+    end
 
     // enqueue offer, or unrelated values that must not matter
     offered   = null;
@@ -406,6 +459,12 @@ module tb_egress_env
     int      top;
     bit      send;
 
+    for (int q = 0; q < NumDataQueues; q++) begin
+      if (int'(dut.u_queues.frames_q[q]) != queues[q].size()) begin
+        fail($sformatf("queue %0d holds %0d frames, expected %0d", q, dut.u_queues.frames_q[q],
+                       queues[q].size()));
+      end
+    end
     foreach (queues[q]) begin
       if (int'(dut.u_queues.depth_q[q]) != depth_of(q)) begin
         fail($sformatf("queue %0d depth %0d, expected %0d", q, dut.u_queues.depth_q[q], depth_of(q)
@@ -431,7 +490,7 @@ module tb_egress_env
                ));
         end
         if (top == int'(QUEUE_RING)) send = (state != PORT_DISABLED);
-        else send = (state == PORT_FORWARDING) && (f.epoch == epoch);
+        else send = (state == PORT_FORWARDING) && (f.lookup_flushes == flushes);
         if (discard !== !send)
           fail($sformatf("frame %0d discard %0b, expected %0b", f.id, discard, !send));
         if (send) begin
@@ -443,12 +502,18 @@ module tb_egress_env
           if (top == int'(QUEUE_RING)) n_ring_discard++;
           if (top != int'(QUEUE_RING) && state == PORT_FORWARDING) n_stale++;
           if (top != int'(QUEUE_RING) && f.stale_at_enqueue) n_stale_lookup++;
+          if (top != int'(QUEUE_RING) && state == PORT_FORWARDING && f.epoch == epoch) begin
+            n_wrap_discard++;
+          end
         end
         last_progress = cycle;
       end
     end else if (discard !== 1'b0) begin
       fail("discard without a dequeue");
     end
+
+    if (flush_now && dut.deq && top != int'(QUEUE_RING)) n_flush_deq++;
+    if (flush_now && dut.deq && enq_commit) n_flush_enq_deq++;
 
     // enqueue
     if (enq_accept !== model_accept_now) begin
@@ -464,8 +529,10 @@ module tb_egress_env
     if (offered != null) begin
       if (enq_commit) begin
         queues[offered.queue].push_back(offered);
-        offered.stale_at_enqueue = (offered.epoch != epoch);
+        offered.stale_at_enqueue = (offered.lookup_flushes != flushes);
         n_enq++;
+        if (flush_now) n_flush_enq++;
+        if (flush_now && offered.stale_at_enqueue) n_flush_enq_stale++;
         if (since_reset == 1) n_reset_accesses++;
       end else begin
         free_frame(offered);
@@ -593,18 +660,24 @@ module tb_egress_env
     ring_percent = 0;
     max_len = MaxTaggedWireBytes - FcsBytes;
     state_wander = 0;
-    epoch_wander = 0;
+    flush_rate = 0;
+    burst_left = 0;
+    burst_spacing = 1;
+    burst_due = 0;
+    burst_run = 0;
+    flushes = 0;
+    flush_now = 0;
     slow_walk_percent = 0;
     repeat (4) @(negedge clk_i);
     reset_req = 0;
 
-    // mixed traffic with wandering state and epoch
+    // mixed traffic with wandering state and flushes
     randomize_thresholds(4, 48);
     enq_percent   = 8;
     stale_percent = 15;
     ring_percent  = 20;
     state_wander  = 1;
-    epoch_wander  = 1;
+    flush_rate    = 4;
     repeat (30000) @(negedge clk_i);
 
     // reset in mid-traffic, with an offer in the first cycle after it
@@ -615,7 +688,7 @@ module tb_egress_env
 
     // blocked then disabled: data and then ring frames go unsent
     state_wander = 0;
-    epoch_wander = 0;
+    flush_rate = 0;
     tx_mode = TX_HOLD;
     state = PORT_BLOCKING;
     ring_percent = 40;
@@ -634,11 +707,33 @@ module tb_egress_env
     ring_percent = 10;
     enq_percent = 20;
     repeat (1000) @(negedge clk_i);
-    epoch = epoch + 1'b1;
+    burst_left = 1;
     repeat (1000) @(negedge clk_i);
     tx_mode = TX_RANDOM;
     tx_percent = 30;
     wait_drained(200000);
+
+    // flush bursts with frames queued, past the epoch wrap, and then flushes while draining
+    foreach (BurstLengths[i]) begin
+      tx_mode = TX_HOLD;
+      stale_percent = 10;
+      ring_percent = (i % 2 == 0) ? 10 : 0;
+      enq_percent = 25;
+      randomize_thresholds(60, 160);
+      repeat (300) @(negedge clk_i);
+      burst_spacing = 1 + i % 2;
+      burst_due = cycle + 1;
+      burst_left = BurstLengths[i];
+      wait (burst_left == 0);
+      repeat (400) @(negedge clk_i);
+      tx_mode = TX_RANDOM;
+      tx_percent = 40;
+      enq_percent = 20;
+      flush_rate = 200;
+      repeat (3000) @(negedge clk_i);
+      flush_rate = 0;
+      wait_drained(200000);
+    end
 
     // paced consumer at line rate
     tx_mode = TX_PACED;
@@ -670,6 +765,14 @@ module tb_egress_env
     require("frame discarded", n_discard);
     require("stale epoch discard", n_stale);
     require("discard of a frame looked up before a flush", n_stale_lookup);
+    require("flush with data frames queued", n_flush_queued);
+    require("flush and enqueue in one cycle", n_flush_enq);
+    require("flush and data dequeue in one cycle", n_flush_deq);
+    require("flush, enqueue and dequeue in one cycle", n_flush_enq_deq);
+    require("flush while a data frame is read out", n_flush_reading);
+    require("frame looked up before a flush and enqueued in its cycle", n_flush_enq_stale);
+    require("more than 16 flushes in a row with frames queued", n_long_burst);
+    require("discard of a frame whose epoch has wrapped", n_wrap_discard);
     require("tail drop", n_drop);
     require("ring frame refused", n_ring_refused);
     require("multi-cell frame", n_multi_cell);
@@ -685,6 +788,10 @@ module tb_egress_env
     end
     $display("port %0d: %0d enqueued, %0d refused (%0d ring), %0d sent, %0d discarded (%0d stale)",
              Port, n_enq, n_drop, n_ring_refused, n_sent, n_discard, n_stale);
+    $display("port %0d: %0d flushes, %0d with frames queued, %0d wrapped discards", Port,
+             n_flushes, n_flush_queued, n_wrap_discard);
+    $display("port %0d: flush cycles with %0d enqueues, %0d dequeues, %0d both, %0d reads", Port,
+             n_flush_enq, n_flush_deq, n_flush_enq_deq, n_flush_reading);
     $display("port %0d: %0d released, %0d paced words, %0d multi-cell, %0d errors", Port,
              n_releases, n_paced_words, n_multi_cell, errors);
     $display("port %0d: corners %0d walk same cycle, %0d link waits, %0d pointer waits", Port,

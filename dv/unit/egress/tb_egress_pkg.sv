@@ -12,6 +12,7 @@ package tb_egress_pkg;
     bit               ring_test;
     bit               tstamp;
     epoch_t           epoch;
+    int               lookup_flushes;
     bit               stale_at_enqueue;
     logic      [31:0] words            [$];
 
