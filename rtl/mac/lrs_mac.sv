@@ -2,7 +2,8 @@
 // The receive and transmit engines run on the port's reference clock and talk to the core through
 // asynchronous FIFOs. On the core side we hold the status and timestamp entries of a received
 // frame until its last word goes out, pass start tokens for transmit frames to the RMII side, and
-// keep the port counters.
+// keep the port counters. Frames that the receive engine drops for lack of FIFO room reach us only
+// as a count, which goes to the overflow counter.
 module lrs_mac
   import lrs_pkg::*;
   import lrs_mac_pkg::*;
@@ -92,6 +93,7 @@ module lrs_mac
   logic rx_out_valid, rx_out_ready, rx_out_held;
   rx_entry_t rx_out_entry;
   logic [RxFreeW-1:0] unused_rx_count;
+  rx_drop_t rx_drop_gray;
 
   lrs_mac_rx #(
       .FifoDepth   (RxFifoDepth),
@@ -107,7 +109,8 @@ module lrs_mac
       .fifo_ready_i(rx_in_ready),
       .fifo_entry_o(rx_in_entry),
       .fifo_free_i (rx_in_free),
-      .fifo_held_i (rx_in_held)
+      .fifo_held_i (rx_in_held),
+      .drop_gray_o (rx_drop_gray)
   );
 
   lrs_afifo #(
@@ -190,6 +193,36 @@ module lrs_mac
   assign rx_valid_o  = rx_valid_q;
   assign rx_word_o   = rx_word_q;
   assign rx_status_o = rx_status_q;
+
+  // receive drops
+  // The count takes as many stages as the FIFO pointers, so the clear by an RMII reset arrives
+  // while the FIFO is still held here. While held we follow the count without adding, which also
+  // covers the core-side restart after a core reset. Drops are several reference clocks apart, so
+  // outside the held state every change is a single Gray step.
+  rx_drop_t rx_drop_core, rx_drop_seen_q;
+  logic rx_drop, rx_drop_q;
+
+  lrs_sync #(
+      .Width (RxDropW),
+      .Stages(3)
+  ) u_drop_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (rx_drop_gray),
+      .q_o   (rx_drop_core)
+  );
+
+  assign rx_drop = !rx_out_held && (rx_drop_core != rx_drop_seen_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_drop_seen_q <= '0;
+      rx_drop_q <= 1'b0;
+    end else begin
+      rx_drop_seen_q <= rx_drop_core;
+      rx_drop_q <= rx_drop;
+    end
+  end
 
   // transmit start tokens
   logic tx_push, tx_end, tx_in_held, token_issue, token_sent_q;
@@ -346,7 +379,7 @@ module lrs_mac
   // Each bad frame goes to exactly one error counter, the first of its errors in this order.
   logic rx_done, tx_done;
   rx_err_t err;
-  logic [NumMacCnt-1:0][31:0] step;
+  logic [NumMacCnt-1:0][31:0] step, increment;
   mac_cnt_t cnt_q;
 
   // Frame ends are registered before they are counted, to keep the ingress handshake off the
@@ -401,13 +434,19 @@ module lrs_mac
     end
   end
 
+  // frames dropped at the SFD, which can coincide with an overflowed frame end
+  always_comb begin
+    increment = step;
+    increment[MAC_CNT_OVERFLOW] = step[MAC_CNT_OVERFLOW] + 32'(rx_drop_q);
+  end
+
   // A clear and an increment in one cycle leave the increment counted.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_q <= '0;
     end else begin
       for (int unsigned k = 0; k < NumMacCnt; k++) begin
-        cnt_q[k] <= cnt_clr_i[k] ? step[k] : sat_inc(cnt_q[k], step[k]);
+        cnt_q[k] <= cnt_clr_i[k] ? increment[k] : sat_inc(cnt_q[k], increment[k]);
       end
     end
   end
@@ -431,6 +470,7 @@ module lrs_mac
                                                  step[MAC_CNT_RX_ER], step[MAC_CNT_ABORTED],
                                                  step[MAC_CNT_OVERFLOW]}), clk_i, rst_ni)
   `LRS_ASSERT(NoPushWhileDown, tx_in_held |-> !tx_push, clk_i, rst_ni)
+  `LRS_ASSERT(DropOneStep, rx_drop |-> $onehot(rx_drop_core ^ rx_drop_seen_q), clk_i, rst_ni)
   `LRS_ASSERT(SkipEndsAtFrameEnd, tx_skip_q && !tx_in_held && tx_accept && tx_end |=> !tx_skip_q,
               clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(HandshakeKnown, {rx_valid_o, rx_ready_i, tx_valid_i, tx_ready_o}, clk_i, rst_ni)

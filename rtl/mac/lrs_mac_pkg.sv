@@ -26,6 +26,11 @@ package lrs_mac_pkg;
   // receive entries that one frame needs after its data words
   localparam int unsigned RxEndEntries = 3;
 
+  // frames dropped at the SFD for lack of FIFO room cross to the core as a Gray count
+  localparam int unsigned RxDropW = 2;
+
+  typedef logic [RxDropW-1:0] rx_drop_t;
+
   // transmit results, one per frame that was started
   typedef enum logic [1:0] {
     TX_GOOD     = 2'd0,

@@ -2,7 +2,8 @@
 // We hunt for the SFD, pair dibits into nibbles and nibbles into bytes, and run the FCS over every
 // whole byte. Each byte is held back four places, so the FCS never reaches the core, and the rest
 // are packed into words for the receive FIFO. After the frame the status, the SFD timestamp and
-// the last word follow, and the FIFO always keeps room for those three entries.
+// the last word follow, and the FIFO always keeps room for those three entries. A frame that finds
+// no room for a data word and those entries at its SFD is dropped here and only counted.
 module lrs_mac_rx
   import lrs_pkg::*;
   import lrs_mac_pkg::*;
@@ -21,7 +22,8 @@ module lrs_mac_rx
     input  logic                  fifo_ready_i,
     output rx_entry_t             fifo_entry_o,
     input  logic      [FreeW-1:0] fifo_free_i,
-    input  logic                  fifo_held_i
+    input  logic                  fifo_held_i,
+    output rx_drop_t              drop_gray_o
 );
 
   import lrs_crc_pkg::*;
@@ -75,6 +77,9 @@ module lrs_mac_rx
 
   logic [31:0] tstamp_gray_q, tstamp_bin_q, tstamp_q;
 
+  logic drop;
+  rx_drop_t drop_cnt_q, drop_next, drop_gray_q;
+
   rx_err_t err;
   frame_len_t len;
   rx_status_word_t status_word;
@@ -120,7 +125,7 @@ module lrs_mac_rx
         if (!crs_q) begin
           state_d = RX_HUNT;
         end else if (sfd) begin
-          state_d = fifo_held_i ? RX_DISCARD : RX_FRAME;
+          state_d = (fifo_held_i || !room) ? RX_DISCARD : RX_FRAME;
         end else if (rxd_q != 2'b01) begin
           state_d = RX_DISCARD;
         end
@@ -202,7 +207,7 @@ module lrs_mac_rx
       crc_q <= CrcInit;
       tag_hi_q <= 1'b0;
       tagged_q <= 1'b0;
-      rx_er_seen_q <= 1'b0;
+      rx_er_seen_q <= rx_er_q;
       overflow_q <= 1'b0;
       delay_cnt_q <= '0;
       stored_cnt_q <= '0;
@@ -245,6 +250,24 @@ module lrs_mac_rx
       end
     end
   end
+
+  // frames dropped at the SFD
+  // Only this engine takes FIFO space, so a frame that starts with room for one data word and the
+  // three end entries can always write its end entries.
+  assign drop = sfd && !fifo_held_i && !room;
+  assign drop_next = drop_cnt_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_cnt_q  <= '0;
+      drop_gray_q <= '0;
+    end else if (drop) begin
+      drop_cnt_q  <= drop_next;
+      drop_gray_q <= rx_drop_t'(bin2gray(GrayMaxW'(drop_next)));
+    end
+  end
+
+  assign drop_gray_o = drop_gray_q;
 
   // SFD timestamp
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,6 +340,13 @@ module lrs_mac_rx
   // checks
   `LRS_ASSERT(NoWriteIntoFullFifo, fifo_valid_o && !fifo_held_i |-> fifo_ready_i, clk_i, rst_ni)
   `LRS_ASSERT(DataLeavesEndRoom, data_push |-> fifo_free_i > FreeW'(RxEndEntries), clk_i, rst_ni)
+  `LRS_ASSERT(EndEntryNeverIntoFull, fifo_valid_o && fifo_entry_o.kind != RX_DATA && !fifo_held_i
+              |-> fifo_free_i != '0 && fifo_ready_i, clk_i, rst_ni)
+  `LRS_ASSERT(EndEntriesHaveRoom, state_q == RX_END_STATUS && !fifo_held_i
+              |-> fifo_free_i >= FreeW'(RxEndEntries), clk_i, rst_ni)
+  `LRS_ASSERT(FrameStartsWithRoom, sfd && state_d == RX_FRAME |-> room, clk_i, rst_ni)
+  `LRS_ASSERT(DropGrayMatches, drop_gray_q == rx_drop_t'(bin2gray(GrayMaxW'(drop_cnt_q))), clk_i,
+              rst_ni)
   `LRS_ASSERT(DelayCountInRange, delay_cnt_q <= 3'd4, clk_i, rst_ni)
   `LRS_ASSERT(PackCountInRange, pack_cnt_q <= 3'd4, clk_i, rst_ni)
   `LRS_ASSERT(StoreCountInRange, stored_cnt_q <= StoreMax, clk_i, rst_ni)

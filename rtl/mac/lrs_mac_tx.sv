@@ -2,7 +2,8 @@
 // A frame starts once the core side has passed a start token, which it does when the FIFO holds
 // the frame's first words or all of it. We send preamble and SFD, the data words, zero padding up
 // to the minimum size and the FCS, then hold TX_EN low for the inter-frame gap. An abort entry or
-// an empty FIFO in mid-frame ends the frame with the complemented FCS instead.
+// an empty FIFO in mid-frame ends the frame with the complemented FCS instead, and so does a core
+// reset at any byte after the SFD.
 module lrs_mac_tx
   import lrs_pkg::*;
   import lrs_mac_pkg::*;
@@ -59,7 +60,7 @@ module lrs_mac_tx
   logic [31:0] crc_q, fcs_q, fcs_d;
   logic invert_q, invert_d, underrun_q, underrun_d;
   logic tstamp_en_q, tstamp_en_d;
-  logic drop_q;
+  logic drop_q, core_reset_q, core_reset;
   logic [GapW-1:0] gap_q;
 
   token_t tokens_used_q;
@@ -81,6 +82,10 @@ module lrs_mac_tx
   assign active = (state_q == TX_PREAMBLE) || (state_q == TX_DATA) || (state_q == TX_PAD)
       || (state_q == TX_FCS);
   assign byte_end = active && (dibit_q == 2'd3);
+
+  // A core reset is remembered for the rest of the frame, so a short held pulse in the preamble
+  // still kills it after the SFD.
+  assign core_reset = fifo_held_i || core_reset_q;
 
   // timestamp bytes replace frame bytes OffsetTstamp to OffsetTstamp + 3, big-endian
   always_comb begin
@@ -135,6 +140,13 @@ module lrs_mac_tx
           count_d = count_q + 1'b1;
           byte_d  = fcs_q[7:0];
           fcs_d   = fcs_q >> 8;
+          // Part of the true FCS is already out, so we complement the rest to make sure the
+          // frame fails its check.
+          if (core_reset && !invert_q) begin
+            byte_d   = ~fcs_q[7:0];
+            fcs_d    = ~fcs_q >> 8;
+            invert_d = 1'b1;
+          end
           if (count_q == 3'd3) begin
             state_d = TX_GAP;
             frame_done = 1'b1;
@@ -145,7 +157,12 @@ module lrs_mac_tx
 
       // next data byte, pad byte or the first FCS byte
       if (state_d == TX_DATA || state_d == TX_PAD) begin
-        if (word_left_q != '0) begin
+        if (core_reset) begin
+          // The core went into reset and emptied the FIFO. The frame is killed, not counted.
+          state_d = TX_FCS;
+          invert_d = 1'b1;
+          word_left_d = '0;
+        end else if (word_left_q != '0) begin
           byte_d = word_q[7:0];
           word_d = word_q >> 8;
           word_left_d = word_left_q - 1'b1;
@@ -157,10 +174,6 @@ module lrs_mac_tx
           end else begin
             state_d = TX_FCS;
           end
-        end else if (fifo_held_i) begin
-          // The core went into reset and emptied the FIFO. The frame is killed, not counted.
-          state_d  = TX_FCS;
-          invert_d = 1'b1;
         end else if (!fifo_valid_i) begin
           state_d = TX_FCS;
           invert_d = 1'b1;
@@ -211,6 +224,7 @@ module lrs_mac_tx
       underrun_q <= 1'b0;
       tstamp_en_q <= 1'b0;
       drop_q <= 1'b0;
+      core_reset_q <= 1'b0;
       gap_q <= '0;
       tokens_used_q <= '0;
     end else begin
@@ -252,6 +266,12 @@ module lrs_mac_tx
         tokens_used_q <= '0;
       end else if (start) begin
         tokens_used_q <= tokens_used_q + 1'b1;
+      end
+
+      if (start) begin
+        core_reset_q <= 1'b0;
+      end else if (fifo_held_i) begin
+        core_reset_q <= 1'b1;
       end
 
       if (fifo_held_i) begin

@@ -132,6 +132,8 @@ module tb_mac;
     bit trailing;
     logic [3:0] trailing_nibble;
     int rx_er_dibit = -1;
+    bit rx_er_sfd;  // RX_ER on the last SFD dibit
+    bit rx_er_preamble;  // RX_ER on the dibit before it
     int toggle_nibbles = 0;
     int toggle_at[$];  // nibbles after the SFD with CRS_DV low on their first dibit
     int pre_zero = 0;
@@ -192,7 +194,7 @@ module tb_mac;
     f.err.fcs = (fcs_rx != good) && !f.err.aborted && !f.trailing;
     f.err.runt = n < MinWireBytes;
     f.err.oversize = n > (vlan ? MaxTaggedWireBytes : MaxWireBytes);
-    f.err.rx_er = f.rx_er_dibit >= 0;
+    f.err.rx_er = f.rx_er_dibit >= 0 || f.rx_er_sfd;
     f.err.overflow = f.overflow;
     f.len = frame_len_t'((n - 4 > 2047) ? 2047 : n - 4);
   endfunction
@@ -244,6 +246,8 @@ module tb_mac;
       for (int j = toggle_from; j < nibbles; j++) crs_s[data_start+2*j] = 1'b0;
       foreach (f.toggle_at[j]) crs_s[data_start+2*f.toggle_at[j]] = 1'b0;
       if (f.rx_er_dibit >= 0) er_s[data_start+f.rx_er_dibit] = 1'b1;
+      if (f.rx_er_sfd) er_s[sfd_index] = 1'b1;
+      if (f.rx_er_preamble) er_s[sfd_index-1] = 1'b1;
       repeat (f.gap) begin
         crs_s.push_back(1'b0);
         rxd_s.push_back(2'($urandom));
@@ -252,6 +256,7 @@ module tb_mac;
 
       rx_exp_q.push_back(f);
       rx_reset_in_carrier = 1'b0;
+      rx_dibit = -1;
       rx_on_wire = f;
       foreach (crs_s[i]) begin
         @(posedge rmii_clk);
@@ -336,7 +341,10 @@ module tb_mac;
     end
 
     rx_checked++;
-    if (f.id != id) fail($sformatf("frame id %0d received, %0d expected", id, f.id));
+    // an overflowed frame may stop before the bytes that carry its id
+    if (f.id != id && !(f.overflow && got.size() < 10)) begin
+      fail($sformatf("frame id %0d received, %0d expected", id, f.id));
+    end
     if (status.err != f.err)
       fail($sformatf("frame %0d status %b, expected %b", f.id, status.err, f.err));
     if (status.len != f.len)
@@ -476,6 +484,17 @@ module tb_mac;
         fail($sformatf("transmit preamble byte %0d is %h", i, got[i]));
         return;
       end
+    end
+    if (tx_kill_check) begin
+      tx_kill_check = 1'b0;
+      tx_killed++;
+      if (n < 12 || crc_run(got[8:n-1], 32'hFFFF_FFFF) != AbortResidue) begin
+        fail("frame in transmission at a core reset not ended with the complemented FCS");
+      end else if (n - 4 > tx_kill_limit) begin
+        fail($sformatf("frame in transmission at a core reset ran on to %0d bytes, limit %0d",
+                       n - 4, tx_kill_limit));
+      end
+      return;
     end
     if (n < 12) begin
       if (!tx_cut_window) fail($sformatf("transmit frame of %0d bytes", n));
@@ -716,6 +735,13 @@ module tb_mac;
     f = make_rx(30, FCS_BAD, 0);
     f.rx_er_dibit = 5;
     rx_send_q.push_back(f);
+    // RX_ER on the SFD marks the frame, on the preamble before it does not
+    f = make_rx(100, FCS_GOOD, 0);
+    f.rx_er_sfd = 1'b1;
+    rx_send_q.push_back(f);
+    f = make_rx(100, FCS_GOOD, 0);
+    f.rx_er_preamble = 1'b1;
+    rx_send_q.push_back(f);
   endtask
 
   // overflow: stall the core across whole frames
@@ -734,6 +760,72 @@ module tb_mac;
       wait_core(lens[i] * 7 + 400);
       rx_stall = 1'b0;
     end
+  endtask
+
+  // A frame that finds fewer than four free entries at its SFD (one data word and the three end
+  // entries) is dropped whole and counted as an overflow. The core stalls while frame A fills the
+  // FIFO to 0 to 3 free entries, then resumes somewhere in or after frame B, often right at B's
+  // end where the end entries used to land in a full FIFO. With 4 free, B is taken and overflows.
+  task automatic overflow_at_sfd();
+    rx_frame a, b;
+    int unsigned a_lens[5] = '{64, 60, 56, 52, 48};
+    int unsigned b_len, b_end, resume;
+    for (int i = 0; i < 10; i++) begin
+      wait_idle();
+      rx_stall = 1'b1;
+      a = make_rx(a_lens[i%5], FCS_GOOD, 0);
+      a.gap = MinGap;
+      b_len = $urandom_range(64, 200);
+      b = make_rx(b_len, FCS_GOOD, 0);
+      if (a_lens[i%5] == 48) b.overflow = 1'b1;
+      else b.must_drop = 1'b1;
+      // last data dibit of B, counted from its first preamble dibit
+      b_end = 4 * (b.pre_bytes + 1) + 4 * b_len - 1;
+      if (i < 5 || b.overflow) resume = b_end - $urandom_range(0, 2);
+      else resume = $urandom_range(4 * b.pre_bytes + 6, b_end + MinGap);
+      rx_send_q.push_back(a);
+      rx_send_q.push_back(b);
+      rx_send_q.push_back(make_rx($urandom_range(64, 200), FCS_GOOD, 0));
+      if (b.must_drop) tb_cnt[MAC_CNT_OVERFLOW]++;
+      wait (rx_on_wire == b && rx_dibit >= int'(resume));
+      rx_stall = 1'b0;
+    end
+    wait_idle();
+  endtask
+
+  // Core reset while a frame is in its last bytes, its padding or its last data word, after the
+  // core handed over its last word. The frame must end within a few bytes with the complemented
+  // FCS.
+  bit tx_kill_check = 1'b0;
+  int unsigned tx_kill_limit = 0, tx_killed = 0;
+
+  task automatic core_reset_in_tail();
+    tx_frame t;
+    int unsigned len, at;
+    for (int i = 0; i < 6; i++) begin
+      wait_idle();
+      len = (i < 4) ? $urandom_range(1, 44) : $urandom_range(61, 100);
+      t = make_tx(len);
+      t.word_gap = 0;
+      tx_send_q.push_back(t);
+      wait (tx_en);
+      // dibits from the first preamble dibit, into the padding or the last data word
+      at = (len < 60) ? 4 * (8 + len) + $urandom_range(0, 4 * (60 - len) - 12)
+                      : 4 * (8 + len) - $urandom_range(4, 12);
+      wait (tx_dibits.size() >= at);
+      if (tx_busy) fail("transmit frame not yet handed over before the core reset");
+      tx_kill_limit = tx_dibits.size() / 4 + 3;
+      tx_kill_check = 1'b1;
+      @(posedge clk);
+      rst_n <= 1'b0;
+      tx_exp_q.delete();
+      wait_core(20);
+      clear_tb_counters();
+      rst_n <= 1'b1;
+      wait (!tx_kill_check);
+    end
+    wait_idle();
+    check_counters("after core resets in a frame tail");
   endtask
 
   // transmit: padding, timestamps, aborts and an underrun
@@ -960,6 +1052,10 @@ module tb_mac;
     wait_idle();
     check_counters("after overflow");
 
+    phase("overflow at the SFD");
+    overflow_at_sfd();
+    check_counters("after overflow at the SFD");
+
     phase("counter clear");
     @(posedge clk);
     cnt_clr_manual <= '1;
@@ -982,6 +1078,8 @@ module tb_mac;
     rmii_reset_test();
     phase("core reset");
     core_reset_test();
+    phase("core reset in a transmit frame tail");
+    core_reset_in_tail();
     phase("discard after an RMII reset, slow transmit starts");
     discard_test();
 
@@ -994,9 +1092,11 @@ module tb_mac;
 
     if (rx_exp_q.size() != 0) fail($sformatf("%0d receive frames never arrived", rx_exp_q.size()));
     if (tx_exp_q.size() != 0) fail($sformatf("%0d transmit frames never sent", tx_exp_q.size()));
-    if (tx_underruns == 0 || tx_aborted == 0 || rx_cut == 0) fail("a directed case did not run");
+    if (tx_underruns == 0 || tx_aborted == 0 || rx_cut == 0 || tx_killed != 6) begin
+      fail("a directed case did not run");
+    end
     $display(
-        "tb_mac: rx %0d checked, %0d dropped by resets, %0d cut; tx %0d checked, %0d aborted, %0d underrun, %0d cut",
+        "tb_mac: rx %0d checked, %0d dropped by resets or at the SFD, %0d cut; tx %0d checked, %0d aborted, %0d underrun, %0d cut",
         rx_checked, rx_dropped, rx_cut, tx_checked, tx_aborted, tx_underruns, tx_cut);
     $display(
         "tb_mac: timestamp error %0d to %0d core cycles; rx end-of-frame to last word %0.1f to %0.1f ns",
