@@ -136,7 +136,7 @@ While the logic behind a port is in reset, that port accepts no transfer. ``prea
    * - ``rst_ni``
      - All core state returns to its reset value: registers, counters, FDB (all entries invalid), queues and free list (all 512 cells free). The RMII halves are held idle: ``rmii_tx_en_o`` is low, and the receiver discards until the first frame whose carrier starts after the core is out of reset. A frame in transmission when the core reset arrives is ended at once with the complemented FCS, so the link partner drops it as aborted.
 
-After any reset ends, the first APB access is served normally, and the first ``s_axis`` beat is accepted once ``s_axis_tready_o`` is high. After an RMII reset the receiver waits until ``rmii_crs_dv_i`` has been low on two consecutive reference clocks (the end of a carrier) before it looks for a frame, so a frame whose carrier rises within the first four reference clock edges after ``rmii_rst_ni`` rises is dropped without being counted, while a frame whose carrier rises at the fifth edge or later is received. The reset synchronizer takes two of those edges and the wait for a low carrier the other two. After a core reset the receiver takes the first frame whose carrier starts after the core is out of reset.
+After any reset ends, the first APB access is served normally, and the first ``s_axis`` beat is accepted once ``s_axis_tready_o`` is high. After an RMII reset the receiver waits until ``rmii_crs_dv_i`` has been low on two consecutive reference clocks (the end of a carrier) before it looks for a frame, so a frame whose carrier is first sampled high at one of the first four rising reference clock edges after ``rmii_rst_ni`` rises is dropped without being counted, while a frame whose carrier is first sampled high at the fifth edge or later is received. The reset synchronizer takes two of those edges and the wait for a low carrier the other two. After a core reset the receiver takes the first frame whose carrier starts after the core is out of reset.
 
 RMII
 ----
@@ -287,6 +287,8 @@ Each port sends by strict priority: the ring-control queue, then data queues 3, 
 
 At dequeue, a data frame is discarded instead of sent when its port is not Forwarding, or when the port has been flushed since the lookup that chose the frame's destinations. A ring-control frame is discarded when its port is Disabled. Discards are counted in the port's discard counter, and a port keeps draining discarded frames so that a dead port never holds cells.
 
+Each egress unit sees every flush of its port as a step of the port's epoch, and marks every data frame then in its queues as stale, so a flush purges them however many flushes follow. A frame whose lookup came before a flush but whose enqueue comes after it is caught by the epoch its queue entry carries, which is exact while fewer than 16 flushes of the port fall between the frame's lookup and its enqueue. The enqueue normally follows the lookup within about ten cycles and 16 register flushes take at least 32, but no hardware bound enforces it.
+
 Forwarding database
 -------------------
 
@@ -343,7 +345,7 @@ Where requests meet
 Registers
 ---------
 
-APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and in the first cycle after it, when it is low and an access waits. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``) or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set.
+APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and just after it. The reset is released through a two-stage synchronizer, so an access that starts in the first cycle after ``rst_ni`` rises waits at most two cycles. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``) or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set.
 
 A value of 3 in a ``RegPortState`` field reads back as written and acts as Disabled. A command written to ``RegFdbCmd`` while it is busy, including in the cycle its result arrives, is ignored, as is the code 3. The address, port and static bit are captured when a command starts. When a read command completes in the same cycle as a software write of ``RegFdbEntry``, the write's port and static bit win.
 

@@ -7,6 +7,10 @@ package lrs_model_pkg;
 
   typedef byte unsigned bytes_t[$];
 
+  // aging period register, milliseconds
+  localparam reg_addr_t FdbAgePeriodAddr = 12'h054;
+  localparam int unsigned FdbAgePeriodReset = 300_000;
+
   // receive outcome at a MAC, in the order of precedence
   typedef enum int {
     RX_GOOD,

@@ -38,6 +38,7 @@ class lrs_switch_model;
   mac_addr_t ring_group;
   bit [9:0] port_state_reg;
   int unsigned thresh[NumPorts][NumQueues];
+  int unsigned age_period;
 
   // pins
   bit link_up[NumMacPorts];
@@ -74,6 +75,7 @@ class lrs_switch_model;
     ring_group = DefaultGroup;
     port_state_reg = PortStateReset[9:0];
     foreach (thresh[p, q]) thresh[p][q] = ThreshReset;
+    age_period = FdbAgePeriodReset;
     foreach (fdb[s, w]) fdb[s][w] = '{valid: 0, is_static: 0, port: 0, epoch: 0, mac: '0};
     foreach (epoch[p]) epoch[p] = 0;
     clear_counters();
@@ -102,6 +104,7 @@ class lrs_switch_model;
       RegPortState: port_state_reg = data[9:0];
       RegDefaultPrio: default_prio = data[9:0];
       RegFdbFlush: flush(data[4:0]);
+      FdbAgePeriodAddr: age_period = data[19:0];
       default: begin
         if (addr >= RegThreshBase && addr < RegThreshBase + ThreshPortStride * NumPorts) begin
           int port = (addr - RegThreshBase) / ThreshPortStride;
@@ -204,6 +207,16 @@ class lrs_switch_model;
     int count = 0;
     foreach (fdb[s, w]) if (live(fdb[s][w])) count++;
     return count;
+  endfunction
+
+  // Aging removes an idle dynamic entry between one and two periods after its last learn. The
+  // model keeps no clock, so a test that has waited past two periods removes the entry here.
+  function bit expire(mac_addr_t mac);
+    int way = find_way(mac);
+    if (way < 0) return 0;
+    if (fdb[fdb_hash(mac)][way].is_static) return 0;
+    fdb[fdb_hash(mac)][way].valid = 0;
+    return 1;
   endfunction
 
   function bit is_ring_ctrl(const ref bytes_t data);

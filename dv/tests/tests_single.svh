@@ -561,7 +561,7 @@ endtask
 
 // Reset values, unmapped addresses, byte strobes and counter clearing
 task automatic test_regs();
-  logic [11:0] unmapped[$] = '{12'h02C, 12'h03C, 12'h054, 12'h05C, 12'h07C, 12'h08C,
+  logic [11:0] unmapped[$] = '{12'h02C, 12'h03C, 12'h058, 12'h05C, 12'h07C, 12'h08C,
                                12'h0CC, 12'h0F0, 12'h114, 12'h1A0, 12'h230, 12'h2FC, 12'h300,
                                12'h400, 12'hFFC};
   logic [11:0] read_only[4] = '{RegId, RegVersion, RegPortStatus, RegFreeCells};
@@ -588,6 +588,8 @@ task automatic test_regs();
   env.read_expect(RegFdbEntry, 0, "RegFdbEntry");
   env.read_expect(RegFdbCmd, 0, "RegFdbCmd");
   env.read_expect(RegFreeCells, 512, "RegFreeCells");
+  env.read_expect(lrs_model_pkg::FdbAgePeriodAddr, lrs_model_pkg::FdbAgePeriodReset,
+                  "RegFdbAgePeriod");
   for (int p = 0; p < 5; p++)
     for (int q = 0; q < 4; q++)
       env.read_expect(lrs_model_pkg::thresh_addr(p, q), ThreshReset, $sformatf("RegThresh %0d %0d", p, q));
@@ -634,6 +636,9 @@ task automatic test_regs();
   env.read_expect(RegPcpMap, 32'h0000_1B1B, "RegPcpMap", 32'h0000_FFFF);
   env.write(lrs_model_pkg::thresh_addr(2, 3), 32'h0000_03FF);
   env.read_expect(lrs_model_pkg::thresh_addr(2, 3), 32'h3FF, "RegThresh 2 3", 32'h3FF);
+  env.write(lrs_model_pkg::FdbAgePeriodAddr, 32'hFFF1_2345);
+  env.read_expect(lrs_model_pkg::FdbAgePeriodAddr, 32'h0001_2345, "RegFdbAgePeriod", 32'h000F_FFFF);
+  env.write(lrs_model_pkg::FdbAgePeriodAddr, lrs_model_pkg::FdbAgePeriodReset);
 
   // a counter reads without clearing and clears on any write
   env.open_all();
@@ -984,6 +989,8 @@ task automatic test_ring_queue_limit();
 endtask
 
 `include "test_linerate.svh"
+`include "tests_fdb.svh"
+`include "tests_faults.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1011,6 +1018,14 @@ task automatic run_test(string name);
     "cpu_tx_errors": test_cpu_tx_errors();
     "cpu_hold": test_cpu_hold();
     "ring_queue_limit": test_ring_queue_limit();
+    "fdb_capacity": test_fdb_capacity();
+    "fdb_cpu_traffic": test_fdb_cpu_traffic();
+    "learn_two_ports": test_learn_two_ports();
+    "mcast_port_down": test_mcast_port_down();
+    "reserve_full": test_reserve_full();
+    "rmii_reset_each": test_rmii_reset_each();
+    "core_reset_first": test_core_reset_first();
+    "aging": test_aging();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
