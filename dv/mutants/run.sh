@@ -7,28 +7,36 @@ table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
 survivors=0
+drawn_at=$(git log --format=%H --diff-filter=A -- "$table" | tail -n 1)
 declare -A resolved
 while IFS=$'\t' read -r id outcome reason; do
   [[ "$id" == \#* || -z "$id" ]] && continue
   resolved[$id]=$outcome
 done < dv/mutants/resolved.tsv
 
+# Arguments, if any, name the rows to run.
 while IFS=$'\t' read -r id file line kind old new target; do
   [[ "$id" == \#* ]] && continue
+  [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
   copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy"/
-  # Edits above the drawn line move it, so the drawn text is looked for within 40 lines.
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+  # Edits above the drawn line move it, so the line is found again as the same occurrence of the
+  # drawn text that it was in the file when the table was committed.
+  git show "$drawn_at:$file" > "$copy/drawn.sv" 2>/dev/null || : > "$copy/drawn.sv"
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" "$copy/drawn.sv" <<'PY'
 import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+path, number, old, new, drawn = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
 lines = open(path).read().split("\n")
-near = sorted(range(len(lines)), key=lambda k: abs(k + 1 - number))
-hits = [k for k in near if abs(k + 1 - number) <= 40 and lines[k].strip() == old]
-if not hits:
+before = open(drawn).read().split("\n")
+if number > len(before) or before[number - 1].strip() != old:
     sys.exit(1)
-k = hits[0]
+occurrence = sum(1 for k in range(number - 1) if before[k].strip() == old)
+hits = [k for k in range(len(lines)) if lines[k].strip() == old]
+if len(hits) <= occurrence:
+    sys.exit(1)
+k = hits[occurrence]
 indent = lines[k][: len(lines[k]) - len(lines[k].lstrip())]
 lines[k] = indent + new
 open(path, "w").write("\n".join(lines))
