@@ -7,6 +7,7 @@ SEEDS ?= 1 2 3
 PDK_ROOT ?= /opt/pdk
 
 include tools/tools.mk
+include model/model.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang
