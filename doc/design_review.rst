@@ -118,3 +118,58 @@ Second review
      - high
      - The queue entry records the epoch returned by the lookup. An aborted frame is checked again before it is resent.
      - First case: ``tb_cls`` (epochs taken from the lookup), ``tb_egress`` (epoch recorded at enqueue is the lookup's) and ``flush_queued``. Resend: not yet covered (abort not built)
+
+Review of the RTL
+-----------------
+
+Once the data path ran at the top level, its RTL was read against the specification by reviewers looking for faults they could show with a directed simulation. Each row was confirmed that way before it was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - The core stops reading a MAC's receive FIFO, one frame leaves it exactly full and the next overflows on its first word. The next frame's end entries are lost, and in one ordering its last word is paired with the previous frame's status and delivered as a good one-word frame.
+     - high
+     - A frame is dropped whole at its SFD when the FIFO cannot take one word and the three end entries, and the drop crosses to the core as a Gray count added to the overflow counter.
+     - ``tb_mac`` overflow at the SFD
+   * - V2
+     - A core reset while a short frame's padding is on the wire lets the padding and a good FCS out.
+     - medium
+     - The transmitter checks for a held FIFO at every byte and ends the frame with the complemented FCS.
+     - ``tb_mac`` core reset in the padding
+   * - V3
+     - RX_ER on the SFD dibit is ignored.
+     - low
+     - The SFD dibit's RX_ER marks the frame.
+     - ``tb_mac``
+   * - V4
+     - After 16 flushes of a port in a row, frames queued before them match the wrapped epoch and are sent.
+     - high
+     - Each egress unit marks the frames queued at every flush of its port as stale, besides comparing epochs.
+     - ``tb_egress`` bursts of 16 to 40 flushes, ``flush_queued``
+   * - V5
+     - With thresholds at 504 cells no queue ever reaches its threshold, so a CPU that stops reading fills the buffer and frames between idle ports are truncated.
+     - high
+     - The reset threshold is 96 cells per queue.
+     - ``cpu_hold``, ``buffer_full``, ``reserve_full``
+   * - V6
+     - A station on a local port sending ring-control frames can use up the ring-control reserve.
+     - medium
+     - Only frames from ports 0 and 1 and from the ring engine may take reserved cells.
+     - ``tb_cls``
+   * - V7
+     - The ring-control queue's threshold register accepts writes that have no effect.
+     - low
+     - The register is read-only.
+     - ``regs``
+   * - V8
+     - The receive window after an RMII reset and the count of a frame cut before its first word reached the core differed from the specification's wording.
+     - low
+     - The specification now gives the design's figures, which follow from the reset synchronizer.
+     - ``rmii_reset_each``

@@ -505,3 +505,16 @@ The ring engine runs the ring protocol on ports 0 and 1 as manager or client. Th
 * Loss in one direction. When one direction's miss count reaches the threshold while the other direction's test frames keep returning, the manager keeps its secondary port Blocking, sets the one-way loss status and its interrupt, and waits until the faulty link has been disabled at both ends (reported by link-down frames or seen on its own ports). Only then is the secondary unblocked. The ring is closed again only when test frames return in both directions.
 * A manager ring port that returns. A manager ring port that leaves Disabled (link up, or the end of an RMII reset) comes up Blocking. It goes to Forwarding only once the secondary port is Blocking, or once a test round sent after its return has failed to come back, which shows that the ring is open elsewhere.
 * Resent frames. A data frame aborted by an urgent frame is sent again from its head cell only after its port's state and flush epoch have been checked again, as at dequeue.
+
+The Murphi model in ``model/`` found further cases, and the ring engine follows the rules adopted for them:
+
+* The drop window of a port that sends a topology change opens when the manager decides the change (the moment it unblocks), not when the frame leaves, because an old copy can arrive in between.
+* A relayed test frame replaces a test frame still waiting in the ring-control queue and goes to its tail, so a late test frame cannot shut out an urgent one. Of the two places in a ring-control queue, one is kept for a test frame, and a relayed frame of another type is dropped while another non-test frame waits. The repeats make up for it.
+* A link-down report carries, in bytes 16 and 17, the last test sequence its sender had seen when the link failed. The manager ignores (and counts) a report older than the test round that last closed the ring, because that round crossed the reported link after the report was written.
+* The manager closes the ring only while both of its ring ports are up. Closing needs a test round issued after the opening to return in both directions.
+* A test frame whose topology-change sequence is newer than the one a client has seen acts at that client as the topology change itself: it flushes, and it opens the drop window on the port it is relayed through. Receiving a topology change opens the drop window on the other ring port whether or not its relay found room.
+* Link-up reports go out on both ring ports, are sent again when the other ring port fails, and repeat at the repeat spacing while the port is held. Link-down reports repeat until a newer topology change marked open arrives.
+* A link-up report to a closed manager triggers an urgent round, whose return closes the ring again with a new sequence. The release round after a link-up report to an open manager is urgent too, and the release goes out only if neither direction returned. It is a topology change marked open that carries the failed round's sequence in bytes 18 and 19, and it frees the ports noted before that round.
+* During one-way loss the ring also opens when both directions stop on an urgent round.
+* Sequence numbers compare serially, and no frame may live for half the sequence space.
+

@@ -1,0 +1,61 @@
+# Lepel-RSW
+
+Lepel-RSW is a five-port 100 Mbps managed ring switch for vehicle control networks, written in SystemVerilog for IHP SG13G2. Four ports are RMII MACs (two close the vehicle ring, two feed local devices) and the fifth is an AXI4-Stream port to the vehicle CPU. Management is APB4. Frames are stored once in a 64 KiB shared cell buffer and forwarded by a 2,048-entry learning table.
+
+```
+            +-----------------------------------------------------------------+
+ RMII 0..3  |  lrs_mac x4 --+                                  +-- lrs_mac x4 |  RMII 0..3
+ <--------->|               +--> lrs_ingress x5 --> lrs_buf <--+              |<--------->
+            |  lrs_cpu_tx --+        |             (16384x32)  +-- lrs_egress |
+ s_axis --->|                        v                         |   x5 ----->  |---> m_axis
+            |               lrs_classifier --> lrs_qm ---------+              |
+ APB4 <---->|  lrs_regs          |     (free list, chains, references)        |
+            |                 lrs_fdb (4 x 512 x 64)                          |
+            +-----------------------------------------------------------------+
+```
+
+The design is described in [doc/architecture.rst](doc/architecture.rst), the pins and registers in [doc/interface.rst](doc/interface.rst), the review findings in [doc/design_review.rst](doc/design_review.rst) and the tests in [doc/testplan.rst](doc/testplan.rst).
+
+## Features
+
+- Four 100 Mbps full-duplex RMII MACs: preamble and SFD, FCS check and generation, padding, runt, oversize and alignment checks, sender abort detection, RX_ER, SFD timestamps corrected to the pins, saturating counters for every frame class.
+- Store-and-forward switching through 512 cells of 128 bytes, with reference-counted multicast, eight cells held back for ring-control frames, and truncation with a counted drop when the buffer is full.
+- Forwarding database of 2,048 entries in four SRAM ways: learning at the end of each frame, full-set refusal, static entries, software add, delete and read, aging with a programmable period, flush by port through epochs with a background scrub.
+- Four data queues per port with strict priority and per-queue tail-drop thresholds, plus a ring-control queue on the ring ports. Frames for ports that are not forwarding, or that were flushed since their lookup, are discarded at dequeue.
+- VLAN PCP to queue mapping, port default priority, ring-control frame recognition and relay on clients, 64-bin multicast hash filter for the CPU port, promiscuous mode.
+- CPU transmit on `s_axis` (looked up, or directed by `tuser`) and CPU receive on `m_axis`.
+- APB4 register file with PSLVERR on unmapped addresses.
+
+## Build and test
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make -j2 lint elab test mutants
+```
+
+`lint` runs Verilator `-Wall` and slang on the shipped build. `elab` checks the whole design for latches, combinational loops and undriven or multiply driven nets. `test` runs the unit testbenches and every top-level test of [dv/tests/tests.list](dv/tests/tests.list) in both simulators, and decodes every PHY capture with tshark. `mutants` applies the 30 one-line faults of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv) to copies of the RTL and runs each against its test, and proves the equivalent survivors. `make synth` synthesizes and times the full design. The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst). `.ci/run` installs tshark, zlib and scapy before it calls the test command. scapy 2.8.0 comes from PyPI and is used only by `dv/scripts/make_cases.py`, which generated the directed frames in `dv/tests/cases/`.
+
+## Results
+
+| Figure | Value | Target | Measured by |
+|---|---|---|---|
+| 64-byte frames, every external port, unicast permutation | 148,794 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
+| 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
+| Worst setup slack, core clock 64 MHz, slow corner | +0.78 ns | ≥ 0 | `make synth` |
+| Worst setup slack, RMII clocks 50 MHz, slow corner | +5.72 ns | ≥ 0 | `make synth` |
+| Cells (registers) | 80,390 (16,980) | | `make synth` |
+| Area, standard cells and 13 SRAM macros | 1.42 mm² + 2.97 mm² | | `make synth` |
+| Mutants killed or proved equivalent | 28 of 30, 2 waived | at most 2 waived | `make mutants` |
+| Ring protocol model, three stations, one link event, one fault and a data frame | 544,712 states, no error | no error | `make model` |
+| Ring protocol model, three stations, three link events | 2,235,362 states, no error | no error | `make model` |
+
+The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out, before any layout. Hold is not timed there, and place and route has not been run.
+
+## Known issues
+
+- The ring engine is not built. Ports 0 and 1 take their state from `RegPortState`, source 5 (its frame generator) has no writer, and the ring protocol rules in the specification, the ring targets and the ring corner cases are not implemented or tested. The Murphi model of the protocol is in `model/` and runs outside CI with `make model`, which needs the Debian package rumur. It covers one link event with the data frame, and three link events without it; a size with two link events and the data frame did not finish within five minutes, and [model/README.rst](model/README.rst) lists what it leaves out.
+- The urgent abort of a data frame by a ring-control frame, and its resend, are not built.
+- The CPU receive ring, the interrupts and the C register header are not built. Frames for port 4 leave on `m_axis` as plain frames, and `irq_o` is held low.
+- The purge at dequeue is exact only while fewer than 16 flushes of a port fall between a frame's lookup and its enqueue. This normally takes about ten cycles against at least 32 for 16 register flushes, but no hardware bound enforces it.
+- Place and route, line and branch coverage, and formal proofs of the design's properties have not been run. The only formal runs are the equivalence proofs of four mutants.
