@@ -28,5 +28,6 @@ rtl/buf/lrs_qm.sv
 rtl/egress/lrs_egress_queues.sv
 rtl/egress/lrs_egress_reader.sv
 rtl/egress/lrs_egress.sv
+rtl/cpu/lrs_cpu_rx.sv
 rtl/regs/lrs_regs.sv
 rtl/top/lrs_switch.sv

@@ -4,6 +4,8 @@ package lrs_regs_pkg;
   localparam int unsigned ApbAddrW = 12;
 
   typedef logic [ApbAddrW-1:0] reg_addr_t;
+  // Bit positions of fields. A field is one bit wide unless a width named after it follows.
+  typedef int unsigned bit_pos_t;
 
   // identification
   localparam reg_addr_t RegId = 12'h000;
@@ -13,9 +15,9 @@ package lrs_regs_pkg;
 
   // switch control
   localparam reg_addr_t RegCtrl = 12'h008;
-  localparam int unsigned CtrlCpuBcast = 0;
-  localparam int unsigned CtrlCpuPromisc = 1;
-  localparam int unsigned CtrlRingManager = 2;
+  localparam bit_pos_t CtrlCpuBcast = 0;
+  localparam bit_pos_t CtrlCpuPromisc = 1;
+  localparam bit_pos_t CtrlRingManager = 2;
   localparam int unsigned CtrlW = 3;
   localparam logic [31:0] CtrlReset = 32'h0000_0001;
 
@@ -33,21 +35,27 @@ package lrs_regs_pkg;
   localparam reg_addr_t RegPortState = 12'h030;  // two bits per port, software control
   localparam logic [31:0] PortStateReset = 32'h0000_02A5;
   localparam reg_addr_t RegPortStatus = 12'h034;  // read only
-  localparam int unsigned PortStatusLink = 16;  // link up, one bit per MAC port
-  localparam int unsigned PortStatusDown = 20;  // RMII domain in reset, one bit per MAC port
+  localparam bit_pos_t PortStatusLink = 16;  // link up, one bit per MAC port
+  localparam bit_pos_t PortStatusDown = 20;  // RMII domain in reset, one bit per MAC port
+  localparam int unsigned PortStatusLinkW = 4;
+  localparam int unsigned PortStatusDownW = 4;
   localparam reg_addr_t RegDefaultPrio = 12'h038;  // two bits per port
 
   // forwarding database commands
   localparam reg_addr_t RegFdbMacLo = 12'h040;
   localparam reg_addr_t RegFdbMacHi = 12'h044;
   localparam reg_addr_t RegFdbEntry = 12'h048;  // port, static, epoch, age, valid
-  localparam int unsigned FdbEntryPort = 0;
-  localparam int unsigned FdbEntryStatic = 3;
-  localparam int unsigned FdbEntryEpoch = 4;
-  localparam int unsigned FdbEntryAge = 8;
-  localparam int unsigned FdbEntryValid = 9;
+  localparam bit_pos_t FdbEntryPort = 0;
+  localparam int unsigned FdbEntryPortW = 3;
+  localparam bit_pos_t FdbEntryStatic = 3;
+  localparam bit_pos_t FdbEntryEpoch = 4;
+  localparam int unsigned FdbEntryEpochW = 4;
+  localparam bit_pos_t FdbEntryAge = 8;
+  localparam bit_pos_t FdbEntryValid = 9;
   localparam reg_addr_t RegFdbCmd = 12'h04C;  // write starts, read gives busy and result
-  localparam int unsigned FdbCmdBusy = 31;
+  localparam bit_pos_t FdbCmdBusy = 31;
+  localparam bit_pos_t FdbCmdCode = 0;  // command on write, result on read
+  localparam int unsigned FdbCmdCodeW = 2;
   localparam reg_addr_t RegFdbFlush = 12'h050;  // port mask, write only
   localparam reg_addr_t RegFdbAgePeriod = 12'h054;  // milliseconds, 0 turns aging off
   localparam int unsigned AgePeriodW = 20;
@@ -58,6 +66,8 @@ package lrs_regs_pkg;
   localparam reg_addr_t RegCntNoCell = 12'h064;
   localparam reg_addr_t RegFreeCells = 12'h068;  // read only
   localparam reg_addr_t RegCntCpuTxErr = 12'h06C;
+  localparam reg_addr_t RegCntCpuRxOverflow = 12'h070;
+  localparam reg_addr_t RegCntCpuRxDrop = 12'h074;
 
   // per-port counters, 0x080 + 0x10 * port
   localparam reg_addr_t RegPortCntBase = 12'h080;
@@ -75,5 +85,49 @@ package lrs_regs_pkg;
   // MAC counters, 0x200 + 0x40 * port + 4 * counter
   localparam reg_addr_t RegMacCntBase = 12'h200;
   localparam int unsigned MacCntStride = 64;
+
+  // CPU receive ring, in pages of 256 bytes
+  localparam int unsigned RxPages = 64;
+  localparam int unsigned RxPageBytes = 256;
+  localparam reg_addr_t RegRxCtrl = 12'h0D0;
+  localparam bit_pos_t RxCtrlRun = 0;
+  localparam logic [31:0] RxCtrlReset = 32'h0000_0001;
+  localparam reg_addr_t RegRxStart = 12'h0D4;
+  localparam logic [31:0] RxStartReset = 32'h0000_0000;
+  localparam reg_addr_t RegRxStop = 12'h0D8;
+  localparam logic [31:0] RxStopReset = 32'h0000_0040;
+  localparam reg_addr_t RegRxCurrent = 12'h0DC;
+  localparam logic [31:0] RxCurrentReset = 32'h0000_0000;
+  localparam reg_addr_t RegRxBoundary = 12'h0E0;  // read only
+  localparam logic [31:0] RxBoundaryReset = 32'h0000_0000;
+  localparam reg_addr_t RegRxUsed = 12'h0E4;  // read only
+  localparam logic [31:0] RxUsedReset = 32'h0000_0000;
+  localparam bit_pos_t RxPage = 0;  // start, current and boundary
+  localparam int unsigned RxPageW = 6;
+  localparam bit_pos_t RxCount = 0;  // stop and used
+  localparam int unsigned RxCountW = 7;
+
+  // first word of a frame in the ring
+  localparam bit_pos_t RxHdrValid = 0;
+  localparam bit_pos_t RxHdrGroup = 5;
+  localparam bit_pos_t RxHdrNext = 8;
+  localparam int unsigned RxHdrNextW = 8;
+  localparam bit_pos_t RxHdrLen = 16;
+  localparam int unsigned RxHdrLenW = 16;
+
+  // interrupts
+  localparam reg_addr_t RegIrqStatus = 12'h0E8;  // write one to clear
+  localparam logic [31:0] IrqStatusReset = 32'h0000_0000;
+  localparam reg_addr_t RegIrqMask = 12'h0EC;
+  localparam logic [31:0] IrqMaskReset = 32'h0000_0000;
+  localparam int unsigned NumIrq = 8;
+  localparam bit_pos_t IrqRxFrame = 0;
+  localparam bit_pos_t IrqCpuTxErr = 1;
+  localparam bit_pos_t IrqRxOverflow = 2;
+  localparam bit_pos_t IrqCntMax = 3;
+  localparam bit_pos_t IrqRingState = 4;
+  localparam bit_pos_t IrqTestLoss = 5;
+  localparam bit_pos_t IrqOtherManager = 6;
+  localparam bit_pos_t IrqLinkChange = 7;
 
 endpackage

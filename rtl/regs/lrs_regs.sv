@@ -40,7 +40,21 @@ module lrs_regs
     input  logic          [   NumPorts-1:0]                blocked_i,
     input  logic          [   NumPorts-1:0]                tail_drop_i,
     input  logic          [   NumPorts-1:0]                discard_i,
-    input  cell_count_t                                    free_cells_i
+    input  cell_count_t                                    free_cells_i,
+    output logic                                           rx_run_o,
+    output logic                                           rx_run_start_o,
+    output logic          [    RxPageW-1:0]                rx_start_page_o,
+    output logic          [   RxCountW-1:0]                rx_stop_page_o,
+    output logic                                           rx_current_we_o,
+    output logic          [    RxPageW-1:0]                rx_current_page_o,
+    input  logic          [    RxPageW-1:0]                rx_current_page_i,
+    input  logic          [    RxPageW-1:0]                rx_boundary_page_i,
+    input  logic          [   RxCountW-1:0]                rx_used_pages_i,
+    input  logic                                           rx_frame_stored_i,
+    input  logic                                           rx_overflow_i,
+    input  logic                                           rx_dropped_i,
+    input  logic          [            2:0]                ring_irq_i,
+    output logic                                           irq_o
 );
 
   `include "lrs_assert.svh"
@@ -48,10 +62,12 @@ module lrs_regs
   // verilator lint_off SYNCASYNCNET
   // The assertions read the reset in their disable iff, which is not a synchronous use.
 
-  localparam int unsigned NumGlobalCnt = 3;
+  localparam int unsigned NumGlobalCnt = 5;
   localparam int unsigned CntLearnFull = 0;
   localparam int unsigned CntNoCell = 1;
   localparam int unsigned CntCpuTxErr = 2;
+  localparam int unsigned CntCpuRxOverflow = 3;
+  localparam int unsigned CntCpuRxDrop = 4;
   localparam int unsigned StateW = 2 * NumPorts;
   localparam int unsigned CellCountW = $bits(cell_count_t);
   localparam logic [1:0] CmdReserved = 2'd3;
@@ -97,6 +113,23 @@ module lrs_regs
   assign thresh_queue = addr[2+:3];
   assign thresh_hit = addr >= RegThreshBase && addr < ThreshEnd && 32'(thresh_queue) < NumQueues;
 
+  // Ring and interrupt registers sit in 0x0C0 to 0x0FF behind the port 4 counters, and get a
+  // narrow mux of their own to keep the address-to-read-data path short.
+  localparam logic [3:0] RxSelCtrl = 4'(RegRxCtrl >> 2);
+  localparam logic [3:0] RxSelStart = 4'(RegRxStart >> 2);
+  localparam logic [3:0] RxSelStop = 4'(RegRxStop >> 2);
+  localparam logic [3:0] RxSelCurrent = 4'(RegRxCurrent >> 2);
+  localparam logic [3:0] RxSelBoundary = 4'(RegRxBoundary >> 2);
+  localparam logic [3:0] RxSelUsed = 4'(RegRxUsed >> 2);
+  localparam logic [3:0] RxSelIrqStatus = 4'(RegIrqStatus >> 2);
+  localparam logic [3:0] RxSelIrqMask = 4'(RegIrqMask >> 2);
+
+  logic ring_hit;
+  logic [3:0] ring_sel;
+
+  assign ring_hit = addr[11:6] == 6'(RegRxCtrl >> 6);
+  assign ring_sel = addr[5:2];
+
   assign mac_port = addr[MacCntShift+:2];
   assign mac_sel = addr[2+:4];
   assign mac_cnt_hit = addr >= RegMacCntBase && addr < MacCntEnd && 32'(mac_sel) < NumMacCnt;
@@ -122,6 +155,11 @@ module lrs_regs
   port_mask_t flush_mask_q;
   logic [AgePeriodW-1:0] age_period_q;
 
+  logic rx_run_q;
+  logic [RxPageW-1:0] rx_start_q;
+  logic [RxCountW-1:0] rx_stop_q;
+  logic [NumIrq-1:0] irq_status_q, irq_mask_q;
+
   // effective port state
   logic [NumPorts-1:0][1:0] sw_state;
 
@@ -137,7 +175,7 @@ module lrs_regs
 
   // read multiplexer
   logic [31:0] rdata, wdata;
-  logic mapped, read_only, write_only;
+  logic mapped, read_only, write_only, locked;
   logic [NumPorts-1:0][1:0] state_bits;
 
   always_comb begin
@@ -151,6 +189,7 @@ module lrs_regs
     mapped = 1'b1;
     read_only = 1'b0;
     write_only = 1'b0;
+    locked = 1'b0;
 
     if (port_cnt_hit) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -176,6 +215,33 @@ module lrs_regs
           rdata = mac_cnt_i[mac_port][c];
         end
       end
+    end else if (ring_hit) begin
+      unique case (ring_sel)
+        RxSelCtrl: rdata[RxCtrlRun] = rx_run_q;
+        RxSelStart: begin
+          rdata[RxPage+:RxPageW] = rx_start_q;
+          locked = rx_run_q;
+        end
+        RxSelStop: begin
+          rdata[RxCount+:RxCountW] = rx_stop_q;
+          locked = rx_run_q;
+        end
+        RxSelCurrent: begin
+          rdata[RxPage+:RxPageW] = rx_current_page_i;
+          locked = rx_run_q;
+        end
+        RxSelBoundary: begin
+          rdata[RxPage+:RxPageW] = rx_boundary_page_i;
+          read_only = 1'b1;
+        end
+        RxSelUsed: begin
+          rdata[RxCount+:RxCountW] = rx_used_pages_i;
+          read_only = 1'b1;
+        end
+        RxSelIrqStatus: rdata[NumIrq-1:0] = irq_status_q;
+        RxSelIrqMask: rdata[NumIrq-1:0] = irq_mask_q;
+        default: mapped = 1'b0;
+      endcase
     end else begin
       unique case (addr)
         RegId: begin
@@ -221,6 +287,8 @@ module lrs_regs
         RegCntLearnFull: rdata = global_cnt_q[CntLearnFull];
         RegCntNoCell: rdata = global_cnt_q[CntNoCell];
         RegCntCpuTxErr: rdata = global_cnt_q[CntCpuTxErr];
+        RegCntCpuRxOverflow: rdata = global_cnt_q[CntCpuRxOverflow];
+        RegCntCpuRxDrop: rdata = global_cnt_q[CntCpuRxDrop];
         RegFreeCells: begin
           rdata = 32'(free_cells_i);
           read_only = 1'b1;
@@ -235,7 +303,7 @@ module lrs_regs
   end
 
   assign prdata_o  = read_access ? rdata : '0;
-  assign pslverr_o = access && (!mapped || (pwrite_i ? read_only : write_only));
+  assign pslverr_o = access && (!mapped || (pwrite_i ? read_only || locked : write_only));
 
   // configuration registers
   logic [NumPorts-1:0][NumQueues-1:0] thresh_we;
@@ -262,6 +330,10 @@ module lrs_regs
       default_prio_q <= '0;
       fdb_mac_q <= '0;
       age_period_q <= AgePeriodReset[AgePeriodW-1:0];
+      rx_run_q <= RxCtrlReset[RxCtrlRun];
+      rx_start_q <= RxStartReset[RxPageW-1:0];
+      rx_stop_q <= RxStopReset[RxCountW-1:0];
+      irq_mask_q <= IrqMaskReset[NumIrq-1:0];
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned q = 0; q < NumQueues; q++) begin
           thresh_q[p][q] <= ThreshReset[CellCountW-1:0];
@@ -285,6 +357,10 @@ module lrs_regs
           RegFdbMacLo: fdb_mac_q[31:0] <= wdata;
           RegFdbMacHi: fdb_mac_q[47:32] <= wdata[15:0];
           RegFdbAgePeriod: age_period_q <= wdata[AgePeriodW-1:0];
+          RegRxCtrl: rx_run_q <= wdata[RxCtrlRun];
+          RegRxStart: if (!rx_run_q) rx_start_q <= wdata[RxPage+:RxPageW];
+          RegRxStop: if (!rx_run_q) rx_stop_q <= wdata[RxCount+:RxCountW];
+          RegIrqMask: irq_mask_q <= wdata[NumIrq-1:0];
           default: ;
         endcase
       end
@@ -315,6 +391,31 @@ module lrs_regs
   end
 
   assign thresh_o = thresh_q;
+
+  // receive ring control
+  assign rx_run_o = rx_run_q;
+  assign rx_run_start_o = write_en && addr == RegRxCtrl && wdata[RxCtrlRun] && !rx_run_q;
+  assign rx_start_page_o = rx_start_q;
+  assign rx_stop_page_o = rx_stop_q;
+
+  // The current page goes out a cycle late, so the APB decode does not reach the ring pointers.
+  logic rx_current_we_q;
+  logic [RxPageW-1:0] rx_current_page_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_current_we_q   <= 1'b0;
+      rx_current_page_q <= '0;
+    end else begin
+      rx_current_we_q <= write_en && addr == RegRxCurrent && pstrb_i[0] && !rx_run_q;
+      if (write_en && addr == RegRxCurrent) begin
+        rx_current_page_q <= pwdata_i[RxPage+:RxPageW];
+      end
+    end
+  end
+
+  assign rx_current_we_o   = rx_current_we_q;
+  assign rx_current_page_o = rx_current_page_q;
 
   // FDB commands
   logic fdb_start;
@@ -389,7 +490,7 @@ module lrs_regs
   // switch counters
   // Events are registered before they are counted, because tail drops come straight from the
   // egress accept adders and would otherwise share a cycle with the counter carry chain.
-  logic learn_full_q, cpu_tx_err_q;
+  logic learn_full_q, cpu_tx_err_q, rx_overflow_q, rx_dropped_q;
   logic [NumSources-1:0] no_cell_q;
   logic [NumPorts-1:0] blocked_q, tail_drop_q, discard_q;
 
@@ -397,6 +498,8 @@ module lrs_regs
     if (!rst_ni) begin
       learn_full_q <= 1'b0;
       cpu_tx_err_q <= 1'b0;
+      rx_overflow_q <= 1'b0;
+      rx_dropped_q <= 1'b0;
       no_cell_q    <= '0;
       blocked_q    <= '0;
       tail_drop_q  <= '0;
@@ -404,6 +507,8 @@ module lrs_regs
     end else begin
       learn_full_q <= learn_full_i;
       cpu_tx_err_q <= cpu_tx_err_i;
+      rx_overflow_q <= rx_overflow_i;
+      rx_dropped_q <= rx_dropped_i;
       no_cell_q    <= no_cell_i;
       blocked_q    <= blocked_i;
       tail_drop_q  <= tail_drop_i;
@@ -421,10 +526,14 @@ module lrs_regs
       global_clr[CntLearnFull] = (addr == RegCntLearnFull);
       global_clr[CntNoCell] = (addr == RegCntNoCell);
       global_clr[CntCpuTxErr] = (addr == RegCntCpuTxErr);
+      global_clr[CntCpuRxOverflow] = (addr == RegCntCpuRxOverflow);
+      global_clr[CntCpuRxDrop] = (addr == RegCntCpuRxDrop);
     end
     global_step[CntLearnFull] = cnt_step_t'(learn_full_q);
     global_step[CntNoCell] = cnt_step_t'($countones(no_cell_q));
     global_step[CntCpuTxErr] = cnt_step_t'(cpu_tx_err_q);
+    global_step[CntCpuRxOverflow] = cnt_step_t'(rx_overflow_q);
+    global_step[CntCpuRxDrop] = cnt_step_t'(rx_dropped_q);
 
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned c = 0; c < NumPortCnt; c++) begin
@@ -445,13 +554,13 @@ module lrs_regs
       port_cnt_q   <= '0;
     end else begin
       for (int unsigned i = 0; i < NumGlobalCnt; i++) begin
-        global_cnt_q[i] <= global_clr[i] ? 32'(global_step[i])
-                                         : sat_inc(global_cnt_q[i], 32'(global_step[i]));
+        global_cnt_q[i] <= global_clr[i] ? 32'(global_step[i]) :
+            sat_inc(global_cnt_q[i], 32'(global_step[i]));
       end
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned c = 0; c < NumPortCnt; c++) begin
-          port_cnt_q[p][c] <= port_clr[p][c] ? 32'(port_step[p][c])
-                                            : sat_inc(port_cnt_q[p][c], 32'(port_step[p][c]));
+          port_cnt_q[p][c] <= port_clr[p][c] ? 32'(port_step[p][c]) :
+              sat_inc(port_cnt_q[p][c], 32'(port_step[p][c]));
         end
       end
     end
@@ -466,6 +575,71 @@ module lrs_regs
     end
   end
 
+  // counters at their limit
+  // The compares are split over two stages, so neither the counter adders nor the MAC count
+  // outputs see a 32-bit AND in the same cycle. A limit counts once, when it is reached.
+  localparam int unsigned NumSwitchCnt = NumGlobalCnt + NumPorts * NumPortCnt;
+  localparam int unsigned NumAllCnt = NumSwitchCnt + NumMacPorts * NumMacCnt;
+
+  logic [NumAllCnt-1:0] at_max_q, was_max_q;
+  logic cnt_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_max_q  <= '0;
+      was_max_q <= '0;
+      cnt_max_q <= 1'b0;
+    end else begin
+      for (int unsigned i = 0; i < NumGlobalCnt; i++) begin
+        at_max_q[i] <= &global_cnt_q[i];
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned c = 0; c < NumPortCnt; c++) begin
+          at_max_q[NumGlobalCnt+p*NumPortCnt+c] <= &port_cnt_q[p][c];
+        end
+      end
+      for (int unsigned p = 0; p < NumMacPorts; p++) begin
+        for (int unsigned c = 0; c < NumMacCnt; c++) begin
+          at_max_q[NumSwitchCnt+p*NumMacCnt+c] <= &mac_cnt_i[p][c];
+        end
+      end
+      was_max_q <= at_max_q;
+      cnt_max_q <= |(at_max_q & ~was_max_q);
+    end
+  end
+
+  // interrupts
+  logic [NumMacPorts-1:0] link_q;
+  logic [NumIrq-1:0] irq_cause, irq_clear;
+  logic irq_q;
+
+  always_comb begin
+    irq_cause = '0;
+    irq_cause[IrqRxFrame] = rx_frame_stored_i;
+    irq_cause[IrqCpuTxErr] = cpu_tx_err_q;
+    irq_cause[IrqRxOverflow] = rx_overflow_q;
+    irq_cause[IrqCntMax] = cnt_max_q;
+    irq_cause[IrqRingState] = ring_irq_i[0];
+    irq_cause[IrqTestLoss] = ring_irq_i[1];
+    irq_cause[IrqOtherManager] = ring_irq_i[2];
+    irq_cause[IrqLinkChange] = link_q != link_up_i;
+    irq_clear = (write_en && addr == RegIrqStatus && pstrb_i[0]) ? pwdata_i[NumIrq-1:0] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_q <= '0;
+      irq_status_q <= IrqStatusReset[NumIrq-1:0];
+      irq_q <= 1'b0;
+    end else begin
+      link_q <= link_up_i;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_cause;
+      irq_q <= |(irq_status_q & irq_mask_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
   // checks
   `LRS_ASSERT(EnableNeedsSelect, penable_i |-> psel_i, clk_i, rst_ni)
   `LRS_ASSERT(FdbDoneWhenBusy, fdb_cpu_done_i |-> fdb_busy_q && !fdb_valid_q, clk_i, rst_ni)
@@ -473,5 +647,8 @@ module lrs_regs
                           (fdb_cpu_req_o), clk_i, rst_ni)
   `LRS_ASSERT(OneMacClear, $onehot0(mac_cnt_clr_o), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(ApbKnown, {psel_i, penable_i}, clk_i, rst_ni)
+  `LRS_ASSERT(RingPointersLocked, rx_run_q |-> !rx_current_we_o && $stable({rx_start_q, rx_stop_q})
+                                  || $past(!rx_run_q), clk_i, rst_ni)
+  `LRS_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_mask_q)), clk_i, rst_ni)
 
 endmodule

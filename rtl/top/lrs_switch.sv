@@ -392,23 +392,49 @@ module lrs_switch
     );
   end
 
-  // CPU receive stream
-  assign m_axis_tvalid_o    = tx_valid[CpuPort];
-  assign tx_ready[CpuPort]  = m_axis_tready_i;
-  assign m_axis_tdata_o     = tx_word[CpuPort].data;
-  assign m_axis_tlast_o     = tx_word[CpuPort].last;
+  // CPU receive ring
+  logic                                   rx_run;
+  logic                                   rx_run_start;
+  logic [lrs_regs_pkg::RxPageW-1:0]       rx_start_page;
+  logic [lrs_regs_pkg::RxCountW-1:0]      rx_stop_page;
+  logic                                   rx_current_we;
+  logic [lrs_regs_pkg::RxPageW-1:0]       rx_current_wdata;
+  logic [lrs_regs_pkg::RxPageW-1:0]       rx_current_page;
+  logic [lrs_regs_pkg::RxPageW-1:0]       rx_boundary_page;
+  logic [lrs_regs_pkg::RxCountW-1:0]      rx_used_pages;
+  logic                                   rx_frame_stored;
+  logic                                   rx_overflow;
+  logic                                   rx_dropped;
 
-  always_comb begin
-    m_axis_tkeep_o = 4'hF;
-    if (tx_word[CpuPort].last) begin
-      unique case (tx_word[CpuPort].bytes)
-        2'd0:    m_axis_tkeep_o = 4'h1;
-        2'd1:    m_axis_tkeep_o = 4'h3;
-        2'd2:    m_axis_tkeep_o = 4'h7;
-        default: m_axis_tkeep_o = 4'hF;
-      endcase
-    end
-  end
+  lrs_cpu_rx u_cpu_rx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .tx_valid_i     (tx_valid[CpuPort]),
+    .tx_ready_o     (tx_ready[CpuPort]),
+    .tx_word_i      (tx_word[CpuPort]),
+    .m_axis_tvalid_o(m_axis_tvalid_o),
+    .m_axis_tready_i(m_axis_tready_i),
+    .m_axis_tdata_o (m_axis_tdata_o),
+    .m_axis_tkeep_o (m_axis_tkeep_o),
+    .m_axis_tlast_o (m_axis_tlast_o),
+    .run_i          (rx_run),
+    .run_start_i    (rx_run_start),
+    .start_page_i   (rx_start_page),
+    .stop_page_i    (rx_stop_page),
+    .current_we_i   (rx_current_we),
+    .current_page_i (rx_current_wdata),
+    .current_page_o (rx_current_page),
+    .boundary_page_o(rx_boundary_page),
+    .used_pages_o   (rx_used_pages),
+    .frame_stored_o (rx_frame_stored),
+    .overflow_o     (rx_overflow),
+    .dropped_o      (rx_dropped)
+  );
+
+  // The ring engine is not fitted yet, so its three interrupt causes stay low.
+  logic [2:0] ring_irq;
+
+  assign ring_irq = '0;
 
   // registers
   lrs_regs u_regs (
@@ -445,11 +471,22 @@ module lrs_switch
     .blocked_i        (blocked),
     .tail_drop_i      (tail_drop),
     .discard_i        (discard),
-    .free_cells_i     (free_cells)
+    .free_cells_i     (free_cells),
+    .rx_run_o          (rx_run),
+    .rx_run_start_o    (rx_run_start),
+    .rx_start_page_o   (rx_start_page),
+    .rx_stop_page_o    (rx_stop_page),
+    .rx_current_we_o   (rx_current_we),
+    .rx_current_page_o (rx_current_wdata),
+    .rx_current_page_i (rx_current_page),
+    .rx_boundary_page_i(rx_boundary_page),
+    .rx_used_pages_i   (rx_used_pages),
+    .rx_frame_stored_i (rx_frame_stored),
+    .rx_overflow_i     (rx_overflow),
+    .rx_dropped_i      (rx_dropped),
+    .ring_irq_i        (ring_irq),
+    .irq_o             (irq_o)
   );
-
-  // Interrupt causes come with the CPU receive ring.
-  assign irq_o = 1'b0;
 
   // checks
   `LRS_ASSERT(enq_mask_accepted, enq_valid |-> ((enq_final.mask & ~enq_request.mask) == '0),
