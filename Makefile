@@ -34,7 +34,8 @@ UNIT_TESTS := \
 	fdb:dv/unit/fdb/tb_fdb.f:tb_fdb \
 	qm:dv/unit/qm/qm.f:tb_qm \
 	egress:dv/unit/egress/tb_egress.f:tb_egress \
-	cls:dv/unit/cls/tb_cls.f:tb_cls
+	cls:dv/unit/cls/tb_cls.f:tb_cls \
+	header:dv/unit/header/header.f:tb_header
 
 define unit_seed_rule
 test-unit-$(call field,$(1),1)-$(2):
