@@ -11,6 +11,27 @@ package lrs_model_pkg;
   localparam reg_addr_t FdbAgePeriodAddr = 12'h054;
   localparam int unsigned FdbAgePeriodReset = 300_000;
 
+  // CPU receive ring and interrupts
+  localparam reg_addr_t AddrCntCpuRxOverflow = 12'h070;
+  localparam reg_addr_t AddrCntCpuRxDrop = 12'h074;
+  localparam reg_addr_t AddrRxCtrl = 12'h0D0;
+  localparam reg_addr_t AddrRxStart = 12'h0D4;
+  localparam reg_addr_t AddrRxStop = 12'h0D8;
+  localparam reg_addr_t AddrRxCurrent = 12'h0DC;
+  localparam reg_addr_t AddrRxBoundary = 12'h0E0;
+  localparam reg_addr_t AddrRxUsed = 12'h0E4;
+  localparam reg_addr_t AddrIrqStatus = 12'h0E8;
+  localparam reg_addr_t AddrIrqMask = 12'h0EC;
+  localparam int RxRingPages = 64;
+  localparam int RxPageBytes = 256;
+  localparam int RxHeaderBytes = 4;
+
+  localparam int IrqCpuRxStored = 0;
+  localparam int IrqCpuTxError = 1;
+  localparam int IrqCpuRxOverflow = 2;
+  localparam int IrqCounterFull = 3;
+  localparam int IrqLinkChange = 7;
+
   // receive outcome at a MAC, in the order of precedence
   typedef enum int {
     RX_GOOD,
@@ -180,6 +201,7 @@ package lrs_model_pkg;
     return reg_addr_t'(RegMacCntBase + MacCntStride * port + 4 * counter);
   endfunction
 
+  `include "lrs_cpu_rx_model.svh"
   `include "lrs_switch_model.svh"
   `include "lrs_ring_model.svh"
   `include "lrs_scoreboard.svh"

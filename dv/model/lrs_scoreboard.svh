@@ -96,6 +96,14 @@ class lrs_scoreboard;
     matched++;
   endfunction
 
+  // the bytes expected for a frame at a sink, if it is expected there
+  function bit expected_data(string sink, const ref bytes_t data, output bytes_t expected_bytes);
+    longint id = identify(data);
+    if (!expected.exists(sink) || !expected[sink].exists(id)) return 0;
+    expected_bytes = expected[sink][id].data;
+    return 1;
+  endfunction
+
   function int outstanding(bit include_optional = 0);
     int count = 0;
     foreach (expected[sink, id])

@@ -55,8 +55,15 @@ class lrs_switch_model;
   longint unsigned port_cnt[NumPorts][3];
   longint unsigned mac_cnt[NumMacPorts][NumMacCnt];
 
+  // CPU receive ring, its counters and the interrupt causes
+  lrs_cpu_rx_model cpu_rx;
+
+  // set by the last register write that the design must refuse
+  bit write_refused;
+
   function new(string name = "sw");
     this.name = name;
+    cpu_rx = new();
     reset();
     for (int p = 0; p < NumMacPorts; p++) begin
       link_up[p] = 1;
@@ -78,6 +85,7 @@ class lrs_switch_model;
     age_period = FdbAgePeriodReset;
     foreach (fdb[s, w]) fdb[s][w] = '{valid: 0, is_static: 0, port: 0, epoch: 0, mac: '0};
     foreach (epoch[p]) epoch[p] = 0;
+    cpu_rx.reset();
     clear_counters();
   endfunction
 
@@ -85,12 +93,15 @@ class lrs_switch_model;
     learn_full = 0;
     no_cell = 0;
     cpu_tx_err = 0;
+    cpu_rx.overflow = 0;
+    cpu_rx.dropped = 0;
     foreach (port_cnt[p, k]) port_cnt[p][k] = 0;
     foreach (mac_cnt[p, k]) mac_cnt[p][k] = 0;
   endfunction
 
   // register writes as software makes them
   function void write_reg(reg_addr_t addr, logic [31:0] data);
+    write_refused = 0;
     case (addr)
       RegCtrl: ctrl = data & 32'h7;
       RegStationLo: station[31:0] = data;
@@ -105,6 +116,9 @@ class lrs_switch_model;
       RegDefaultPrio: default_prio = data[9:0];
       RegFdbFlush: flush(data[4:0]);
       FdbAgePeriodAddr: age_period = data[19:0];
+      AddrCntCpuRxOverflow, AddrCntCpuRxDrop, AddrRxCtrl, AddrRxStart, AddrRxStop, AddrRxCurrent,
+      AddrIrqStatus, AddrIrqMask:
+        write_refused = cpu_rx.write(addr, data);
       default: begin
         if (addr >= RegThreshBase && addr < RegThreshBase + ThreshPortStride * NumPorts) begin
           int port = (addr - RegThreshBase) / ThreshPortStride;
@@ -343,7 +357,8 @@ class lrs_switch_model;
   endfunction
 
   // Dequeue right after enqueue: a data frame for a port that is not forwarding is discarded.
-  // Returns the ports that send the frame.
+  // A frame for the CPU is dropped while the receive ring is stopped, and is placed in the ring
+  // here only when the test asks for it. Returns the ports that send the frame.
   function bit [4:0] dequeue(lrs_decision dec);
     bit [4:0] sent = '0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -352,6 +367,11 @@ class lrs_switch_model;
         port_cnt[p][PortCntDiscard/4]++;
         continue;
       end
+      if (p == CpuPort && !cpu_rx.running) begin
+        cpu_rx.dropped++;
+        continue;
+      end
+      if (p == CpuPort && cpu_rx.place_at_dequeue && cpu_rx.store(dec.data) == null) continue;
       sent[p] = 1;
       if (p < NumMacPorts) mac_send(p, dec.data.size());
     end
@@ -381,6 +401,7 @@ class lrs_switch_model;
     int unsigned limit = (is_tagged(data) ? MaxTaggedWireBytes : MaxWireBytes) - FcsBytes;
     if (data.size() < 14 || data.size() > limit) begin
       cpu_tx_err++;
+      cpu_rx.irq_status[IrqCpuTxError] = 1;
       dec = new();
       dec.dropped = 1;
       dec.reason = "CPU frame length";

@@ -19,6 +19,48 @@ class lrs_sb_tap extends lrs_frame_sink;
   endfunction
 endclass
 
+// The CPU tap takes the ring header off each m_axis frame and checks it against the ring model
+// before the frame goes to the scoreboard. The header is predicted from the expected bytes, so a
+// wrong length shows in the header as well as in the byte comparison.
+class lrs_cpu_tap extends lrs_sb_tap;
+  lrs_model_pkg::lrs_cpu_rx_model rx;
+  int headers_checked;
+
+  function new(lrs_model_pkg::lrs_scoreboard sb, string sink, lrs_model_pkg::lrs_cpu_rx_model rx);
+    super.new(sb, sink);
+    this.rx = rx;
+  endfunction
+
+  virtual function void put(lrs_frame frame);
+    lrs_model_pkg::bytes_t body, reference;
+    lrs_model_pkg::lrs_rx_slot slot;
+    logic [31:0] header, predicted;
+    if (frame.data.size() < 4) begin
+      sb.error($sformatf("%s: %0d-byte frame on m_axis, shorter than the ring header", sink,
+                         frame.data.size()));
+      return;
+    end
+    header = {frame.data[3], frame.data[2], frame.data[1], frame.data[0]};
+    body = frame.data[4:$];
+    if (!sb.expected_data(sink, body, reference)) reference = body;
+    ids.push_back(lrs_model_pkg::frame_id(body));
+    times.push_back(frame.sfd_time);
+
+    slot = rx.stream(reference);
+    if (slot == null) begin
+      sb.error($sformatf("%s: frame %0d of %0d bytes left the ring, which the model holds too full (%0d of %0d pages used)",
+                         sink, lrs_model_pkg::frame_id(body), reference.size(), rx.used, rx.capacity()));
+    end else begin
+      predicted = lrs_model_pkg::lrs_cpu_rx_model::header(slot);
+      if (header !== predicted)
+        sb.error($sformatf("%s: frame %0d header 0x%08h, expected 0x%08h (from page %0d)", sink,
+                           lrs_model_pkg::frame_id(body), header, predicted, slot.first));
+      else headers_checked++;
+    end
+    sb.observe(sink, body);
+  endfunction
+endclass
+
 // One switch as the tests drive it: APB with the model kept in step, stations, CPU streams
 class lrs_switch_env;
   string name;
@@ -51,7 +93,12 @@ class lrs_switch_env;
     this.axis_rx = axis_rx;
     for (int p = 0; p < 5; p++) begin
       sink_name[p] = (p == 4) ? {name, "cpu"} : $sformatf("%sport%0d", name, p);
-      tap[p] = new(sb, sink_name[p]);
+      if (p == 4) begin
+        lrs_cpu_tap cpu_tap = new(sb, sink_name[p], model.cpu_rx);
+        tap[p] = cpu_tap;
+      end else begin
+        tap[p] = new(sb, sink_name[p]);
+      end
     end
     // the scoreboard decides on strays and losses
     for (int p = 0; p < 4; p++) begin
@@ -206,6 +253,8 @@ class lrs_switch_env;
     check_counter(RegCntLearnFull, model.learn_full, "learn full");
     check_counter(RegCntNoCell, model.no_cell, "no cell");
     check_counter(RegCntCpuTxErr, model.cpu_tx_err, "CPU transmit errors");
+    check_counter(lrs_model_pkg::AddrCntCpuRxOverflow, model.cpu_rx.overflow, "CPU ring overflow");
+    check_counter(lrs_model_pkg::AddrCntCpuRxDrop, model.cpu_rx.dropped, "CPU ring stopped drops");
     for (int p = 0; p < 5; p++)
       for (int k = 0; k < 3; k++)
         check_counter(lrs_model_pkg::port_cnt_addr(p, 4 * k), model.port_cnt[p][k],
@@ -225,6 +274,8 @@ class lrs_switch_env;
     apb.write_ok(RegCntLearnFull, 0);
     apb.write_ok(RegCntNoCell, 0);
     apb.write_ok(RegCntCpuTxErr, 0);
+    apb.write_ok(lrs_model_pkg::AddrCntCpuRxOverflow, 0);
+    apb.write_ok(lrs_model_pkg::AddrCntCpuRxDrop, 0);
     for (int p = 0; p < 5; p++)
       for (int k = 0; k < 3; k++) apb.write_ok(lrs_model_pkg::port_cnt_addr(p, 4 * k), 0);
     for (int p = 0; p < 4; p++)
@@ -232,9 +283,27 @@ class lrs_switch_env;
     model.clear_counters();
   endtask
 
+  // Ring pointers, and the interrupt causes the model follows. The link cause (bit 7) is left
+  // to the tests that change links, because the harness raises every link at reset.
+  task check_cpu_rx(logic [7:0] irq_bits = 8'h07);
+    lrs_model_pkg::lrs_cpu_rx_model rx = model.cpu_rx;
+    read_expect(lrs_model_pkg::AddrRxCtrl, rx.running, "RegRxCtrl");
+    read_expect(lrs_model_pkg::AddrRxStart, rx.start_page, "RegRxStart");
+    read_expect(lrs_model_pkg::AddrRxStop, rx.stop_page, "RegRxStop");
+    read_expect(lrs_model_pkg::AddrRxCurrent, rx.current, "RegRxCurrent");
+    read_expect(lrs_model_pkg::AddrRxBoundary, rx.boundary, "RegRxBoundary");
+    read_expect(lrs_model_pkg::AddrRxUsed, rx.used, "RegRxUsed");
+    read_expect(lrs_model_pkg::AddrIrqStatus, rx.irq_status, "RegIrqStatus", irq_bits);
+    read_expect(lrs_model_pkg::AddrIrqMask, rx.irq_mask, "RegIrqMask");
+  endtask
+
   task finish_switch();
+    lrs_cpu_tap cpu_tap;
     check_counters();
     check_free_cells();
+    check_cpu_rx();
+    if ($cast(cpu_tap, tap[4]))
+      $display("%sCPU ring headers: %0d matched the model", name, cpu_tap.headers_checked);
   endtask
 
   task finish();

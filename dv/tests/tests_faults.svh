@@ -93,74 +93,81 @@ task automatic test_mcast_port_down();
   end_test();
 endtask
 
-// Ring-control frames still get reserved cells and are relayed while data fills the buffer
+// Ring-control frames still get reserved cells and are relayed while data fills the buffer. The
+// CPU ring never holds cells, so the CPU keeps the buffer full with directed frames to ports 2
+// and 3, which drain far slower than s_axis fills. A relay counts as made at the reserve when data
+// frames were refused for want of a cell while the ring frame was in the switch.
 task automatic test_reserve_full();
   mac_t origin = 48'h02_00_00_00_77_05;
   logic [31:0] free_cells;
   logic [31:0] no_cell;
-  logic [31:0] tail_drops;
+  logic [31:0] refused_before, refused_after;
   int total = 0;
   int delivered;
   int seen_before;
-  int most_free_at_relay = 0;
-  start_test(2_500_000);
-  env.write(RegStationLo, StationAddr[31:0]);
-  env.write(RegStationHi, 32'(StationAddr[47:32]));
+  int least_free = 512;
+  int relays_at_reserve = 0;
+  bit filling = 1;
+  start_test(3_000_000);
   env.open_all();
   sb.ring_ctrl_allowed[env.sink_name[0]] = 1;
   sb.ring_ctrl_allowed[env.sink_name[1]] = 1;
   learn_stations();
-  env.write(lrs_model_pkg::thresh_addr(4, 0), 1023);
+  for (int p = 2; p < 4; p++) env.write(lrs_model_pkg::thresh_addr(p, 0), 1023);
   env.clear_counters();
-  seen_before = sb.seen_count(env.sink_name[4]);
+  seen_before = sb.seen_count(env.sink_name[2]) + sb.seen_count(env.sink_name[3]);
 
-  // the CPU takes nothing, so 42 frames of 12 cells leave only the reserve
-  axis_rx.ready_percent = 0;
-  for (int i = 0; i < 22; i++)
-    for (int p = 2; p < 4; p++) begin
-      void'(env.send(p, lrs_frame::build(StationAddr, station_mac(p), 1518), 1));
+  fork
+    while (filling) begin
+      env.cpu_send(cpu_frame(BroadcastMac, CpuMac, 1514), directed(5'(4 << (total % 2)), 0), 1);
       total++;
     end
-  phy[2].wait_idle();
-  phy[3].wait_idle();
-  wait_cycles(500);
+    begin
+      do begin
+        wait_cycles(200);
+        apb.read_ok(RegFreeCells, free_cells);
+      end while (free_cells > lrs_pkg::ReserveCells + 12);
 
-  // ring-control frames on port 0 while more data frames arrive
-  for (int p = 2; p < 4; p++)
-    for (int i = 0; i < 4; i++) begin
-      void'(env.send(p, lrs_frame::build(StationAddr, station_mac(p), 300), 1));
-      total++;
+      // ring-control frames on port 0 while the buffer stays full
+      for (int i = 0; i < 6; i++) begin
+        bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, origin, DefaultEtype,
+                                                       lrs_ring_pkg::RING_TOPO, 16'(16'h9000 + i));
+        lrs_decision dec;
+        apb.read_ok(RegCntNoCell, refused_before);
+        apb.read_ok(RegFreeCells, free_cells);
+        if (free_cells < least_free) least_free = free_cells;
+        lrs_model_pkg::add_fcs(data);
+        dec = env.send(0, lrs_frame::from_bytes(data));
+        if (dec.mask != 5'b00010) tb_error($sformatf("model relays ring frame to %05b", dec.mask));
+        phy[0].wait_idle();
+        #(15_000.0);
+        apb.read_ok(RegCntNoCell, refused_after);
+        if (refused_after > refused_before) relays_at_reserve++;
+      end
+      filling = 0;
     end
-  for (int i = 0; i < 6; i++) begin
-    bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, origin, DefaultEtype,
-                                                   lrs_ring_pkg::RING_TOPO, 16'(16'h9000 + i));
-    lrs_decision dec;
-    apb.read_ok(RegFreeCells, free_cells);
-    if (free_cells > most_free_at_relay) most_free_at_relay = free_cells;
-    lrs_model_pkg::add_fcs(data);
-    dec = env.send(0, lrs_frame::from_bytes(data));
-    if (dec.mask != 5'b00010) tb_error($sformatf("model relays ring frame to %05b", dec.mask));
-    phy[0].wait_idle();
-    #(15_000.0);
-  end
-  if (most_free_at_relay > lrs_pkg::ReserveCells)
-    tb_error($sformatf("%0d cells free while ring frames arrived, buffer not full",
-                       most_free_at_relay));
+  join
 
-  // the CPU drains the buffer
-  axis_rx.ready_percent = 70;
+  // ports 2 and 3 drain the buffer
   wait_quiet();
   apb.read_ok(RegCntNoCell, no_cell);
-  apb.read_ok(lrs_model_pkg::port_cnt_addr(4, PortCntTailDrop), tail_drops);
-  delivered = sb.seen_count(env.sink_name[4]) - seen_before;
+  delivered = sb.seen_count(env.sink_name[2]) + sb.seen_count(env.sink_name[3]) - seen_before;
   if (no_cell < 10) tb_error($sformatf("only %0d frames truncated, expected at least 10", no_cell));
-  if (tail_drops != 0) tb_error($sformatf("%0d tail drops at port 4", tail_drops));
+  if (least_free < lrs_pkg::ReserveCells)
+    tb_error($sformatf("data frames took reserved cells: %0d free", least_free));
+  if (relays_at_reserve != 6)
+    tb_error($sformatf("only %0d of 6 ring frames arrived while data frames were refused",
+                       relays_at_reserve));
   if (delivered + no_cell != total)
     tb_error($sformatf("%0d data frames sent, %0d delivered, %0d truncated", total, delivered,
                        no_cell));
-  $display("reserve_full: %0d data frames, %0d delivered, %0d truncated, at most %0d free at relay",
-           total, delivered, no_cell, most_free_at_relay);
+  $display("reserve_full: %0d data frames, %0d delivered, %0d truncated, least free %0d, %0d relays at the reserve",
+           total, delivered, no_cell, least_free, relays_at_reserve);
   env.skip_counter[RegCntNoCell] = 1;
+  for (int p = 2; p < 4; p++) begin
+    env.skip_counter[lrs_model_pkg::mac_cnt_addr(p, lrs_pkg::MAC_CNT_TX_FRAMES)] = 1;
+    env.skip_counter[lrs_model_pkg::mac_cnt_addr(p, lrs_pkg::MAC_CNT_TX_BYTES)] = 1;
+  end
   end_test();
 endtask
 

@@ -38,7 +38,7 @@ endtask
 task automatic inject(int s, int src, lrs_frame frame, bit [7:0] tuser = '0);
   lrs_model_pkg::lrs_delivery out[$];
   bytes_t data = env[s].body(frame);
-  int queue = env[s].model.data_queue(data, src);
+  int queue = (src == 4 && tuser[0]) ? int'(tuser[7:6]) : env[s].model.data_queue(data, src);
   string key = $sformatf("from S%0d.%0d q%0d", s, src, queue);
   ring.inject(s, src, data, out, tuser);
   foreach (out[i]) begin
@@ -159,11 +159,63 @@ task automatic test_ring_bit_errors();
   end_test();
 endtask
 
+// CPU frames to stations and stations to CPUs on every switch, looked up and directed, with
+// receive rings of different sizes so that frames wrap in each of them. The load stays well
+// below the ring links' rate because the model takes every queue as empty.
+task automatic test_cpu_ring_traffic();
+  int ring_pages[NumSwitches][3] = '{'{0, 64, 0}, '{8, 24, 20}, '{40, 64, 60}, '{0, 12, 11}};
+  start_test(6_000_000);
+  configure_ring();
+  for (int s = 0; s < NumSwitches; s++) begin
+    env[s].write(lrs_model_pkg::AddrRxCtrl, 0);
+    env[s].write(lrs_model_pkg::AddrRxStart, ring_pages[s][0]);
+    env[s].write(lrs_model_pkg::AddrRxStop, ring_pages[s][1]);
+    env[s].write(lrs_model_pkg::AddrRxCurrent, ring_pages[s][2]);
+    env[s].write(lrs_model_pkg::AddrRxCtrl, 1);
+  end
+  learn_ring();
+
+  for (int s = 0; s < NumSwitches; s++) begin
+    automatic int sw = s;
+    fork
+      // looked-up CPU frames to stations and other CPUs, and directed ones
+      for (int i = 0; i < 16; i++) begin
+        mac_t sa = switch_mac(sw) + 48'h10;
+        int target = $urandom_range(NumSwitches - 1);
+        mac_t da;
+        bit [7:0] tuser = '0;
+        case (i % 4)
+          0: da = station_mac(target, 2 + i % 2);
+          1: da = switch_mac(target);
+          2: da = (target == sw) ? BroadcastMac : switch_mac(target) + 48'h10;
+          default: begin
+            da = station_mac($urandom_range(NumSwitches - 1), 2);
+            tuser = {2'($urandom_range(3)), 5'($urandom_range(1, 15)), 1'b1};
+          end
+        endcase
+        #($urandom_range(250_000, 100_000) * 1.0);
+        inject(sw, 4, lrs_frame::build(da, sa, $urandom_range(800, 64)), tuser);
+      end
+      // stations to CPUs, sized to walk the pages
+      for (int i = 0; i < 16; i++) begin
+        int target = $urandom_range(NumSwitches - 1);
+        int port = 2 + i % 2;
+        mac_t da = (i % 5 == 4) ? BroadcastMac : switch_mac(target);
+        #($urandom_range(250_000, 100_000) * 1.0);
+        inject(sw, port, lrs_frame::build(da, station_mac(sw, port), $urandom_range(1000, 64)));
+      end
+    join_none
+  end
+  wait fork;
+  end_test();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
     "ring_random": test_ring_random();
     "ring_bit_errors": test_ring_bit_errors();
+    "cpu_ring_traffic": test_cpu_ring_traffic();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

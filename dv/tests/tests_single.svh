@@ -565,6 +565,9 @@ task automatic test_regs();
                                12'h0CC, 12'h0F0, 12'h114, 12'h1A0, 12'h230, 12'h2FC, 12'h300,
                                12'h400, 12'hFFC};
   logic [11:0] read_only[4] = '{RegId, RegVersion, RegPortStatus, RegFreeCells};
+  logic [11:0] rx_pointers[3] = '{lrs_model_pkg::AddrRxStart, lrs_model_pkg::AddrRxStop,
+                                  lrs_model_pkg::AddrRxCurrent};
+  logic [11:0] rx_read_only[2] = '{lrs_model_pkg::AddrRxBoundary, lrs_model_pkg::AddrRxUsed};
   logic [31:0] data;
   bit slverr;
   start_test(400_000);
@@ -594,6 +597,47 @@ task automatic test_regs();
     for (int q = 0; q < 4; q++)
       env.read_expect(lrs_model_pkg::thresh_addr(p, q), ThreshReset, $sformatf("RegThresh %0d %0d", p, q));
   env.check_counters();
+  env.read_expect(lrs_model_pkg::AddrRxCtrl, 1, "RegRxCtrl");
+  env.read_expect(lrs_model_pkg::AddrRxStart, 0, "RegRxStart");
+  env.read_expect(lrs_model_pkg::AddrRxStop, 64, "RegRxStop");
+  env.read_expect(lrs_model_pkg::AddrRxCurrent, 0, "RegRxCurrent");
+  env.read_expect(lrs_model_pkg::AddrRxBoundary, 0, "RegRxBoundary");
+  env.read_expect(lrs_model_pkg::AddrRxUsed, 0, "RegRxUsed");
+  env.read_expect(lrs_model_pkg::AddrIrqStatus, 0, "RegIrqStatus", 32'hFFFF_FF7F);
+  env.read_expect(lrs_model_pkg::AddrIrqMask, 0, "RegIrqMask");
+  env.check_cpu_rx(8'h7F);
+
+  // CPU ring registers: fields, writes only while stopped, read-only pointers, write-one-to-clear
+  foreach (rx_pointers[i]) begin
+    apb.write(rx_pointers[i], 32'h0000_0011, slverr);
+    if (!slverr) tb_error($sformatf("write of 0x%03h while the ring runs without PSLVERR", rx_pointers[i]));
+  end
+  env.read_expect(lrs_model_pkg::AddrRxStart, 0, "RegRxStart after a refused write");
+  env.read_expect(lrs_model_pkg::AddrRxStop, 64, "RegRxStop after a refused write");
+  env.read_expect(lrs_model_pkg::AddrRxCurrent, 0, "RegRxCurrent after a refused write");
+  env.write(lrs_model_pkg::AddrRxCtrl, 32'hFFFF_FFFE);
+  env.read_expect(lrs_model_pkg::AddrRxCtrl, 0, "RegRxCtrl after writing zero to bit 0");
+  foreach (rx_pointers[i]) env.write(rx_pointers[i], 32'hFFFF_FFFF);
+  env.read_expect(lrs_model_pkg::AddrRxStart, 32'h3F, "RegRxStart field");
+  env.read_expect(lrs_model_pkg::AddrRxStop, 32'h7F, "RegRxStop field");
+  env.read_expect(lrs_model_pkg::AddrRxCurrent, 32'h3F, "RegRxCurrent field");
+  env.write(lrs_model_pkg::AddrRxStart, 0);
+  env.write(lrs_model_pkg::AddrRxStop, 64);
+  env.write(lrs_model_pkg::AddrRxCurrent, 0);
+  env.write(lrs_model_pkg::AddrRxCtrl, 1);
+  foreach (rx_read_only[i]) begin
+    apb.write(rx_read_only[i], 32'h0000_0005, slverr);
+    if (!slverr) tb_error($sformatf("write of read-only 0x%03h without PSLVERR", rx_read_only[i]));
+  end
+  env.write(lrs_model_pkg::AddrIrqMask, 32'hFFFF_FFFF);
+  env.read_expect(lrs_model_pkg::AddrIrqMask, 32'hFF, "RegIrqMask field");
+  env.write(lrs_model_pkg::AddrIrqMask, 0);
+  env.write(lrs_model_pkg::AddrIrqStatus, 32'hFFFF_FFFF);
+  env.read_expect(lrs_model_pkg::AddrIrqStatus, 0, "RegIrqStatus after clearing every bit");
+  env.write(lrs_model_pkg::AddrCntCpuRxOverflow, 32'h1234);
+  env.write(lrs_model_pkg::AddrCntCpuRxDrop, 32'h1234);
+  env.check_cpu_rx(8'hFF);
+  env.check_counters();
 
   // unmapped: PSLVERR, reads zero, writes nothing
   foreach (unmapped[i]) begin
@@ -614,6 +658,14 @@ task automatic test_regs();
   end
   env.read_expect(RegId, IdValue, "RegId after write");
   env.read_expect(RegFreeCells, 512, "RegFreeCells after write");
+
+  // the ring-control queue's threshold is read-only on every port
+  for (int p = 0; p < 5; p++) begin
+    apb.write(lrs_model_pkg::thresh_addr(p, 4), 32'h0000_0007, slverr);
+    if (!slverr) tb_error($sformatf("write of RegThresh %0d 4 without PSLVERR", p));
+    env.read_expect(lrs_model_pkg::thresh_addr(p, 4), ThreshReset,
+                    $sformatf("RegThresh %0d 4 after a refused write", p));
+  end
   apb.read(RegFdbFlush, data, slverr);
   if (!slverr || data !== 0)
     tb_error($sformatf("read of RegFdbFlush: PSLVERR %0b data 0x%08h", slverr, data));
@@ -919,18 +971,19 @@ task automatic test_cpu_tx_errors();
   end_test();
 endtask
 
-// A CPU that holds m_axis back fills port 4's queues, and the threshold drops further frames
+// A CPU that holds m_axis back fills the receive ring, and further frames for it overflow
+// while the shared buffer keeps draining
 task automatic test_cpu_hold();
-  logic [31:0] tail_drops;
+  logic [31:0] overflow;
   int sent_to_cpu;
   int seen_before;
   int delivered;
+  int fitting = lrs_model_pkg::RxRingPages / lrs_model_pkg::lrs_cpu_rx_model::pages_of(1514);
   start_test(2_500_000);
   env.open_all();
   env.write(RegStationLo, StationAddr[31:0]);
   env.write(RegStationHi, 32'(StationAddr[47:32]));
   learn_stations();
-  env.write(lrs_model_pkg::thresh_addr(4, 0), 12);
   env.clear_counters();
   seen_before = sb.seen_count(env.sink_name[4]);
 
@@ -941,18 +994,26 @@ task automatic test_cpu_hold();
       sent_to_cpu++;
     end
   foreach (phy[p]) phy[p].wait_idle();
-  #(20_000.0);
+  wait_cycles(6000);
+
+  // the ring holds what fits, and no cell waits for the CPU
+  env.read_expect(lrs_model_pkg::AddrRxUsed, fitting * lrs_model_pkg::lrs_cpu_rx_model::pages_of(1514),
+                  "RegRxUsed with the CPU held");
+  env.read_expect(lrs_model_pkg::AddrIrqStatus, 32'h5, "RegIrqStatus with the CPU held", 32'h7);
+  env.check_free_cells();
   axis_rx.ready_percent = 70;
   wait_quiet();
 
-  apb.read_ok(lrs_model_pkg::port_cnt_addr(4, PortCntTailDrop), tail_drops);
+  apb.read_ok(lrs_model_pkg::AddrCntCpuRxOverflow, overflow);
   delivered = sb.seen_count(env.sink_name[4]) - seen_before;
-  if (tail_drops == 0) tb_error("held CPU port never reached its threshold");
-  if (delivered + tail_drops != sent_to_cpu)
-    tb_error($sformatf("port 4: %0d sent, %0d delivered, %0d tail drops", sent_to_cpu, delivered,
-                       tail_drops));
-  $display("cpu_hold: %0d sent, %0d delivered, %0d dropped", sent_to_cpu, delivered, tail_drops);
-  env.skip_counter[lrs_model_pkg::port_cnt_addr(4, PortCntTailDrop)] = 1;
+  if (delivered != fitting)
+    tb_error($sformatf("port 4: %0d frames delivered from a held ring, %0d fit", delivered, fitting));
+  if (delivered + overflow != sent_to_cpu)
+    tb_error($sformatf("port 4: %0d sent, %0d delivered, %0d overflow", sent_to_cpu, delivered,
+                       overflow));
+  $display("cpu_hold: %0d sent, %0d delivered, %0d overflow", sent_to_cpu, delivered, overflow);
+  model.cpu_rx.overflow = overflow;
+  model.cpu_rx.irq_status[lrs_model_pkg::IrqCpuRxOverflow] = 1;
   end_test();
 endtask
 
@@ -991,6 +1052,7 @@ endtask
 `include "test_linerate.svh"
 `include "tests_fdb.svh"
 `include "tests_faults.svh"
+`include "tests_cpu.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1026,6 +1088,9 @@ task automatic run_test(string name);
     "rmii_reset_each": test_rmii_reset_each();
     "core_reset_first": test_core_reset_first();
     "aging": test_aging();
+    "cpu_ring": test_cpu_ring();
+    "cpu_irq": test_cpu_irq();
+    "cpu_backpressure": test_cpu_backpressure();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
