@@ -23,7 +23,7 @@ A MAC receives a frame in its RMII domain, checks it and passes 32-bit words wit
 
 At the end of the frame the writer hands a frame record (head and tail cell, length, status) to the classifier. The classifier serves the sources round robin and sends one lookup-with-learn request per data frame to the FDB, so the decision sees the table as it is after any flush that came before the frame ended. Several requests can be in flight, and responses come back in order. The decision gives a destination mask and a queue. Each egress unit says whether the frame fits under its queue's threshold, the queue manager writes a reference count equal to the number of destinations that accepted, and each accepting egress unit appends the frame to its queue. A frame with no destination left has its chain returned to the free list at once.
 
-Each egress unit picks its next frame by strict priority, walks the cell chain and reads the words back through the buffer arbiter into the MAC transmit FIFO, or into the CPU receive stream for port 4. When the last destination has finished with a frame, its whole chain goes back onto the free list in one write.
+Each egress unit picks its next frame by strict priority, walks the cell chain and reads the words back through the buffer arbiter into the MAC transmit FIFO, or for port 4 into the CPU receive ring, which has a memory of its own so that a slow CPU never holds the shared buffer. When the last destination has finished with a frame, its whole chain goes back onto the free list in one write.
 
 Units
 -----
@@ -58,9 +58,12 @@ Units
    * - ``lrs_egress`` (x5)
      - ``rtl/egress``
      - Queue lists, tail drop, strict-priority scheduler, discard, reader
+   * - ``lrs_cpu_rx``
+     - ``rtl/cpu``
+     - CPU receive ring of 64 pages of 256 bytes and its stream on ``m_axis``
    * - ``lrs_regs``
      - ``rtl/regs``
-     - APB4 register file and switch counters
+     - APB4 register file, switch counters and interrupts
    * - ``lrs_timebase``
      - ``rtl/common``
      - 32-bit core-cycle count, 1 µs tick, Gray copy for the RMII domains
@@ -90,6 +93,9 @@ Every RAM sits behind ``lrs_ram_sp``. In simulation it is a behavioural array. F
    * - Queue links, per port
      - 512 x 26
      - 512 x 32
+   * - CPU receive ring
+     - 4096 x 32
+     - 2 x 4096 x 16
 
 Budgets
 -------

@@ -274,7 +274,51 @@ CPU port
 
 The CPU sends frames on ``s_axis`` without FCS, one beat per 32-bit word, with ``s_axis_tlast_i`` on the last beat. ``s_axis_tkeep_i`` must be 0xF on every beat but the last, where it is 0x1, 0x3, 0x7 or 0xF. ``s_axis_tuser_i`` is sampled on the first beat. A frame of 14 to 1514 bytes (1518 when bytes 12 and 13 are 0x8100) is switched like a received frame, and the transmitting MAC pads it and adds the FCS. A frame that breaks a length or keep rule is dropped and counted in ``RegCntCpuTxErr``. ``s_axis_tready_o`` is low while the switch cannot take a beat, and always while the core is in reset.
 
-Frames for port 4 leave on ``m_axis`` in the same beat format, without FCS, with ``m_axis_tkeep_o`` marking the valid bytes of the last beat. The switch holds a frame's beats until ``m_axis_tready_i`` takes them, so a CPU that holds ``m_axis_tready_i`` low fills port 4's queues, and their thresholds then drop further frames for it. The reset threshold of 96 cells per queue keeps a stalled port from taking the whole buffer, because a data frame can only take cells while more than eight are free and a threshold near the buffer size would never be reached.
+Frames for port 4 are written into the CPU receive ring, a 16 KiB memory of its own divided into 64 pages of 256 bytes, and streamed from there on ``m_axis``. This follows the paged receive ring of the legacy adapter (the register description "Internal adapter registers", paragraphs on PSTART, PSTOP, BNRY and CURR). The ring uses pages ``RegRxStart`` to ``RegRxStop`` - 1, and the page after the last one is ``RegRxStart``. A frame of L bytes (without FCS) takes P = ceil((L + 4) / 256) pages, starting at page ``RegRxCurrent``. Its first word is a header: bits [7:0] status (bit 0 set, bit 5 set for a group destination address), bits [15:8] the page after the frame, bits [31:16] L. The frame's bytes follow from the second word on.
+
+A frame is stored only if its P pages are free, that is P is at most the ring's pages minus ``RegRxUsed``. A frame that does not fit is dropped whole, sets the overflow interrupt cause and is counted in ``RegCntCpuRxOverflow``. A frame that exactly fills the free pages is stored. When a frame has been written, ``RegRxCurrent`` moves to the page after it and ``RegRxUsed`` grows by P, and one cycle later the frame-stored cause is set.
+
+The ring streams stored frames in order on ``m_axis``: the header as the first beat, then the frame's bytes, with ``m_axis_tkeep_o`` marking the valid bytes of the last beat and ``m_axis_tlast_o`` on it. When the last beat has been taken, ``RegRxBoundary`` moves to the frame's next page and ``RegRxUsed`` falls by P. A CPU that holds ``m_axis_tready_i`` low therefore fills the ring, and further frames for it are dropped as overflow. The shared buffer never waits for the CPU.
+
+``RegRxCtrl`` bit 0 starts and stops the ring. Starting it (writing 1 while it is stopped) empties it: ``RegRxBoundary`` is set to ``RegRxCurrent`` and ``RegRxUsed`` to 0. While it is stopped, frames for port 4 are dropped and counted in ``RegCntCpuRxDrop``, a frame already being written is completed, and a frame already being streamed is streamed to its end. ``RegRxStart``, ``RegRxStop`` and ``RegRxCurrent`` can be written only while the ring is stopped. A write to any of them while it runs ends with PSLVERR and changes nothing. A ring whose stop page is not above its start page stores nothing, and every frame for it counts as overflow.
+
+Some finer points follow from the implementation:
+
+* The fit is checked page by page as a frame is written, against the pages free at that moment. A frame that reaches a page that is not free is dropped whole at its end and counted as overflow.
+* A frame counts as dropped while stopped when the ring is stopped, or a start is still waiting, at its first word.
+* After a stop, a frame whose header beat is already on ``m_axis`` is streamed to its end. Stored frames not yet presented stay held until the next start empties them.
+* A start takes effect only once no frame is being written into the ring and no presented frame is unfinished on ``m_axis``. Until then ``RegRxCtrl`` reads 1 and frames are dropped as while stopped, so a CPU that holds ``m_axis_tready_i`` low delays a start for as long as it holds it.
+* ``RegRxStart`` and ``RegRxStop`` take effect at the next start, a ``RegRxStop`` above 64 acts as 64, and a start with ``RegRxCurrent`` outside the ring sets the current and boundary pages to ``RegRxStart``. A frame that finishes after a stop still moves ``RegRxCurrent``, and a software write in the same cycle wins. Writes to ``RegRxBoundary`` and ``RegRxUsed`` end with PSLVERR.
+* The egress side is held for one cycle after the last word of each stored frame while the header is written.
+
+``irq_o`` follows ``RegIrqStatus`` and ``RegIrqMask`` one cycle later. The counter cause is set once when any counter reaches 0xFFFF_FFFF, and again only after that counter has been cleared and reaches it again. The link cause is set on every edge of a port's link status, including a link that comes up after a core reset.
+
+Interrupts
+----------
+
+``RegIrqStatus`` holds one bit per cause, set by hardware and cleared by writing 1 to it. ``irq_o`` is high while any bit set in ``RegIrqStatus`` is also set in ``RegIrqMask``. A cause that arrives in the same cycle as a write that clears it stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - A frame was stored in the CPU receive ring
+   * - 1
+     - A CPU transmit frame was dropped for its length or keep
+   * - 2
+     - A frame for the CPU was dropped because the ring was full
+   * - 3
+     - A counter reached 0xFFFF_FFFF
+   * - 4
+     - Ring state change (set by the ring engine)
+   * - 5
+     - Test-frame loss (set by the ring engine)
+   * - 6
+     - Another manager seen (set by the ring engine)
+   * - 7
+     - The link of port 0, 1, 2 or 3 went up or down
 
 Buffer and queues
 -----------------
@@ -345,7 +389,7 @@ Where requests meet
 Registers
 ---------
 
-APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and just after it. The reset is released through a two-stage synchronizer, so an access that starts in the first cycle after ``rst_ni`` rises waits at most two cycles. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``) or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set.
+APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and just after it. The reset is released through a two-stage synchronizer, so an access that starts in the first cycle after ``rst_ni`` rises waits at most two cycles. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``, ``RegRxBoundary``, ``RegRxUsed`` and the ring-control queue thresholds) or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set.
 
 A value of 3 in a ``RegPortState`` field reads back as written and acts as Disabled. A command written to ``RegFdbCmd`` while it is busy, including in the cycle its result arrives, is ignored, as is the code 3. The address, port and static bit are captured when a command starts. When a read command completes in the same cycle as a software write of ``RegFdbEntry``, the write's port and static bit win.
 
@@ -477,11 +521,61 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - RC
      - 0
      - CPU frames dropped for their length or keep
+   * - 0x070
+     - ``RegCntCpuRxOverflow``
+     - RC
+     - 0
+     - Frames for the CPU dropped because the receive ring was full
+   * - 0x074
+     - ``RegCntCpuRxDrop``
+     - RC
+     - 0
+     - Frames for the CPU dropped while the receive ring was stopped
    * - 0x080 + 0x10 n
      - ``RegPortCnt`` n
      - RC
      - 0
      - +0 blocked, +4 tail drop, +8 discard, for port n
+   * - 0x0D0
+     - ``RegRxCtrl``
+     - RW
+     - 1
+     - [0] receive ring running
+   * - 0x0D4
+     - ``RegRxStart``
+     - RW
+     - 0
+     - [5:0] first page of the ring, written only while stopped
+   * - 0x0D8
+     - ``RegRxStop``
+     - RW
+     - 64
+     - [6:0] page after the last page of the ring, written only while stopped
+   * - 0x0DC
+     - ``RegRxCurrent``
+     - RW
+     - 0
+     - [5:0] page where the next frame will start, written only while stopped
+   * - 0x0E0
+     - ``RegRxBoundary``
+     - RO
+     - 0
+     - [5:0] first page of the oldest frame not yet streamed
+   * - 0x0E4
+     - ``RegRxUsed``
+     - RO
+     - 0
+     - [6:0] pages holding frames not yet streamed
+   * - 0x0E8
+     - ``RegIrqStatus``
+     - W1C
+     - 0
+     - [7:0] interrupt causes
+   * - 0x0EC
+     - ``RegIrqMask``
+     - RW
+     - 0
+     - [7:0] interrupt enables
    * - 0x100 + 0x20 n + 4 q
      - ``RegThresh`` n, q
      - RW

@@ -23,6 +23,8 @@ Unit testbenches
      - Forwarding masks for every row of the destination table, multicast bins from an independent CRC, ring-control relay and consumption, blocked sources, epochs taken from the lookup
    * - ``tb_afifo``
      - Asynchronous FIFO with metastability modelled, resets of either side in mid-traffic
+   * - ``tb_header``
+     - Every offset, field and reset value of the C register header against the RTL register package, through DPI-C
 
 Top-level tests
 ---------------
@@ -48,11 +50,13 @@ Top-level tests
      - ``random_single``, ``ring_random`` (four switches, every station, no loss, corruption or duplicate)
    * - Registers
      - ``regs``
+   * - CPU port
+     - ``cpu_ring`` (wrap at every page, exact fill, overflow and recovery, start and stop rules), ``cpu_irq`` (causes, mask, write-one-to-clear, a cause in the cycle of its clear), ``cpu_backpressure``, ``cpu_ring_traffic`` (four switches)
 
 Planned tests
 -------------
 
-These cover the ring engine, the abort of data frames by urgent ring-control frames and the CPU receive ring, which are not built yet.
+These cover the ring engine and the abort of data frames by urgent ring-control frames, which are not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -87,8 +91,6 @@ These cover the ring engine, the abort of data frames by urgent ring-control fra
      - ``ring_manager_port_reset``
    * - A data frame aborted by an urgent frame after a flush is not resent (S6)
      - ``ring_abort_resend``
-   * - CPU receive ring wrap, overflow and backpressure
-     - ``cpu_ring``
 
 Each counterexample of the ring protocol model becomes a ring test once the ring engine exists:
 
