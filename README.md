@@ -44,15 +44,15 @@ make -j2 lint elab test mutants
 |---|---|---|---|
 | 64-byte frames, every external port, unicast permutation | 148,794 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
-| Worst setup slack, core clock 64 MHz, slow corner | +0.78 ns | ≥ 0 | `make synth` |
+| Worst setup slack, core clock 64 MHz, slow corner | +0.97 ns | ≥ 0 | `make synth` |
 | Worst setup slack, RMII clocks 50 MHz, slow corner | +5.72 ns | ≥ 0 | `make synth` |
-| Cells (registers) | 80,390 (16,980) | | `make synth` |
-| Area, standard cells and 13 SRAM macros | 1.42 mm² + 2.97 mm² | | `make synth` |
+| Cells (registers) | 83,886 (17,577) | | `make synth` |
+| Area, standard cells and 15 SRAM macros | 1.48 mm² + 3.48 mm² | | `make synth` |
 | Mutants killed or proved equivalent | 28 of 30, 2 waived | at most 2 waived | `make mutants` |
 | Ring protocol model, three stations, one link event, one fault and a data frame | 544,712 states, no error | no error | `make model` |
 | Ring protocol model, three stations, three link events | 2,235,362 states, no error | no error | `make model` |
 
-The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out, before any layout. Hold is not timed there, and place and route has not been run.
+The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out, before any layout. Its estimate of the layout leaves only 0.06 ns on the core clock, on the path from `paddr_i` to `prdata_o`. Hold is not timed there, and place and route has not been run.
 
 ## Known issues
 
