@@ -21,7 +21,7 @@ while IFS=$'\t' read -r id file line kind old new target; do
   copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv tools Makefile "$copy"/
+  cp -r rtl dv tools model Makefile "$copy"/
   # Edits above the drawn line move it, so the line is found again as the same occurrence of the
   # drawn text that it was in the file when the table was committed.
   git show "$drawn_at:$file" > "$copy/drawn.sv" 2>/dev/null || : > "$copy/drawn.sv"
