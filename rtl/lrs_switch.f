@@ -11,6 +11,7 @@ rtl/common/lrs_fifo.sv
 rtl/common/lrs_afifo.sv
 rtl/common/lrs_ram_sp.sv
 rtl/common/lrs_timebase.sv
+rtl/mac/lrs_mac_tstamp.sv
 rtl/mac/lrs_mac_rx.sv
 rtl/mac/lrs_mac_tx.sv
 rtl/mac/lrs_mac.sv

@@ -60,14 +60,22 @@ module lrs_mac
   // leaves the result 0 or 1 count early, plus the one count of Gray sampling uncertainty.
   localparam logic [31:0] TstampAdjust = 32'd1;
 
-  // RMII-side reset, time base and link
-  logic rmii_rst_n;
+  // RMII-side resets, time base and link
+  // The receive drop count is part of the core's counters, so it takes the core reset, brought into
+  // the RMII domain, instead of the RMII reset.
+  logic rmii_rst_n, core_rst_rmii_n;
   logic [31:0] time_gray_rmii;
 
   lrs_rst_sync u_rmii_rst_sync (
       .clk_i (rmii_clk_i),
       .rst_ni(rmii_rst_ni),
       .rst_no(rmii_rst_n)
+  );
+
+  lrs_rst_sync u_core_rst_sync (
+      .clk_i (rmii_clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(core_rst_rmii_n)
   );
 
   lrs_sync #(
@@ -101,6 +109,7 @@ module lrs_mac
   ) u_rx (
       .clk_i       (rmii_clk_i),
       .rst_ni      (rmii_rst_n),
+      .cnt_rst_ni  (core_rst_rmii_n),
       .crs_dv_i    (rmii_crs_dv_i),
       .rxd_i       (rmii_rxd_i),
       .rx_er_i     (rmii_rx_er_i),
@@ -195,16 +204,14 @@ module lrs_mac
   assign rx_status_o = rx_status_q;
 
   // receive drops
-  // The count takes as many stages as the FIFO pointers, so the clear by an RMII reset arrives
-  // while the FIFO is still held here. While held we follow the count without adding, which also
-  // covers the core-side restart after a core reset. Drops are several reference clocks apart, so
-  // outside the held state every change is a single Gray step.
+  // Both ends of the count are cleared by the core reset alone, so every change we see is a drop,
+  // in or out of an RMII reset. Drops are several reference clocks apart, so every change is a
+  // single Gray step.
   rx_drop_t rx_drop_core, rx_drop_seen_q;
   logic rx_drop, rx_drop_q;
 
   lrs_sync #(
-      .Width (RxDropW),
-      .Stages(3)
+      .Width(RxDropW)
   ) u_drop_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -212,7 +219,7 @@ module lrs_mac
       .q_o   (rx_drop_core)
   );
 
-  assign rx_drop = !rx_out_held && (rx_drop_core != rx_drop_seen_q);
+  assign rx_drop = (rx_drop_core != rx_drop_seen_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,7 +387,7 @@ module lrs_mac
   logic rx_done, tx_done;
   rx_err_t err;
   logic [NumMacCnt-1:0][31:0] step, increment;
-  mac_cnt_t cnt_q;
+  mac_cnt_t   cnt_q;
 
   // Frame ends are registered before they are counted, to keep the ingress handshake off the
   // counter carry chains.

@@ -14,6 +14,7 @@ module lrs_mac_rx
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  cnt_rst_ni,
     input  logic                  crs_dv_i,
     input  logic      [      1:0] rxd_i,
     input  logic                  rx_er_i,
@@ -75,10 +76,10 @@ module lrs_mac_rx
   logic [2:0] pack_cnt_q;
   logic word_full, room, data_push, overflow_now;
 
-  logic [31:0] tstamp_gray_q, tstamp_bin_q, tstamp_q;
+  logic [31:0] tstamp;
 
   logic drop;
-  rx_drop_t drop_cnt_q, drop_next, drop_gray_q;
+  rx_drop_t drop_bin, drop_bin_next, drop_next, drop_gray_q;
 
   rx_err_t err;
   frame_len_t len;
@@ -255,36 +256,33 @@ module lrs_mac_rx
   // Only this engine takes FIFO space, so a frame that starts with room for one data word and the
   // three end entries can always write its end entries.
   assign drop = sfd && !fifo_held_i && !room;
-  assign drop_next = drop_cnt_q + 1'b1;
+  assign drop_bin = rx_drop_t'(gray2bin(GrayMaxW'(drop_gray_q)));
+  assign drop_bin_next = drop_bin + 1'b1;
+  assign drop_next = rx_drop_t'(bin2gray(GrayMaxW'(drop_bin_next)));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_cnt_q  <= '0;
+  // The count is cleared by the core reset only, so an RMII reset never takes back a drop that the
+  // core has not seen yet. An RMII reset that lands on the clock edge of a drop can leave the one
+  // changing bit undecided, and both outcomes are valid counts.
+  always_ff @(posedge clk_i or negedge cnt_rst_ni) begin
+    if (!cnt_rst_ni) begin
       drop_gray_q <= '0;
     end else if (drop) begin
-      drop_cnt_q  <= drop_next;
-      drop_gray_q <= rx_drop_t'(bin2gray(GrayMaxW'(drop_next)));
+      drop_gray_q <= drop_next;
     end
   end
 
   assign drop_gray_o = drop_gray_q;
 
   // SFD timestamp
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tstamp_gray_q <= '0;
-      tstamp_bin_q <= '0;
-      tstamp_q <= '0;
-    end else begin
-      if (sfd) begin
-        tstamp_gray_q <= time_gray_i;
-      end
-      // Conversion and correction take a cycle each to meet the RMII clock. The result is read
-      // many cycles after the SFD, so the extra stage costs nothing.
-      tstamp_bin_q <= gray2bin(tstamp_gray_q);
-      tstamp_q <= tstamp_bin_q + TstampAdjust;
-    end
-  end
+  lrs_mac_tstamp #(
+      .Adjust(TstampAdjust)
+  ) u_tstamp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .capture_i  (sfd),
+      .time_gray_i(time_gray_i),
+      .tstamp_o   (tstamp)
+  );
 
   // frame status
   // A sender abort carries the complement of the FCS, which is the register itself, and running
@@ -326,7 +324,7 @@ module lrs_mac_rx
       end
       RX_END_TSTAMP: begin
         fifo_valid_o = 1'b1;
-        fifo_entry_o = '{kind: RX_TSTAMP, bytes: 2'd3, data: tstamp_q};
+        fifo_entry_o = '{kind: RX_TSTAMP, bytes: 2'd3, data: tstamp};
       end
       RX_END_LAST: begin
         fifo_valid_o = 1'b1;
@@ -340,19 +338,21 @@ module lrs_mac_rx
   // checks
   `LRS_ASSERT(NoWriteIntoFullFifo, fifo_valid_o && !fifo_held_i |-> fifo_ready_i, clk_i, rst_ni)
   `LRS_ASSERT(DataLeavesEndRoom, data_push |-> fifo_free_i > FreeW'(RxEndEntries), clk_i, rst_ni)
-  `LRS_ASSERT(EndEntryNeverIntoFull, fifo_valid_o && fifo_entry_o.kind != RX_DATA && !fifo_held_i
-              |-> fifo_free_i != '0 && fifo_ready_i, clk_i, rst_ni)
-  `LRS_ASSERT(EndEntriesHaveRoom, state_q == RX_END_STATUS && !fifo_held_i
-              |-> fifo_free_i >= FreeW'(RxEndEntries), clk_i, rst_ni)
+  `LRS_ASSERT(
+      EndEntryNeverIntoFull,
+      fifo_valid_o && fifo_entry_o.kind != RX_DATA && !fifo_held_i |-> fifo_free_i != '0 && fifo_ready_i,
+      clk_i, rst_ni)
+  `LRS_ASSERT(EndEntriesHaveRoom,
+              state_q == RX_END_STATUS && !fifo_held_i |-> fifo_free_i >= FreeW'(RxEndEntries),
+              clk_i, rst_ni)
   `LRS_ASSERT(FrameStartsWithRoom, sfd && state_d == RX_FRAME |-> room, clk_i, rst_ni)
-  `LRS_ASSERT(DropGrayMatches, drop_gray_q == rx_drop_t'(bin2gray(GrayMaxW'(drop_cnt_q))), clk_i,
-              rst_ni)
+  `LRS_ASSERT(DropOneBit, drop |=> $onehot(drop_gray_q ^ $past(drop_gray_q)), clk_i, rst_ni)
   `LRS_ASSERT(DelayCountInRange, delay_cnt_q <= 3'd4, clk_i, rst_ni)
   `LRS_ASSERT(PackCountInRange, pack_cnt_q <= 3'd4, clk_i, rst_ni)
   `LRS_ASSERT(StoreCountInRange, stored_cnt_q <= StoreMax, clk_i, rst_ni)
   `LRS_ASSERT(NoDataAfterOverflow, overflow_q && state_q == RX_FRAME |-> !fifo_valid_o, clk_i,
               rst_ni)
-  `LRS_ASSERT(TstampKnown, state_q == RX_END_TSTAMP |-> !$isunknown(tstamp_q), clk_i, rst_ni)
+  `LRS_ASSERT(TstampKnown, state_q == RX_END_TSTAMP |-> !$isunknown(tstamp), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(EntryKnown, fifo_valid_o ? fifo_entry_o : '0, clk_i, rst_ni)
 

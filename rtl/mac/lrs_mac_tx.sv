@@ -71,8 +71,8 @@ module lrs_mac_tx
   logic [7:0] frame_byte;
 
   logic tx_en_q, sfd_out_q;
-  logic [1:0] txd_q;
-  logic [31:0] tstamp_gray_q, tstamp_bin_q, tstamp_q;
+  logic [ 1:0] txd_q;
+  logic [31:0] tstamp;
 
   assign token_avail = (token_t'(gray2bin(GrayMaxW'(token_gray_i))) != tokens_used_q);
   // A waiting frame starts in the last gap cycle, so back-to-back frames keep exactly 48 idle
@@ -94,7 +94,7 @@ module lrs_mac_tx
     frame_byte  = byte_d;
     if (tstamp_en_q && frame_cnt_q >= frame_len_t'(OffsetTstamp)
         && frame_cnt_q < frame_len_t'(OffsetTstamp + 4)) begin
-      frame_byte = tstamp_q[8*tstamp_byte+:8];
+      frame_byte = tstamp[8*tstamp_byte+:8];
     end
   end
 
@@ -314,21 +314,15 @@ module lrs_mac_tx
   assign txd_o   = txd_q;
 
   // SFD timestamp, taken one cycle after the last SFD dibit left the output register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tstamp_gray_q <= '0;
-      tstamp_bin_q <= '0;
-      tstamp_q <= '0;
-    end else begin
-      if (sfd_out_q) begin
-        tstamp_gray_q <= time_gray_i;
-      end
-      // Conversion and correction take a cycle each to meet the RMII clock. The result is read
-      // many cycles after the SFD, so the extra stage costs nothing.
-      tstamp_bin_q <= gray2bin(tstamp_gray_q);
-      tstamp_q <= tstamp_bin_q + TstampAdjust;
-    end
-  end
+  lrs_mac_tstamp #(
+      .Adjust(TstampAdjust)
+  ) u_tstamp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .capture_i  (sfd_out_q),
+      .time_gray_i(time_gray_i),
+      .tstamp_o   (tstamp)
+  );
 
   // checks
   `LRS_ASSERT(ResultNeverLost, result_valid_o && !fifo_held_i |-> result_ready_i, clk_i, rst_ni)
@@ -336,7 +330,7 @@ module lrs_mac_tx
   `LRS_ASSERT(FcsCountInRange, state_q == TX_FCS |-> count_q <= 3'd3, clk_i, rst_ni)
   `LRS_ASSERT(GapInRange, gap_q <= GapLast, clk_i, rst_ni)
   `LRS_ASSERT(WordLeftOnlyInData, word_left_q != '0 |-> state_q == TX_DATA, clk_i, rst_ni)
-  `LRS_ASSERT(TstampKnown, tstamp_en_q |-> !$isunknown(tstamp_q), clk_i, rst_ni)
+  `LRS_ASSERT(TstampKnown, tstamp_en_q |-> !$isunknown(tstamp), clk_i, rst_ni)
   `LRS_ASSERT(PadOnlyShortFrames, state_q == TX_PAD |-> frame_cnt_q <= frame_len_t'(MinTxBytes),
               clk_i, rst_ni)
   `LRS_ASSERT(IdleAfterFrame, state_q == TX_GAP |=> !tx_en_o, clk_i, rst_ni)

@@ -7,6 +7,7 @@ rtl/common/lrs_sync.sv
 rtl/common/lrs_rst_sync.sv
 rtl/common/lrs_afifo.sv
 rtl/mac/lrs_mac_pkg.sv
+rtl/mac/lrs_mac_tstamp.sv
 rtl/mac/lrs_mac_rx.sv
 rtl/mac/lrs_mac_tx.sv
 rtl/mac/lrs_mac.sv

@@ -889,6 +889,38 @@ module tb_mac;
     check_counters("after RMII reset");
   endtask
 
+  // A frame dropped at its SFD for lack of FIFO room is counted even when an RMII reset follows 0 to
+  // 3 core cycles after the drop, before the count has crossed to the core. Frame A fills the FIFO
+  // while the core stalls, and frame B is dropped. The core resumes during the reset, so A is cut.
+  task automatic drop_then_rmii_reset();
+    rx_frame a, b;
+    int drop_dibit;
+    for (int k = 0; k < 4; k++) begin
+      wait_idle();
+      rx_stall = 1'b1;
+      a = make_rx(64, FCS_GOOD, 0);
+      a.gap = MinGap;
+      b = make_rx($urandom_range(64, 200), FCS_GOOD, 0);
+      b.must_drop = 1'b1;
+      tb_cnt[MAC_CNT_OVERFLOW]++;
+      rx_send_q.push_back(a);
+      rx_send_q.push_back(b);
+      // the drop count steps at the edge after the one that samples the last SFD dibit
+      drop_dibit = b.pre_zero + 4 * b.pre_bytes + 3 + 2;
+      wait (rx_on_wire == b && rx_dibit >= drop_dibit);
+      wait_core(k);
+      foreach (rx_exp_q[i]) if (rx_exp_q[i] != b && rx_exp_q[i].sfd_seen) rx_exp_q[i].cut_ok = 1'b1;
+      rmii_rst_n <= 1'b0;
+      wait_core(10);
+      rx_stall = 1'b0;
+      repeat (20) @(posedge rmii_clk);
+      rmii_rst_n <= 1'b1;
+      wait (!rmii_down);
+    end
+    wait_idle();
+    check_counters("after drops followed by RMII resets");
+  endtask
+
   // core reset in mid-frame, with a transmit word offered in the first cycle after it
   task automatic core_reset_test();
     rx_frame f;
@@ -1076,6 +1108,8 @@ module tb_mac;
 
     phase("RMII reset");
     rmii_reset_test();
+    phase("RMII reset just after a drop at the SFD");
+    drop_then_rmii_reset();
     phase("core reset");
     core_reset_test();
     phase("core reset in a transmit frame tail");
