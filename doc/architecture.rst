@@ -67,8 +67,26 @@ Units
    * - ``lrs_timebase``
      - ``rtl/common``
      - 32-bit core-cycle count, 1 µs tick, Gray copy for the RMII domains
+   * - ``lrs_ring``
+     - ``rtl/ring``
+     - Ring engine: manager (``lrs_ring_mgr``, with its receive stage, round timing and round-trip statistics) and client (``lrs_ring_client``), port states of ports 0 and 1, flush requests
+   * - ``lrs_ring_tx``
+     - ``rtl/ring``
+     - Frame generator, source 5, one ring-control frame in flight
+   * - ``lrs_ring_window``
+     - ``rtl/ring``
+     - Drop window of each ring port
 
-The ring engine (test frames, loss detection, link reports, topology changes, port-state control) is a planned unit. Its buffer requester slot and its source index are reserved, and until it is fitted ports 0 and 1 take their state from the port-state register.
+Ring engine
+-----------
+
+The engine is one unit with two roles, and the role bit holds the unused one in reset. It never touches frames itself. It sees every good ring-control frame of ports 0 and 1 as a set of fields from the classifier, once the frame has ended, with the receive SFD time. It asks the generator for frames as requests (type, flags, sequences, ports, urgency), and the generator writes each one into the buffer through its own ingress writer as source 5, so the engine's frames take the same path as any received frame and draw on the ring-control reserve. Test frames carry the timestamp flag, so each transmitting MAC writes its own SFD time into them, and one stored frame serves both ring ports.
+
+The engine drives the state of ports 0 and 1 through the register file, which still forces Disabled while a link is down. Its flushes are merged with software flushes at the FDB, and every flush steps the epochs of ports 0 and 1, which also purges their queued data at dequeue. The drop windows are kept beside the engine because they need only its open pulses, the egress units' report of topology changes still waiting in a ring-control queue, and the time base.
+
+The classifier relays ring-control frames on a client and marks the urgent ones, so a relay never waits for the engine. Urgency is carried in the queue entry. An egress unit that gets an urgent frame while it is sending a data frame cuts the data frame short with an abort word, sends the urgent frame, and sends the data frame again from its head cell afterwards if its port is still forwarding and has not been flushed. The ring-control queue is kept in flops, because it has only two places and replacing a waiting test frame must be cheap.
+
+Timers count the 1 µs tick. Every comparison of 16-bit sequences is serial, and the manager never compares sequences that can be more than 16,384 rounds apart.
 
 Memories
 --------
@@ -91,7 +109,7 @@ Every RAM sits behind ``lrs_ram_sp``. In simulation it is a behavioural array. F
      - 512 x 9
      - 512 x 16
    * - Queue links, per port
-     - 512 x 26
+     - 512 x 32
      - 512 x 32
    * - CPU receive ring
      - 4096 x 32
@@ -114,7 +132,13 @@ Budgets
    * - FDB requests
      - under one million per second against 64 million pipeline slots, two set reads each at most
    * - Ring-control cells
-     - two receptions, two queues of two and one generated frame need 7 of the 8 reserved cells
+     - two receptions, two queues of two (a frame being sent keeps its place) and one generated frame need 7 of the 8 reserved cells
+   * - Urgent frame per hop
+     - the MAC transmit FIFO, a complemented FCS and the gap after a cut data frame, at most one ring-control frame already being sent, 6.7 µs store-and-forward of 64 bytes and the switch's latency, about 11 µs
+   * - Cable cut found by test loss
+     - P = 100 µs, N = 3: one lost normal round, then an urgent round that ends 60 µs after it starts, so about 260 µs after the cut, then unblock and flush in the same cycle
+   * - Link-down report
+     - about 11 µs per hop for the report and the topology change marked open, so a four-switch ring heals in well under 100 µs
 
 Clock domains
 -------------

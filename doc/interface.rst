@@ -178,6 +178,8 @@ Frame length below counts from the destination address through the FCS. A good f
      - FCS
      - Bad FCS otherwise
 
+A frame dropped at its SFD because the receive FIFO has no room is counted as FIFO overflow even when an RMII reset follows at once. If the RMII reset lands on the very reference clock edge of the drop, the drop may or may not be counted. A core reset clears the count with every other counter.
+
 Bits after the last whole byte are discarded, so a frame with trailing bits and a correct FCS is good. An RMII PHY delivers whole nibbles, so a lone dibit at the end of a frame is taken as noise: it is discarded and does not make an alignment error.
 
 Timestamps
@@ -198,7 +200,7 @@ Each port is Disabled, Blocking or Forwarding. Ports 0 to 3 are Disabled while `
 Data frames
 ~~~~~~~~~~~
 
-A frame is classified when its first 16 bytes have arrived and forwarded when it has ended. A data frame received on a port that is not Forwarding is dropped and counted in that port's blocked counter. It is not learned. For any other good data frame the source address is learned on the receiving port (unless it is a group address), and the destination mask is built from the lookup of the destination address.
+A frame is classified when its first 16 bytes have arrived and forwarded when it has ended. A data frame received on a port that is not Forwarding is dropped and counted in that port's blocked counter. It is not learned. A good data frame received on ring port 0 or 1 inside that port's drop window (see Ring engine) is dropped without learning and counted in ``RegRingCnt`` 14. A bad frame counts only as an error and a frame on a port that is not Forwarding only as blocked. For any other good data frame the source address is learned on the receiving port (unless it is a group address), and the destination mask is built from the lookup of the destination address.
 
 .. list-table::
    :header-rows: 1
@@ -331,7 +333,7 @@ Each port sends by strict priority: the ring-control queue, then data queues 3, 
 
 At dequeue, a data frame is discarded instead of sent when its port is not Forwarding, or when the port has been flushed since the lookup that chose the frame's destinations. A ring-control frame is discarded when its port is Disabled. Discards are counted in the port's discard counter, and a port keeps draining discarded frames so that a dead port never holds cells.
 
-Each egress unit sees every flush of its port as a step of the port's epoch, and marks every data frame then in its queues as stale, so a flush purges them however many flushes follow. A frame whose lookup came before a flush but whose enqueue comes after it is caught by the epoch its queue entry carries, which is exact while fewer than 16 flushes of the port fall between the frame's lookup and its enqueue. The enqueue normally follows the lookup within about ten cycles and 16 register flushes take at least 32, but no hardware bound enforces it.
+Each egress unit sees every flush of its port as a step of the port's epoch, and marks every data frame then in its queues as stale, so a flush purges them however many flushes follow. A data frame also loses, at enqueue, every destination that was flushed since its lookup (or since its decision, for a directed CPU frame), however many flushes come between, and each destination lost this way is counted in that port's discard counter. A flush in the enqueue cycle itself is caught at dequeue by the epoch that the queue entry carries.
 
 Forwarding database
 -------------------
@@ -369,7 +371,7 @@ Where requests meet
      - The later learn wins. The address stays in one way.
    * - FDB flush and lookup
      - A flush command and a lookup in flight
-     - A lookup compared 16 or more cycles after the flush sees the flushed entries dead. The queue entry keeps the epoch seen by the lookup, so a frame looked up before the flush is discarded at dequeue.
+     - A lookup compared 16 or more cycles after the flush sees the flushed entries dead. A frame looked up before the flush loses the flushed destinations at enqueue, or is discarded at dequeue if it was already queued.
    * - One egress queue
      - Enqueues from several sources
      - Frames are enqueued one at a time in the order the forwarding decision completes.
@@ -389,7 +391,7 @@ Where requests meet
 Registers
 ---------
 
-APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and just after it. The reset is released through a two-stage synchronizer, so an access that starts in the first cycle after ``rst_ni`` rises waits at most two cycles. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``, ``RegRxBoundary``, ``RegRxUsed`` and the ring-control queue thresholds) or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set.
+APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and just after it. A read returns the value the register held in its setup phase (the cycle with ``psel_i`` high and ``penable_i`` low), so an event counted in the access phase shows in the next read. While ``pready_o`` is held low after a reset the sample is taken again in every waiting cycle, so such a read returns the value of the cycle before the access completes. ``prdata_o`` and ``pslverr_o`` are zero outside access phases. A write takes effect at the end of its access phase, so a read that follows it on the bus sees the written value. The reset is released through a two-stage synchronizer, so an access that starts in the first cycle after ``rst_ni`` rises waits at most two cycles. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``, ``RegRxBoundary``, ``RegRxUsed``, the ring-control queue thresholds and the ring status, sequence, miss and round-trip registers), when it writes a ring protocol register (``RegRingInterval``, ``RegRingThreshold``, ``RegRingRepeat``, ``RegRingWindow``) while the ring engine is enabled, or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set. The clamps of the ring protocol registers apply to the field after the byte strobes are merged, and bits outside the field are ignored (writing 0x8000 to ``RegRingInterval`` stores 50). A refused write of a protocol register ends with PSLVERR even when no strobe is set. Offsets +0xC of the round-trip register groups (0x32C and 0x33C) are unmapped.
 
 A value of 3 in a ``RegPortState`` field reads back as written and acts as Disabled. A command written to ``RegFdbCmd`` while it is busy, including in the cycle its result arrives, is ignored, as is the code 3. The address, port and static bit are captured when a command starts. When a read command completes in the same cycle as a software write of ``RegFdbEntry``, the write's port and static bit win.
 
@@ -586,15 +588,223 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - RC
      - 0
      - MAC counter k of port n, in this order: received frames, received bytes, sent frames, sent bytes, FCS, alignment, runt, oversize, RX_ER, aborted, FIFO overflow, underrun
+   * - 0x300
+     - ``RegRingCtrl``
+     - RW
+     - 0
+     - [0] ring engine enabled, [1] primary is port 1 and secondary port 0. While [0] is set a write changes only [0]
+   * - 0x304
+     - ``RegRingInterval``
+     - RW
+     - 100
+     - [14:0] test interval P in microseconds, stored clamped to 50 to 20,000
+   * - 0x308
+     - ``RegRingThreshold``
+     - RW
+     - 3
+     - [3:0] miss threshold N, stored clamped to 2 to 8
+   * - 0x30C
+     - ``RegRingRepeat``
+     - RW
+     - 0x007C_0003
+     - [3:0] sends of each topology change and report R, stored clamped to 1 to 15. [31:16] repeat spacing in microseconds, stored clamped to 124 or more
+   * - 0x310
+     - ``RegRingWindow``
+     - RW
+     - 16
+     - [15:0] drop window margin in microseconds
+   * - 0x314
+     - ``RegRingStatus``
+     - RO
+     - 0
+     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 one-way loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held
+   * - 0x318
+     - ``RegRingSeq``
+     - RO
+     - 0
+     - [15:0] test sequence, [31:16] topology-change sequence (sent by a manager, latest seen by a client)
+   * - 0x31C
+     - ``RegRingMiss``
+     - RO
+     - 0
+     - [3:0] shared miss count, [7:4] direction 0, [11:8] direction 1
+   * - 0x320 + 0x10 d
+     - ``RegRingRtt`` d
+     - RO
+     - 
+     - +0 last, +4 minimum, +8 maximum round trip of direction d in core cycles (minimum 0xFFFF_FFFF and the others 0 until a test frame returns)
+   * - 0x340 + 4 k
+     - ``RegRingCnt`` k
+     - RC
+     - 0
+     - Ring counter k, in this order: test frames sent, test frames returned, test frames lost, late test frames, ring opened, ring closed, topology changes sent, topology changes received, link-down reports sent, link-down reports received, link-up reports sent, link-up reports received, stale link-down reports, test frames of another manager, data frames dropped in a drop window, one-way loss found
 
 RC registers are counters. They saturate at 0xFFFF_FFFF, and a write of any value clears them. Byte counters count the bytes from the destination address up to but not including the FCS, padding included on transmit.
 
-Ring protocol
--------------
+Ring engine
+-----------
 
-The ring engine runs the ring protocol on ports 0 and 1 as manager or client. The rules below settle cases that a plain reading of the protocol leaves open, each found by working a failing case through it.
+The ring engine runs the ring protocol on ports 0 and 1. ``RegCtrl`` bit 2 makes the switch the ring manager, and a clear bit makes it a client. ``RegRingCtrl`` bit 0 enables the engine. The manager has a primary and a secondary ring port, port 0 and port 1 unless ``RegRingCtrl`` bit 1 swaps them. In the text below P is ``RegRingInterval``, N is ``RegRingThreshold``, R is the repeat count and S the repeat spacing of ``RegRingRepeat``, and W is ``RegRingWindow``. All engine timers count the 1 µs tick of the time base, so a timer of T µs ends between T - 1 and T µs after it starts.
 
-* Test frames that wait behind full-size data frames. After an interval in which a test frame was missed, the manager sends its next test pair as urgent frames, which abort the data frame in progress on every hop. Urgent pairs are sent no more often than once per 130 µs, so a 1522-byte frame can always pass between them. An urgent test frame that is not back within half the interval counts as lost. The ring is declared open on test-frame loss only when the miss count reaches the threshold and the last lost test frame was urgent.
+While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) starts it from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0. Disabling it stops it at once. A frame that the engine has begun to write into the buffer is still sent, and nothing else that was pending is.
+
+Port states
+~~~~~~~~~~~
+
+A ring port is Disabled while its link is down or its RMII domain is in reset. Otherwise the engine sets it Blocking or Forwarding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Role
+     - Port
+     - State while the port is up
+   * - Manager
+     - primary
+     - Forwarding, except after a return (see below)
+   * - Manager
+     - secondary
+     - Blocking while the ring state is closed or one-way loss, or while another manager is seen. Forwarding while the ring is open, except after a return
+   * - Client
+     - either
+     - Blocking while held, otherwise Forwarding
+
+A manager ring port that leaves Disabled comes up Blocking and is marked returned. The mark clears, and the port follows the table again, as soon as the secondary port is Blocking, or when an urgent round that started after the return ends with neither of its frames back. The first round that the 140 µs spacing below allows after a return is urgent.
+
+Frames the engine sends
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame follows the ring-control layout. Bytes 6 to 11 carry the station address. Each frame is stored once and sent on every ring port in its port set that is not Disabled. The engine waits for room in the ring-control queues instead of dropping its own frames, and it has at most one frame between its generator and the queues at a time. When several frames are due, link-down reports go first, then topology changes, test frames and link-up reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Type
+     - Flags
+     - Bytes 16 and 17
+     - Bytes 18 and 19
+     - Byte 20
+     - Ports
+     - Urgent
+   * - Test
+     - 1
+     - [0] ring state not closed, [1] urgent round, [3] restart
+     - round sequence
+     - topology-change sequence
+     - 0
+     - both
+     - when the round is urgent
+   * - Topology change
+     - 2
+     - [0] open, [2] release
+     - topology-change sequence
+     - same sequence, or for a release the failed round's sequence
+     - 0
+     - both
+     - when marked open
+   * - Link-down report
+     - 3
+     - 0
+     - last test sequence seen
+     - last topology-change sequence seen
+     - failed port
+     - the other ring port
+     - yes
+   * - Link-up report
+     - 4
+     - 0
+     - test sequence noted at the return
+     - topology-change sequence noted at the return
+     - returned port
+     - both
+     - no
+
+The transmitting MAC writes its SFD time into bytes 24 to 27 of test frames only. A relayed frame keeps its bytes. Every flush that the engine makes covers ports 0 and 1. ``RegRingCnt`` counts each frame that the engine sends once, whatever the number of ports it goes out on, and it counts a lost test frame once per direction.
+
+Urgent frames
+~~~~~~~~~~~~~
+
+A ring-control frame is urgent when it is a link-down report, a topology change marked open, or a test frame of an urgent round, whether the engine made it or a client relays it. A ring-control queue sends its urgent frames before its other frames, and frames of equal urgency in arrival order. When an urgent frame is queued on a ring port while a data frame is being handed to that port's MAC, the data frame is cut short at once. The MAC ends it with the complement of its FCS, so the receiver drops it and counts it as aborted (or as a runt when it was cut before 64 bytes), and the urgent frame follows after the inter-frame gap. The aborted frame is then sent again from its first byte, once the ring-control queue is empty, if the port is still Forwarding and has not been flushed since the frame's lookup. Otherwise it is discarded and counted in the port's discard counter. A data frame whose last byte has already been handed to the MAC is not cut. The wait of an urgent frame on each hop is therefore bounded by the MAC transmit FIFO, one FCS, one inter-frame gap, and at most one ring-control frame already being sent.
+
+A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent is dropped and counted as a tail drop. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames wait only for a test frame being sent, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round.
+
+Test rounds
+~~~~~~~~~~~
+
+The manager starts a round every P µs, the first one within 2 µs of the enable. Each round takes the next test sequence (the first round is 1) and sends one test frame on each ring port that is not Disabled. Direction d is the frame sent on port d, which returns on the other ring port.
+
+An own test frame (origin equal to the station address) that arrives on the other ring port with the sequence of the round under way has returned. Its round trip is the receive SFD time minus the time carried in bytes 24 to 27, in core cycles, and it updates the last, minimum and maximum round trip of its direction. A return clears the shared miss count and the count of its direction. Any other own test frame is late, and it is counted and otherwise ignored.
+
+A normal round ends when the next round starts. An urgent round ends U = max(P/2, 60) µs after it starts (P/2 rounded down), and the next round starts P µs after it, or when it ends if that is later. A return in the cycle in which its round ends still counts. At the end of a round, each frame of the round that was sent and has not returned is lost. It is counted, and it adds one to the shared count and one to the count of its direction (each count stops at 15). The next round is urgent when the round that just ended lost a frame and at least 140 µs have passed since the last urgent round started, so a 1522-byte frame can pass between two urgent rounds.
+
+For example, with P = 100 µs and N = 3, a cable cut just after round k passed it loses both frames of round k + 1 (shared count 2 at its end, 100 µs later) and both frames of the urgent round k + 2, which ends 60 µs after it starts with a shared count of 4. The ring then opens about 260 µs after the cut.
+
+The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency). On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
+
+The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, so a manager that was disabled and enabled again is not ignored because of its restarted sequences.
+
+Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence.
+
+Opening and closing
+~~~~~~~~~~~~~~~~~~~
+
+The manager's ring state is closed, open or one-way loss, and it starts closed. In the closed state the ring opens when:
+
+* a round ends with the shared count at N or more, and that round was urgent and lost a frame;
+* a link-down report arrives that is not stale (a report is stale when its bytes 16 and 17 are older than the sequence of the round that last closed the ring, and a stale report is counted and ignored);
+* one of the manager's own ring ports becomes Disabled.
+
+When a round ends with one direction's count at N or more and the shared count below N, and that round was urgent and lost that direction's frame, the state becomes one-way loss instead. The secondary stays Blocking, ``RegRingStatus`` bit 3 and the test-loss interrupt cause are set, and the manager waits for link-down indications from two ends (a report that is not stale, or one of its own ring ports becoming Disabled). Reports with the same origin and failed port count as one end, so the repeats of one report never open the ring. The indication from a second end opens it. The ring also opens from one-way loss when a round ends with the shared count at N or more on an urgent round. A round that returns in both directions ends one-way loss and the state is closed again.
+
+Opening takes one cycle. The secondary goes to Forwarding, ports 0 and 1 are flushed, both drop windows open, the topology-change sequence steps, the state becomes open, and the state-change interrupt cause is set. The topology change marked open is then sent R times, at once and then every S µs. Each repeat flushes ports 0 and 1 again and reopens both drop windows.
+
+While the ring is open, rounds go on as before. The ring closes when a round that started after the opening returns in both directions while both manager ring ports are up. If such a return and a link-down report that is not stale arrive in one cycle, the report wins and the ring stays open. The secondary goes to Blocking in that cycle, and in the next cycle ports 0 and 1 are flushed, both drop windows open, the topology-change sequence steps, the state becomes closed, and the state-change interrupt cause is set. The topology change marked closed (not urgent) is sent R times, at once and then every S µs. The sequence of that round is kept as the round that last closed the ring.
+
+A link-up report reaching the manager makes the first round that the 140 µs spacing allows urgent. If the ring is closed, the return of that round in both directions sends a topology change marked closed with a new sequence, R times, which releases the held ports. If the ring is open and that round ends with neither frame back, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. If it returns in both directions, the ring closes as above.
+
+A manager that receives a test frame whose origin is not its station address counts it, sets ``RegRingStatus`` bit 2 and, if the bit was clear, the other-manager interrupt cause. While the bit is set its secondary is Blocking and the manager does not open. The bit clears once N × P µs pass without such a frame. A manager consumes every ring-control frame it receives. It flushes ports 0 and 1 on every topology change it receives.
+
+Clients
+~~~~~~~
+
+A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. On a test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
+
+* marked closed with a sequence newer than the one noted for a held port: the port is released;
+* marked with the release flag and bytes 18 and 19 newer than the test sequence noted for a held port: the port is released;
+* marked open with a sequence newer than the one noted at a link failure: that failure's link-down reports stop.
+
+When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the topology-change sequence, and sends link-down reports on the other ring port, R times every S µs, until a topology change marked open with a newer sequence arrives. A port that was held stops being held. A client that receives a link-down report from another station flushes ports 0 and 1.
+
+When a ring port leaves Disabled, the client holds it Blocking, notes the latest test and topology-change sequences, and sends link-up reports on both ring ports, at once and then every S µs for as long as the port is held. A held port also sends one at once when the other ring port becomes Disabled. A client ignores its own frames, which its classifier does not relay.
+
+Drop windows
+~~~~~~~~~~~~
+
+Each ring port has a drop window. It opens when the engine sends a topology change on the port (from the moment a manager decides to open or close), and on a client when a topology change, or a test frame acting as one, is received on the other ring port. It stays open while a topology change or test frame is waiting in the port's ring-control queue or being sent, and W µs after the last of them, and then closes. A data frame received on the port whose reception overlaps the window (its end after the opening, and its SFD before the closing or while the window is still open) is dropped, not learned, and counted in ``RegRingCnt`` 14, because the neighbour may have started it before it purged. A data frame is also treated as received on a blocked port, and dropped and counted as blocked, when its port was not Forwarding at any moment between its first word reaching the core and its end, so a frame that started while a port was Blocking is not accepted when the port forwards before it ends.
+
+Interrupts
+~~~~~~~~~~
+
+The ring engine sets the ring state cause when a manager opens or closes the ring, or a client holds or releases a port. It sets the test-loss cause when any of a manager's counts reaches N at the end of a round, and again only after all three counts have fallen below N. Entering one-way loss sets it too. It sets the other-manager cause as described above.
+
+Finer points
+~~~~~~~~~~~~
+
+* A ring port counts as up at the enable, so a port that is down then is taken as failing. A manager with a port down opens at once. A client flushes and reports it if its other port is up.
+* A frame that falls due while none of its ports is up is dropped, not sent later. Repeats run every S µs from the moment the previous copy fell due, whenever the generator took it. A newer topology change replaces the unsent copies of an older one.
+* A manager flushes ports 0 and 1 on every topology change it receives, its own returning ones included, and opens no drop window on receiving one. One of its own ports going down flushes only when that opens the ring.
+* A stale link-down report is counted both as received and as stale. A second return of one direction in a round counts as late. A direction counts as sent only if its port was up when the generator took the round's frame.
+* ``RegRingStatus`` bits 4 and 5 show a manager's returned ports, and a client's held ports. A client's ring state reads open or closed from the flag of the newest topology change it has seen, closed after the enable.
+* In one-way loss, a link-up report's urgent round that returns in both directions ends one-way loss and sends no topology change. A close is given up if a manager port goes down in the cycle between blocking the secondary and the close step.
+* A held client port whose link fails stops being held, without an interrupt. A client sends link-down reports only if its other ring port is up when the port fails.
+
+Rules settled by review and by the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below settle cases that a plain reading of the protocol leaves open, each found by working a failing case through it. The sections above implement them.
+
+* Test frames that wait behind full-size data frames. After an interval in which a test frame was missed, the manager sends its next test pair as urgent frames, which abort the data frame in progress on every hop. Urgent pairs are sent no more often than once per 140 µs, so a 1522-byte frame can always pass between them. An urgent test frame that is not back within half the interval, or 60 µs if that is longer, counts as lost. The ring is declared open on test-frame loss only when the miss count reaches the threshold and the last lost test frame was urgent.
 * Late test frames. While the ring is open, only a test frame whose sequence number was issued after the opening can close it. An older test frame that arrives late is counted and ignored.
 * Loss in one direction. When one direction's miss count reaches the threshold while the other direction's test frames keep returning, the manager keeps its secondary port Blocking, sets the one-way loss status and its interrupt, and waits until the faulty link has been disabled at both ends (reported by link-down frames or seen on its own ports). Only then is the secondary unblocked. The ring is closed again only when test frames return in both directions.
 * A manager ring port that returns. A manager ring port that leaves Disabled (link up, or the end of an RMII reset) comes up Blocking. It goes to Forwarding only once the secondary port is Blocking, or once a test round sent after its return has failed to come back, which shows that the ring is open elsewhere.

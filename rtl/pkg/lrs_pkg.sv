@@ -123,6 +123,8 @@ package lrs_pkg;
     port_mask_t mask;
     queue_id_e  queue;
     logic       tstamp;  // transmitting MAC inserts its SFD time
+    logic       urgent;  // ring-control frame that aborts the data frame in progress
+    logic       notify;  // egress reports while the frame waits or is sent (drop window)
   } src_ctrl_t;
 
   typedef struct packed {
@@ -200,6 +202,8 @@ package lrs_pkg;
     frame_len_t   len;
     queue_id_e    queue;
     logic         ring_test;  // ring-control test frame, one per ring queue
+    logic         urgent;
+    logic         notify;
     logic         tstamp;
     port_mask_t   mask;    // an empty mask frees the frame
     port_epochs_t epochs;  // from the lookup that chose the mask
@@ -211,6 +215,8 @@ package lrs_pkg;
     frame_len_t len;
     epoch_t     epoch;
     logic       ring_test;
+    logic       urgent;
+    logic       notify;
     logic       tstamp;
   } qentry_t;
 

@@ -130,4 +130,49 @@ package lrs_regs_pkg;
   localparam bit_pos_t IrqOtherManager = 6;
   localparam bit_pos_t IrqLinkChange = 7;
 
+  // ring engine, 0x300 to 0x37C
+  localparam reg_addr_t RegRingCtrl = 12'h300;
+  localparam bit_pos_t RingCtrlEnable = 0;
+  localparam bit_pos_t RingCtrlSwap = 1;  // primary port 1, secondary port 0
+  localparam logic [31:0] RingCtrlReset = 32'h0000_0000;
+  localparam reg_addr_t RegRingInterval = 12'h304;  // test interval in microseconds
+  localparam logic [31:0] RingIntervalReset = 32'd100;
+  localparam reg_addr_t RegRingThreshold = 12'h308;  // misses that open the ring
+  localparam logic [31:0] RingThresholdReset = 32'd3;
+  localparam reg_addr_t RegRingRepeat = 12'h30C;  // repeat count and spacing
+  localparam bit_pos_t RingRepeatCount = 0;
+  localparam int unsigned RingRepeatCountW = 4;
+  localparam bit_pos_t RingRepeatSpacing = 16;  // microseconds
+  localparam int unsigned RingRepeatSpacingW = 16;
+  localparam logic [31:0] RingRepeatReset = 32'h007C_0003;
+  localparam reg_addr_t RegRingWindow = 12'h310;  // drop window margin in microseconds
+  localparam logic [31:0] RingWindowReset = 32'd16;
+  localparam reg_addr_t RegRingStatus = 12'h314;  // read only
+  localparam bit_pos_t RingStatusState = 0;
+  localparam int unsigned RingStatusStateW = 2;
+  localparam bit_pos_t RingStatusOtherManager = 2;
+  localparam bit_pos_t RingStatusOneWay = 3;
+  localparam bit_pos_t RingStatusHeld = 4;  // one bit per ring port
+  localparam int unsigned RingStatusHeldW = 2;
+  localparam reg_addr_t RegRingSeq = 12'h318;  // read only
+  localparam bit_pos_t RingSeqTest = 0;
+  localparam int unsigned RingSeqTestW = 16;
+  localparam bit_pos_t RingSeqTopo = 16;
+  localparam int unsigned RingSeqTopoW = 16;
+  localparam reg_addr_t RegRingMiss = 12'h31C;  // read only, four bits per count
+  localparam bit_pos_t RingMissShared = 0;
+  localparam int unsigned RingMissSharedW = 4;
+  localparam bit_pos_t RingMissDir0 = 4;
+  localparam int unsigned RingMissDir0W = 4;
+  localparam bit_pos_t RingMissDir1 = 8;
+  localparam int unsigned RingMissDir1W = 4;
+  // round trip of direction d, sent on port d: last, minimum, maximum, read only
+  localparam reg_addr_t RegRingRttBase = 12'h320;
+  localparam int unsigned RingRttStride = 16;
+  localparam int unsigned RingRttLast = 0;
+  localparam int unsigned RingRttMin = 4;
+  localparam int unsigned RingRttMax = 8;
+  // ring counters, 0x340 + 4 * k in the order of lrs_ring_pkg::ring_cnt_e
+  localparam reg_addr_t RegRingCntBase = 12'h340;
+
 endpackage

@@ -1,8 +1,9 @@
-// Ring-control frame layout
+// Ring-control frame layout and ring engine types
 package lrs_ring_pkg;
 
   // 60 bytes before the FCS, untagged, fields in network byte order
   localparam int unsigned RingFrameBytes = 60;
+  localparam int unsigned RingFrameWords = RingFrameBytes / 4;
   localparam int unsigned OffsetEtype = 12;
   localparam int unsigned OffsetType = 14;
   localparam int unsigned OffsetFlags = 15;
@@ -19,18 +20,140 @@ package lrs_ring_pkg;
     RING_LINK_UP   = 4'd4
   } ring_type_e;
 
+  // flags byte
   localparam int unsigned FlagOpen = 0;  // manager's ring state, or the change announced
+  localparam int unsigned FlagUrgent = 1;  // test frame of an urgent round
+  localparam int unsigned FlagRelease = 2;  // topology change that frees ports held before a round
+  localparam int unsigned FlagRestart = 3;  // test frame of a manager that has not closed since its enable
+
+  typedef logic [15:0] ring_seq_t;
 
   typedef struct packed {
     ring_type_e  kind;
     logic [7:0]  flags;
-    logic [15:0] seq;
-    logic [15:0] topo_seq;
+    ring_seq_t   seq;
+    ring_seq_t   topo_seq;
     logic [7:0]  port;
     logic [31:0] tstamp;
+    logic [47:0] origin;  // source address of the frame
   } ring_fields_t;
 
   localparam logic [15:0] DefaultEtype = 16'h88B5;
   localparam logic [47:0] DefaultGroup = 48'h03_4C_52_53_00_01;
+
+  // serial comparison, a newer than b
+  function automatic logic seq_newer(ring_seq_t a, ring_seq_t b);
+    ring_seq_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[15];
+  endfunction
+
+  // protocol limits
+  localparam int unsigned IntervalMinUs = 50;
+  localparam int unsigned IntervalMaxUs = 20_000;
+  localparam int unsigned IntervalW = 15;
+  localparam int unsigned ThresholdMin = 2;
+  localparam int unsigned ThresholdMax = 8;
+  localparam int unsigned RepeatsMin = 1;
+  localparam int unsigned RepeatsMax = 15;
+  localparam int unsigned SpacingMinUs = 124;  // one 1522-byte frame with preamble and gap
+  localparam int unsigned UrgentSpacingUs = 140;
+  localparam int unsigned UrgentWaitMinUs = 60;  // an urgent round ends no earlier
+  localparam int unsigned StaleAgeRounds = 16_384;  // no report is stale past this many rounds
+  localparam int unsigned MissW = 4;
+  localparam int unsigned NumDirections = 2;
+
+  // configuration from the register file
+  typedef struct packed {
+    logic                 enable;
+    logic                 manager;
+    logic                 swap;         // primary is port 1, secondary port 0
+    logic [IntervalW-1:0] interval_us;  // 50 to 20,000
+    logic [3:0]           threshold;    // 2 to 8
+    logic [3:0]           repeats;      // 1 to 15
+    logic [15:0]          spacing_us;   // 124 or more
+    logic [15:0]          window_us;    // drop window margin
+    logic [47:0]          station;
+  } ring_cfg_t;
+
+  typedef enum logic [1:0] {
+    RING_DISABLED = 2'd0,
+    RING_CLOSED   = 2'd1,
+    RING_OPEN     = 2'd2,
+    RING_ONE_WAY  = 2'd3
+  } ring_state_e;
+
+  // status for the register file, direction d is sent on port d and returns on the other port
+  typedef struct packed {
+    ring_state_e                         state;
+    logic                                other_manager;
+    logic                                one_way;
+    logic [1:0]                          held;
+    ring_seq_t                           test_seq;
+    ring_seq_t                           topo_seq;
+    logic [MissW-1:0]                    miss_shared;
+    logic [NumDirections-1:0][MissW-1:0] miss_dir;
+    logic [NumDirections-1:0][31:0]      rtt_last;
+    logic [NumDirections-1:0][31:0]      rtt_min;
+    logic [NumDirections-1:0][31:0]      rtt_max;
+  } ring_status_t;
+
+  // counted events, one pulse each
+  typedef enum logic [3:0] {
+    RCNT_TEST_SENT       = 4'd0,
+    RCNT_TEST_RETURNED   = 4'd1,
+    RCNT_TEST_LOST       = 4'd2,
+    RCNT_TEST_LATE       = 4'd3,
+    RCNT_OPENED          = 4'd4,
+    RCNT_CLOSED          = 4'd5,
+    RCNT_TOPO_SENT       = 4'd6,
+    RCNT_TOPO_RECEIVED   = 4'd7,
+    RCNT_DOWN_SENT       = 4'd8,
+    RCNT_DOWN_RECEIVED   = 4'd9,
+    RCNT_UP_SENT         = 4'd10,
+    RCNT_UP_RECEIVED     = 4'd11,
+    RCNT_STALE_REPORT    = 4'd12,
+    RCNT_OTHER_MANAGER   = 4'd13,
+    RCNT_WINDOW_DROP     = 4'd14,
+    RCNT_ONE_WAY         = 4'd15
+  } ring_cnt_e;
+
+  localparam int unsigned NumRingCnt = 16;
+
+  typedef logic [NumRingCnt-1:0] ring_events_t;
+
+  // interrupt causes from the ring engine
+  typedef struct packed {
+    logic other_manager;
+    logic test_loss;
+    logic state_change;
+  } ring_irq_t;
+
+  // data frames whose receive SFD falls in [start, stop] are dropped, stop open while active
+  typedef struct packed {
+    logic        valid;   // start holds a window
+    logic        active;  // still open, stop not yet known
+    logic [31:0] start;
+    logic [31:0] stop;
+  } drop_window_t;
+
+  // places of one ring port's ring-control queue, as the generator sees them
+  typedef struct packed {
+    logic test_sending;  // a test frame is being handed to the MAC
+    logic other_busy;  // the place of other frames is taken, waiting or being sent
+    logic other_replaceable;  // that frame waits and is not urgent
+  } ring_room_t;
+
+  // a frame for the generator, sent on the ring ports in mask that are not Disabled
+  typedef struct packed {
+    ring_type_e  kind;
+    logic [7:0]  flags;
+    ring_seq_t   seq;
+    ring_seq_t   topo_seq;
+    logic [7:0]  port;
+    logic [1:0]  mask;
+    logic        urgent;
+    logic        notify;
+  } ring_tx_req_t;
 
 endpackage
