@@ -470,8 +470,6 @@ module lrs_qm
   `LRS_ASSERT(ReleaseHasReference, r2_valid_q |-> r2_desc.refs != '0, clk_i, rst_ni)
   `LRS_ASSERT(EnqueueHasCells, enq_valid_i && enq_i.mask != '0 |-> enq_i.ncells != '0, clk_i,
               rst_ni)
-  `LRS_ASSERT(EnqueueHeld, enq_valid_i && !enq_ready_o |=> enq_valid_i && $stable(enq_i), clk_i,
-              rst_ni)
   `LRS_ASSERT(NextReadReturnsOnTime, next_return |-> $past(next_ram_req && !next_ram_we, RamLatency
                                                               ), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(AllocCellKnown, prefetch_valid ? alloc_cell_o : '0, clk_i, rst_ni)
@@ -499,6 +497,19 @@ module lrs_qm
   end
 
 `ifndef SYNTHESIS
+  // A waiting enqueue may lose destinations to a flush, and nothing else may change.
+  enq_t enq_fixed;
+
+  always_comb begin
+    enq_fixed = enq_i;
+    enq_fixed.mask = '0;
+  end
+
+  `LRS_ASSERT(EnqueueHeld, enq_valid_i && !enq_ready_o |=> enq_valid_i && $stable(enq_fixed),
+              clk_i, rst_ni)
+  `LRS_ASSERT(EnqueueMaskOnlyFalls, enq_valid_i && !enq_ready_o |=> (enq_i.mask & ~$past
+                                    (enq_i.mask)) == '0, clk_i, rst_ni)
+
   // Count the cycles each next-cell RAM requester has waited with its request up.
   localparam int unsigned WaitW = $clog2(NumNextReq) + 1;
 

@@ -2,36 +2,42 @@
 // A parser per source watches its stream, and at the end of each frame a round-robin arbiter takes
 // the writer's record into a short pipeline: take, FDB request, then decision. Every frame passes
 // through one context FIFO in arrival order, and FDB responses, which come back in request order
-// without backpressure, wait in a second FIFO beside it until their context reaches the head.
+// without backpressure, wait in a second buffer beside it until their context reaches the head.
+// From its FDB compare to its enqueue, a data frame collects the flushes of every port and loses
+// the destinations that were flushed, so the purge is exact however long the enqueue waits.
 module lrs_classifier
   import lrs_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  cls_cfg_t                                    cfg_i,
-    input  port_state_e                [  NumPorts-1:0] state_i,
-    input  port_epochs_t                                epochs_i,
-    input  logic                       [NumSources-1:0] src_fire_i,
-    input  word_t                      [NumSources-1:0] src_word_i,
-    output logic                       [NumSources-1:0] class_valid_o,
-    output logic                       [NumSources-1:0] class_ring_o,
-    input  logic                       [NumSources-1:0] rec_valid_i,
-    output logic                       [NumSources-1:0] rec_ready_o,
-    input  frame_rec_t                 [NumSources-1:0] rec_i,
-    output logic                                        fdb_req_valid_o,
-    input  logic                                        fdb_req_ready_i,
-    output fdb_req_t                                    fdb_req_o,
-    input  logic                                        fdb_rsp_valid_i,
-    input  fdb_rsp_t                                    fdb_rsp_i,
-    output logic                                        enq_valid_o,
-    input  logic                                        enq_ready_i,
-    output enq_t                                        enq_o,
-    input  port_mask_t                                  enq_accept_i,
-    output logic                                        ring_rx_valid_o,
-    output port_id_t                                    ring_rx_port_o,
-    output lrs_ring_pkg::ring_fields_t                  ring_rx_o,
-    output logic                       [          31:0] ring_rx_tstamp_o,
-    output logic                       [  NumPorts-1:0] blocked_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  cls_cfg_t                                      cfg_i,
+    input  port_state_e                [    NumPorts-1:0] state_i,
+    input  port_epochs_t                                  epochs_i,
+    input  logic                       [  NumSources-1:0] src_fire_i,
+    input  word_t                      [  NumSources-1:0] src_word_i,
+    output logic                       [  NumSources-1:0] class_valid_o,
+    output logic                       [  NumSources-1:0] class_ring_o,
+    input  logic                       [  NumSources-1:0] rec_valid_i,
+    output logic                       [  NumSources-1:0] rec_ready_o,
+    input  frame_rec_t                 [  NumSources-1:0] rec_i,
+    output logic                                          fdb_req_valid_o,
+    input  logic                                          fdb_req_ready_i,
+    output fdb_req_t                                      fdb_req_o,
+    input  logic                                          fdb_rsp_valid_i,
+    input  fdb_rsp_t                                      fdb_rsp_i,
+    output logic                                          enq_valid_o,
+    input  logic                                          enq_ready_i,
+    output enq_t                                          enq_o,
+    input  port_mask_t                                    enq_accept_i,
+    output logic                                          ring_rx_valid_o,
+    output port_id_t                                      ring_rx_port_o,
+    output lrs_ring_pkg::ring_fields_t                    ring_rx_o,
+    output logic                       [            31:0] ring_rx_tstamp_o,
+    output logic                                          ring_src_done_o,
+    input  lrs_ring_pkg::drop_window_t [NumRingPorts-1:0] window_i,
+    output logic                       [NumRingPorts-1:0] window_drop_o,
+    output logic                       [    NumPorts-1:0] blocked_o,
+    output logic                       [    NumPorts-1:0] purge_discard_o
 );
 
   `include "lrs_assert.svh"
@@ -49,7 +55,8 @@ module lrs_classifier
     KIND_BLOCKED  = 3'd1,
     KIND_RING     = 3'd2,
     KIND_DIRECTED = 3'd3,
-    KIND_LOOKUP   = 3'd4
+    KIND_LOOKUP   = 3'd4,
+    KIND_WINDOW   = 3'd5
   } kind_e;
 
   // frame taken from a writer
@@ -67,6 +74,8 @@ module lrs_classifier
     logic [2:0]   pcp;
     logic [5:0]   bin;
     logic         ring_test;
+    logic         ring_urgent;
+    logic         ring_notify;
   } take_t;
 
   // frame waiting for its decision
@@ -79,6 +88,8 @@ module lrs_classifier
     frame_len_t   len;
     queue_id_e    egress_queue;
     logic         ring_test;
+    logic         urgent;
+    logic         notify;
     logic         tstamp;
     port_mask_t   mask;
     logic         group;
@@ -88,8 +99,8 @@ module lrs_classifier
   } ctx_t;
 
   localparam int unsigned CtxW = $bits(ctx_t);
-  localparam int unsigned RspW = $bits(fdb_rsp_t);
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
+  localparam int unsigned RspPtrW = $clog2(CtxDepth);
 
   // The top applies the accept vector to our mask, so it is not used here.
   // verilator lint_off UNUSEDSIGNAL
@@ -105,7 +116,7 @@ module lrs_classifier
 
   for (genvar s = 0; s < NumSources; s++) begin : gen_parser
     lrs_parser #(
-        .RingFields(s < NumRingPorts)
+        .RingFields(s < NumRingPorts || s == SrcRing)
     ) u_parser (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -173,6 +184,27 @@ module lrs_classifier
     end
   end
 
+  // A port that stops forwarding at any moment of a frame blocks that frame, so a frame that
+  // began while the port was Blocking is not let through when the port forwards before its end.
+  logic [NumPorts-1:0] frame_open_q, frame_blocked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_open_q    <= '0;
+      frame_blocked_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (take_fire && take_grant[p]) begin
+          frame_open_q[p]    <= 1'b0;
+          frame_blocked_q[p] <= 1'b0;
+        end else if (frame_open_q[p] || src_fire_i[p]) begin
+          frame_open_q[p]    <= 1'b1;
+          frame_blocked_q[p] <= frame_blocked_q[p] || !forwarding[p];
+        end
+      end
+    end
+  end
+
   always_comb begin
     take_rec = '0;
     take_hdr = '0;
@@ -189,12 +221,33 @@ module lrs_classifier
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (take_grant[p]) begin
-        take_forwarding = forwarding[p];
+        take_forwarding = forwarding[p] && !frame_blocked_q[p];
       end
     end
   end
 
   assign take_good = !(|take_rec.status.err) && !take_rec.truncated;
+
+  // drop windows
+  // Each ring port's test runs on its own record, beside the arbiter, and the grant picks the result.
+  // A frame taken now ended after any window that is open or has closed, so only its SFD against
+  // the closing time decides whether its reception overlapped the window.
+  logic [NumRingPorts-1:0] in_window;
+  logic take_window;
+
+  for (genvar p = 0; p < NumRingPorts; p++) begin : gen_window
+    // verilator lint_off UNUSEDSIGNAL
+    // Serial comparison reads the sign of the difference only, and the start is not needed.
+    logic [31:0] until_stop;
+    lrs_ring_pkg::drop_window_t window_unused;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign window_unused = window_i[p];
+    assign until_stop = window_i[p].stop - rec_i[p].status.tstamp;
+    assign in_window[p] = window_i[p].valid && (window_i[p].active || !until_stop[31]);
+  end
+
+  assign take_window = |(in_window & take_grant[NumRingPorts-1:0]);
 
   always_comb begin
     if (!take_good) begin
@@ -205,11 +258,37 @@ module lrs_classifier
       take_kind = (take_src < port_id_t'(NumRingPorts)) ? KIND_RING : KIND_DROP;
     end else if (!take_forwarding) begin
       take_kind = KIND_BLOCKED;
+    end else if (take_window) begin
+      take_kind = KIND_WINDOW;
     end else if (take_src == CpuPortId && take_rec.ctrl.directed) begin
       take_kind = KIND_DIRECTED;
     end else begin
       take_kind = KIND_LOOKUP;
     end
+  end
+
+  // urgency of a relayed ring-control frame
+  logic take_ring_urgent, take_ring_notify;
+
+  always_comb begin
+    unique case (take_ring.kind)
+      lrs_ring_pkg::RING_LINK_DOWN: begin
+        take_ring_urgent = 1'b1;
+        take_ring_notify = 1'b0;
+      end
+      lrs_ring_pkg::RING_TOPO: begin
+        take_ring_urgent = take_ring.flags[lrs_ring_pkg::FlagOpen];
+        take_ring_notify = 1'b1;
+      end
+      lrs_ring_pkg::RING_TEST: begin
+        take_ring_urgent = take_ring.flags[lrs_ring_pkg::FlagUrgent];
+        take_ring_notify = 1'b1;
+      end
+      default: begin
+        take_ring_urgent = 1'b0;
+        take_ring_notify = 1'b0;
+      end
+    endcase
   end
 
   // take stage
@@ -244,7 +323,9 @@ module lrs_classifier
             vlan: take_hdr.vlan,
             pcp: take_hdr.pcp,
             bin: take_bin,
-            ring_test: (take_ring.kind == lrs_ring_pkg::RING_TEST)
+            ring_test: (take_ring.kind == lrs_ring_pkg::RING_TEST),
+            ring_urgent: take_ring_urgent,
+            ring_notify: take_ring_notify
         };
       end
     end
@@ -256,6 +337,7 @@ module lrs_classifier
   lrs_ring_pkg::ring_fields_t ring_rx_q;
   logic [31:0] ring_rx_tstamp_q;
   logic [NumPorts-1:0] blocked_q;
+  logic [NumRingPorts-1:0] window_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,9 +346,11 @@ module lrs_classifier
       ring_rx_q <= '0;
       ring_rx_tstamp_q <= '0;
       blocked_q <= '0;
+      window_drop_q <= '0;
     end else begin
       ring_rx_valid_q <= take_fire && take_kind == KIND_RING;
       blocked_q <= (take_fire && take_kind == KIND_BLOCKED) ? take_grant[NumPorts-1:0] : '0;
+      window_drop_q <= (take_fire && take_kind == KIND_WINDOW) ? take_grant[NumRingPorts-1:0] : '0;
       if (take_fire && take_kind == KIND_RING) begin
         ring_rx_port_q <= take_src;
         ring_rx_q <= take_ring;
@@ -280,6 +364,7 @@ module lrs_classifier
   assign ring_rx_o = ring_rx_q;
   assign ring_rx_tstamp_o = ring_rx_tstamp_q;
   assign blocked_o = blocked_q;
+  assign window_drop_o = window_drop_q;
 
   // FDB request
   assign fdb_req_valid_o = take_valid_q && take_q.kind == KIND_LOOKUP && ctx_in_ready;
@@ -324,6 +409,8 @@ module lrs_classifier
         len: take_q.len,
         egress_queue: queue_id_e'({1'b0, data_prio}),
         ring_test: 1'b0,
+        urgent: 1'b0,
+        notify: 1'b0,
         tstamp: 1'b0,
         mask: '0,
         group: take_q.da[40],
@@ -337,28 +424,52 @@ module lrs_classifier
         ctx_in.mask = relay_mask;
         ctx_in.egress_queue = QUEUE_RING;
         ctx_in.ring_test = take_q.ring_test;
+        ctx_in.urgent = take_q.ring_urgent;
+        ctx_in.notify = take_q.ring_notify;
       end
       KIND_DIRECTED: begin
         ctx_in.mask = directed_mask;
         ctx_in.egress_queue = take_q.ctrl.queue;
         ctx_in.tstamp = take_q.ctrl.tstamp;
+        ctx_in.urgent = take_q.ctrl.urgent && take_q.src == SrcRingId;
+        ctx_in.notify = take_q.ctrl.notify && take_q.src == SrcRingId;
+        ctx_in.ring_test = take_q.ring_test && take_q.src == SrcRingId;
       end
       default: ;
     endcase
   end
 
-  // pending frames and FDB responses
+  // flush steps
+  // A flush of a port steps its epoch by one, so any change from the last cycle is a flush. We
+  // skip the first cycle out of reset, as the egress units do.
+  port_epochs_t epochs_last_q;
+  logic epochs_seen_q;
+  port_mask_t flush_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epochs_last_q <= '0;
+      epochs_seen_q <= 1'b0;
+    end else begin
+      epochs_last_q <= epochs_i;
+      epochs_seen_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      flush_step[p] = epochs_seen_q && (epochs_i[p] != epochs_last_q[p]);
+    end
+  end
+
+  // pending frames
   logic ctx_valid, ctx_pop;
   logic [CtxW-1:0] ctx_bits;
   ctx_t ctx;
-  logic rsp_in_ready, rsp_valid;
-  logic [RspW-1:0] rsp_bits;
-  fdb_rsp_t rsp;
 
   // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is not needed because the response FIFO cannot hold more entries than there are
-  // lookups waiting in the context FIFO.
-  logic [CountW-1:0] ctx_count, rsp_count;
+  // The response buffer keeps its own count, which never exceeds the lookups in this FIFO.
+  logic [CountW-1:0] ctx_count;
   // verilator lint_on UNUSEDSIGNAL
 
   lrs_fifo #(
@@ -376,23 +487,54 @@ module lrs_classifier
       .count_o    (ctx_count)
   );
 
-  lrs_fifo #(
-      .Width(RspW),
-      .Depth(CtxDepth)
-  ) u_rsp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (fdb_rsp_valid_i),
-      .in_ready_o (rsp_in_ready),
-      .in_data_i  (fdb_rsp_i),
-      .out_valid_o(rsp_valid),
-      .out_ready_i(ctx_pop && ctx.lookup),
-      .out_data_o (rsp_bits),
-      .count_o    (rsp_count)
-  );
-
   assign ctx = ctx_t'(ctx_bits);
-  assign rsp = fdb_rsp_t'(rsp_bits);
+
+  // FDB responses
+  // The response reports the epochs of its compare, which came a cycle or so before it, so a flush
+  // in between shows as an epoch that has moved on. From then on every entry gathers the flushes
+  // as they come. A few cycles hold a few flushes at most, far from the 16 that would wrap.
+  fdb_rsp_t   [CtxDepth-1:0] rsp_mem_q;
+  port_mask_t [CtxDepth-1:0] rsp_flushed_q;
+  logic [RspPtrW-1:0] rsp_wr_q, rsp_rd_q;
+  logic [CountW-1:0] rsp_count_q;
+  logic rsp_in_ready, rsp_valid, rsp_pop;
+  fdb_rsp_t rsp;
+  port_mask_t rsp_flushed, rsp_moved;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rsp_moved[p] = (epochs_i[p] != fdb_rsp_i.epochs[p]);
+    end
+  end
+
+  assign rsp_in_ready = (rsp_count_q != CountW'(CtxDepth));
+  assign rsp_valid = (rsp_count_q != '0);
+  assign rsp_pop = ctx_pop && ctx.lookup;
+  assign rsp = rsp_mem_q[rsp_rd_q];
+  assign rsp_flushed = rsp_flushed_q[rsp_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_mem_q <= '0;
+      rsp_flushed_q <= '0;
+      rsp_wr_q <= '0;
+      rsp_rd_q <= '0;
+      rsp_count_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < CtxDepth; k++) begin
+        rsp_flushed_q[k] <= rsp_flushed_q[k] | flush_step;
+      end
+      if (fdb_rsp_valid_i) begin
+        rsp_mem_q[rsp_wr_q] <= fdb_rsp_i;
+        rsp_flushed_q[rsp_wr_q] <= rsp_moved;
+        rsp_wr_q <= rsp_wr_q + 1'b1;
+      end
+      if (rsp_pop) begin
+        rsp_rd_q <= rsp_rd_q + 1'b1;
+      end
+      rsp_count_q <= rsp_count_q + CountW'(fdb_rsp_valid_i) - CountW'(rsp_pop);
+    end
+  end
 
   // destination mask
   port_mask_t flood_mask, lookup_mask;
@@ -427,12 +569,18 @@ module lrs_classifier
   end
 
   // enqueue register
-  logic enq_valid_q, enq_load, ctx_ready;
+  // A data frame keeps the epochs of its compare, or of its load when it had no lookup, and drops
+  // each destination at the first flush of that port after it. A flush in the enqueue cycle itself
+  // is left to the egress unit, which sees the entry's epoch one step behind.
+  logic enq_valid_q, enq_load, ctx_ready, enq_fire, enq_purge_q;
   enq_t enq_q, enq_d;
+  port_id_t enq_src_q;
+  port_mask_t enq_flushed_q, enq_flushed_d;
 
   assign ctx_ready = ctx_valid && (!ctx.lookup || rsp_valid);
   assign enq_load  = ctx_ready && (!enq_valid_q || enq_ready_i);
   assign ctx_pop   = enq_load;
+  assign enq_fire  = enq_valid_q && enq_ready_i;
 
   always_comb begin
     enq_d = '{
@@ -442,13 +590,17 @@ module lrs_classifier
         len: ctx.len,
         queue: ctx.egress_queue,
         ring_test: ctx.ring_test,
+        urgent: ctx.urgent,
+        notify: ctx.notify,
         tstamp: ctx.tstamp,
         mask: ctx.mask,
         epochs: epochs_i
     };
+    enq_flushed_d = '0;
     if (ctx.lookup) begin
-      enq_d.mask   = lookup_mask;
+      enq_d.mask = lookup_mask;
       enq_d.epochs = rsp.epochs;
+      enq_flushed_d = rsp_flushed | flush_step;
     end
   end
 
@@ -456,34 +608,86 @@ module lrs_classifier
     if (!rst_ni) begin
       enq_valid_q <= 1'b0;
       enq_q <= '0;
+      enq_src_q <= '0;
+      enq_purge_q <= 1'b0;
+      enq_flushed_q <= '0;
     end else begin
       if (!enq_valid_q || enq_ready_i) begin
         enq_valid_q <= enq_load;
       end
       if (enq_load) begin
         enq_q <= enq_d;
+        enq_src_q <= ctx.src;
+        enq_purge_q <= (ctx.egress_queue != QUEUE_RING);
+        enq_flushed_q <= enq_flushed_d;
+      end else begin
+        enq_flushed_q <= enq_flushed_q | flush_step;
       end
     end
   end
 
+  // Ring-control frames are never purged.
+  port_mask_t enq_lost;
+
+  assign enq_lost = enq_purge_q ? (enq_q.mask & enq_flushed_q) : '0;
+
+  always_comb begin
+    enq_o = enq_q;
+    enq_o.mask = enq_q.mask & ~enq_lost;
+  end
+
   assign enq_valid_o = enq_valid_q;
-  assign enq_o = enq_q;
+
+  // purge and ring source pulses
+  logic ring_src_done_q;
+  port_mask_t purge_discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_src_done_q <= 1'b0;
+      purge_discard_q <= '0;
+    end else begin
+      ring_src_done_q <= enq_fire && (enq_src_q == SrcRingId);
+      purge_discard_q <= enq_fire ? enq_lost : '0;
+    end
+  end
+
+  assign ring_src_done_o = ring_src_done_q;
+  assign purge_discard_o = purge_discard_q;
 
   // checks
 `ifndef SYNTHESIS
+  localparam int unsigned RspLagMax = 3;
+  localparam int unsigned RingPendingW = CountW + 2;
+
   logic [CountW-1:0] outstanding_q;
-  port_id_t enq_src_q;
+  logic [RingPendingW-1:0] ring_pending_q;
+  logic [NumCells-1:0] windowed_q;
+  port_mask_t mask_last_q;
+  port_mask_t flush_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
-      enq_src_q <= '0;
+      ring_pending_q <= '0;
+      windowed_q <= '0;
+      mask_last_q <= '0;
+      flush_last_q <= '0;
     end else begin
-      if (enq_load) begin
-        enq_src_q <= ctx.src;
-      end
       outstanding_q <= outstanding_q + CountW'(fdb_req_valid_o && fdb_req_ready_i) -
           CountW'(fdb_rsp_valid_i);
+      ring_pending_q <= ring_pending_q + RingPendingW'(rec_ready_o[SrcRing] && rec_valid_i[SrcRing])
+          - RingPendingW'(ring_src_done_o);
+      // A data frame from a ring port with its SFD in the window must get no destination, whatever
+      // else made it go nowhere.
+      if (enq_fire) begin
+        windowed_q[enq_q.head] <= 1'b0;
+      end
+      if (take_fire) begin
+        windowed_q[take_rec.head] <= take_window && !take_hdr.ring_ctrl;
+      end
+      mask_last_q  <= enq_o.mask;
+      flush_last_q <= flush_step;
     end
   end
 
@@ -491,6 +695,25 @@ module lrs_classifier
   `LRS_ASSERT(NoSelfForward,
               enq_valid_o && enq_src_q < port_id_t'(NumPorts) |-> !enq_o.mask[enq_src_q], clk_i,
               rst_ni)
+  `LRS_ASSERT(WindowNeverEnqueued, enq_valid_o && windowed_q[enq_o.head] |-> enq_o.mask == '0,
+              clk_i, rst_ni)
+  `LRS_ASSERT(RingDoneOncePerRecord, ring_src_done_o |-> ring_pending_q != '0, clk_i, rst_ni)
+  `LRS_ASSERT(RingPendingBounded, ring_pending_q <= RingPendingW'(CtxDepth + 3), clk_i, rst_ni)
+  `LRS_ASSERT(PurgeOnlyOnFlush, enq_valid_o && $past(enq_valid_o && !enq_ready_i)
+                                |-> (mask_last_q & ~enq_o.mask & ~flush_last_q) == '0, clk_i,
+              rst_ni)
+
+  // A destination that is kept has not been flushed since the compare, so its epoch is still the
+  // one the entry carries, up to the cycle before the enqueue.
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_epoch_checks
+    `LRS_ASSERT(KeptEpochCurrent,
+                enq_fire && enq_purge_q && enq_o.mask[p] |-> enq_o.epochs[p] == epochs_last_q[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(
+        RspEpochRecent,
+        fdb_rsp_valid_i |-> epoch_t'(epochs_i[p] - fdb_rsp_i.epochs[p]) <= epoch_t'(RspLagMax),
+        clk_i, rst_ni)
+  end
 `endif
 
   `LRS_ASSERT(RspRoom, fdb_rsp_valid_i |-> rsp_in_ready, clk_i, rst_ni)
@@ -498,11 +721,21 @@ module lrs_classifier
   `LRS_ASSERT(TakeOnlyValid, (rec_ready_o & ~rec_valid_i) == '0, clk_i, rst_ni)
   `LRS_ASSERT(FdbReqHeld, fdb_req_valid_o && !fdb_req_ready_i |=> fdb_req_valid_o && $stable
                           (fdb_req_o), clk_i, rst_ni)
-  `LRS_ASSERT(EnqHeld, enq_valid_o && !enq_ready_i |=> enq_valid_o && $stable(enq_o), clk_i, rst_ni)
+  // While the enqueue waits, only destinations can go, and only to a flush.
+  `LRS_ASSERT(EnqHeld, enq_valid_o && !enq_ready_i |=> enq_valid_o && $stable(enq_q), clk_i, rst_ni)
+  `LRS_ASSERT(EnqMaskOnlyFalls, enq_valid_o && !enq_ready_i |=> (enq_o.mask & ~$past(enq_o.mask)
+                                ) == '0, clk_i, rst_ni)
+  `LRS_ASSERT(RingNeverPurged, enq_valid_o && enq_o.queue == QUEUE_RING |-> enq_lost == '0, clk_i,
+              rst_ni)
   `LRS_ASSERT(RingRxFromRingPort, ring_rx_valid_o |-> ring_rx_port_o < port_id_t'(NumRingPorts),
               clk_i, rst_ni)
+  `LRS_ASSERT(WindowOnlyRingPorts,
+              take_fire && take_kind == KIND_WINDOW |-> take_src < port_id_t'(NumRingPorts), clk_i,
+              rst_ni)
+  `LRS_ASSERT(PurgeOnlyAtEnqueue, purge_discard_o != '0 |-> $past(enq_fire), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(EnqKnown, enq_valid_o ? enq_o : '0, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(HandshakeKnown, {rec_valid_i, fdb_req_ready_i, fdb_rsp_valid_i, enq_ready_i},
                     clk_i, rst_ni)
+  `LRS_ASSERT_KNOWN(WindowKnown, {window_i[0].valid, window_i[1].valid}, clk_i, rst_ni)
 
 endmodule

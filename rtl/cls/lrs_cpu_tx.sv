@@ -130,7 +130,9 @@ module lrs_cpu_tx
           directed: s_axis_tuser_i[0],
           mask: s_axis_tuser_i[5:1],
           queue: queue_id_e'({1'b0, s_axis_tuser_i[7:6]}),
-          tstamp: 1'b0
+          tstamp: 1'b0,
+          urgent: 1'b0,
+          notify: 1'b0
       };
   assign ctrl = first_q ? ctrl_user : ctrl_q;
 

@@ -120,34 +120,51 @@ module lrs_parser
   end
 
   // ring-control fields
+  // The origin is the source address, which the header registers already hold.
   if (RingFields) begin : gen_ring
-    ring_fields_t ring_q;
+    ring_type_e kind_q;
+    logic [7:0] flags_q, port_q;
+    ring_seq_t seq_q, topo_seq_q;
+    logic [31:0] tstamp_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ring_q <= '0;
+        kind_q <= ring_type_e'('0);
+        flags_q <= '0;
+        seq_q <= '0;
+        topo_seq_q <= '0;
+        port_q <= '0;
+        tstamp_q <= '0;
       end else if (fire_i) begin
         unique case (word_q)
           3'd3: begin
-            ring_q.kind  <= ring_type_e'(byte2[3:0]);
-            ring_q.flags <= byte3;
+            kind_q  <= ring_type_e'(byte2[3:0]);
+            flags_q <= byte3;
           end
           3'd4: begin
-            ring_q.seq <= {byte0, byte1};
-            ring_q.topo_seq <= {byte2, byte3};
+            seq_q <= {byte0, byte1};
+            topo_seq_q <= {byte2, byte3};
           end
           3'd5: begin
-            ring_q.port <= byte0;
+            port_q <= byte0;
           end
           3'd6: begin
-            ring_q.tstamp <= {byte0, byte1, byte2, byte3};
+            tstamp_q <= {byte0, byte1, byte2, byte3};
           end
           default: ;
         endcase
       end
     end
 
-    assign ring_o = ring_q;
+    assign ring_o = '{
+            kind: kind_q,
+            flags: flags_q,
+            seq: seq_q,
+            topo_seq: topo_seq_q,
+            port: port_q,
+            tstamp: tstamp_q,
+            origin: sa_q
+        };
   end else begin : gen_no_ring
     assign ring_o = '0;
   end
