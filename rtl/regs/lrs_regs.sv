@@ -1,60 +1,68 @@
 // APB register file of the switch.
-// Every access completes in its access phase. A write first reads the addressed register through
-// the read multiplexer and merges the enabled bytes into that value, so each writable register
-// takes its new value from one place. The switch counters live here, the MAC counters stay in the
-// MACs and are only read and cleared from here.
+// Every access completes in its access phase without wait states. The read multiplexer is
+// sampled at the end of the setup phase, and the access phase is served from those flops: a read
+// returns the sampled value, and a write merges its enabled bytes into it, so each writable
+// register takes its new value from one place. The switch counters live here, the MAC counters
+// stay in the MACs and are only read and cleared from here. The ring engine registers are in
+// lrs_regs_ring.
 module lrs_regs
   import lrs_pkg::*;
   import lrs_regs_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           psel_i,
-    input  logic                                           penable_i,
-    input  logic                                           pwrite_i,
-    input  logic          [           11:0]                paddr_i,
-    input  logic          [           31:0]                pwdata_i,
-    input  logic          [            3:0]                pstrb_i,
-    input  logic          [            2:0]                pprot_i,
-    output logic          [           31:0]                prdata_o,
-    output logic                                           pready_o,
-    output logic                                           pslverr_o,
-    output cls_cfg_t                                       cfg_o,
-    output queue_thresh_t [   NumPorts-1:0]                thresh_o,
-    input  logic          [NumMacPorts-1:0]                link_up_i,
-    input  logic          [NumMacPorts-1:0]                rmii_down_i,
-    output port_state_e   [   NumPorts-1:0]                state_o,
-    output logic                                           fdb_cpu_valid_o,
-    input  logic                                           fdb_cpu_ready_i,
-    output fdb_cpu_req_t                                   fdb_cpu_req_o,
-    input  logic                                           fdb_cpu_done_i,
-    input  fdb_cpu_rsp_t                                   fdb_cpu_rsp_i,
-    output logic                                           fdb_flush_valid_o,
-    output port_mask_t                                     fdb_flush_mask_o,
-    output logic          [           19:0]                fdb_age_period_o,
-    input  mac_cnt_t      [NumMacPorts-1:0]                mac_cnt_i,
-    output logic          [NumMacPorts-1:0][NumMacCnt-1:0] mac_cnt_clr_o,
-    input  logic                                           learn_full_i,
-    input  logic          [ NumSources-1:0]                no_cell_i,
-    input  logic                                           cpu_tx_err_i,
-    input  logic          [   NumPorts-1:0]                blocked_i,
-    input  logic          [   NumPorts-1:0]                tail_drop_i,
-    input  logic          [   NumPorts-1:0]                discard_i,
-    input  cell_count_t                                    free_cells_i,
-    output logic                                           rx_run_o,
-    output logic                                           rx_run_start_o,
-    output logic          [    RxPageW-1:0]                rx_start_page_o,
-    output logic          [   RxCountW-1:0]                rx_stop_page_o,
-    output logic                                           rx_current_we_o,
-    output logic          [    RxPageW-1:0]                rx_current_page_o,
-    input  logic          [    RxPageW-1:0]                rx_current_page_i,
-    input  logic          [    RxPageW-1:0]                rx_boundary_page_i,
-    input  logic          [   RxCountW-1:0]                rx_used_pages_i,
-    input  logic                                           rx_frame_stored_i,
-    input  logic                                           rx_overflow_i,
-    input  logic                                           rx_dropped_i,
-    input  logic          [            2:0]                ring_irq_i,
-    output logic                                           irq_o
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic                                                         psel_i,
+    input  logic                                                         penable_i,
+    input  logic                                                         pwrite_i,
+    input  logic                       [            11:0]                paddr_i,
+    input  logic                       [            31:0]                pwdata_i,
+    input  logic                       [             3:0]                pstrb_i,
+    input  logic                       [             2:0]                pprot_i,
+    output logic                       [            31:0]                prdata_o,
+    output logic                                                         pready_o,
+    output logic                                                         pslverr_o,
+    output cls_cfg_t                                                     cfg_o,
+    output queue_thresh_t              [    NumPorts-1:0]                thresh_o,
+    input  logic                       [ NumMacPorts-1:0]                link_up_i,
+    input  logic                       [ NumMacPorts-1:0]                rmii_down_i,
+    output port_state_e                [    NumPorts-1:0]                state_o,
+    output logic                                                         fdb_cpu_valid_o,
+    input  logic                                                         fdb_cpu_ready_i,
+    output fdb_cpu_req_t                                                 fdb_cpu_req_o,
+    input  logic                                                         fdb_cpu_done_i,
+    input  fdb_cpu_rsp_t                                                 fdb_cpu_rsp_i,
+    output logic                                                         fdb_flush_valid_o,
+    output port_mask_t                                                   fdb_flush_mask_o,
+    output logic                       [            19:0]                fdb_age_period_o,
+    input  mac_cnt_t                   [ NumMacPorts-1:0]                mac_cnt_i,
+    output logic                       [ NumMacPorts-1:0][NumMacCnt-1:0] mac_cnt_clr_o,
+    input  logic                                                         learn_full_i,
+    input  logic                       [  NumSources-1:0]                no_cell_i,
+    input  logic                                                         cpu_tx_err_i,
+    input  logic                       [    NumPorts-1:0]                blocked_i,
+    input  logic                       [    NumPorts-1:0]                tail_drop_i,
+    input  logic                       [    NumPorts-1:0]                discard_i,
+    input  cell_count_t                                                  free_cells_i,
+    output logic                                                         rx_run_o,
+    output logic                                                         rx_run_start_o,
+    output logic                       [     RxPageW-1:0]                rx_start_page_o,
+    output logic                       [    RxCountW-1:0]                rx_stop_page_o,
+    output logic                                                         rx_current_we_o,
+    output logic                       [     RxPageW-1:0]                rx_current_page_o,
+    input  logic                       [     RxPageW-1:0]                rx_current_page_i,
+    input  logic                       [     RxPageW-1:0]                rx_boundary_page_i,
+    input  logic                       [    RxCountW-1:0]                rx_used_pages_i,
+    input  logic                                                         rx_frame_stored_i,
+    input  logic                                                         rx_overflow_i,
+    input  logic                                                         rx_dropped_i,
+    input  logic                       [    NumPorts-1:0]                purge_discard_i,
+    output lrs_ring_pkg::ring_cfg_t                                      ring_cfg_o,
+    input  port_state_e                [NumRingPorts-1:0]                ring_state_i,
+    input  lrs_ring_pkg::ring_status_t                                   ring_status_i,
+    input  lrs_ring_pkg::ring_events_t                                   ring_events_i,
+    input  logic                       [NumRingPorts-1:0]                window_drop_i,
+    input  lrs_ring_pkg::ring_irq_t                                      ring_irq_i,
+    output logic                                                         irq_o
 );
 
   `include "lrs_assert.svh"
@@ -81,15 +89,18 @@ module lrs_regs
   assign unused_inputs = ^{pprot_i, paddr_i[1:0], fdb_cpu_rsp_i.entry.mac};
 
   // access phase
-  logic active_q;
-  logic access, write_access, write_en, read_access;
+  // Every selected cycle that does not complete an access samples the read multiplexer. That is
+  // the setup phase, and also an access phase held by PREADY low just after reset, because the
+  // setup phase may then have fallen into the reset.
+  logic active_q, sample, access, write_en;
+  logic read_q, error_q;
+  logic [31:0] rdata_q;
   reg_addr_t addr;
 
   assign pready_o = active_q;
+  assign sample = psel_i && !(penable_i && active_q);
   assign access = psel_i && penable_i && active_q;
-  assign write_access = access && pwrite_i;
-  assign write_en = write_access && (pstrb_i != '0);
-  assign read_access = access && !pwrite_i;
+  assign write_en = access && pwrite_i && (pstrb_i != '0) && !error_q;
   assign addr = {paddr_i[11:2], 2'b00};
 
   // array regions
@@ -113,8 +124,8 @@ module lrs_regs
   assign thresh_queue = addr[2+:3];
   assign thresh_hit = addr >= RegThreshBase && addr < ThreshEnd && 32'(thresh_queue) < NumQueues;
 
-  // Ring and interrupt registers sit in 0x0C0 to 0x0FF behind the port 4 counters, and get a
-  // narrow mux of their own to keep the address-to-read-data path short.
+  // Receive ring and interrupt registers sit in 0x0C0 to 0x0FF behind the port 4 counters, and
+  // get a narrow mux of their own to keep the address-to-read-data path short.
   localparam logic [3:0] RxSelCtrl = 4'(RegRxCtrl >> 2);
   localparam logic [3:0] RxSelStart = 4'(RegRxStart >> 2);
   localparam logic [3:0] RxSelStop = 4'(RegRxStop >> 2);
@@ -124,11 +135,19 @@ module lrs_regs
   localparam logic [3:0] RxSelIrqStatus = 4'(RegIrqStatus >> 2);
   localparam logic [3:0] RxSelIrqMask = 4'(RegIrqMask >> 2);
 
-  logic ring_hit;
-  logic [3:0] ring_sel;
+  logic rx_hit;
+  logic [3:0] rx_sel;
 
-  assign ring_hit = addr[11:6] == 6'(RegRxCtrl >> 6);
-  assign ring_sel = addr[5:2];
+  assign rx_hit = addr[11:6] == 6'(RegRxCtrl >> 6);
+  assign rx_sel = addr[5:2];
+
+  // ring engine registers, 0x300 to 0x37F
+  localparam int unsigned EngineShift = 7;
+
+  logic engine_hit, engine_mapped, engine_read_only, engine_locked;
+  logic [31:0] engine_rdata;
+
+  assign engine_hit = addr[ApbAddrW-1:EngineShift] == RegRingCtrl[ApbAddrW-1:EngineShift];
 
   assign mac_port = addr[MacCntShift+:2];
   assign mac_sel = addr[2+:4];
@@ -159,14 +178,20 @@ module lrs_regs
   logic [RxPageW-1:0] rx_start_q;
   logic [RxCountW-1:0] rx_stop_q;
   logic [NumIrq-1:0] irq_status_q, irq_mask_q;
+  logic rx_current_we_q;
+  logic [RxPageW-1:0] rx_current_page_q;
 
   // effective port state
+  // With the ring engine enabled, its port states replace the written ones on the ring ports.
   logic [NumPorts-1:0][1:0] sw_state;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       sw_state[p] = port_state_q[2*p+:2];
       state_o[p]  = (sw_state[p] == 2'd3) ? PORT_DISABLED : port_state_e'(sw_state[p]);
+      if (p < NumRingPorts && ring_cfg_o.enable) begin
+        state_o[p] = ring_state_i[p];
+      end
       if (p < NumMacPorts && (!link_up_i[p] || rmii_down_i[p])) begin
         state_o[p] = PORT_DISABLED;
       end
@@ -215,8 +240,8 @@ module lrs_regs
           rdata = mac_cnt_i[mac_port][c];
         end
       end
-    end else if (ring_hit) begin
-      unique case (ring_sel)
+    end else if (rx_hit) begin
+      unique case (rx_sel)
         RxSelCtrl: rdata[RxCtrlRun] = rx_run_q;
         RxSelStart: begin
           rdata[RxPage+:RxPageW] = rx_start_q;
@@ -227,7 +252,7 @@ module lrs_regs
           locked = rx_run_q;
         end
         RxSelCurrent: begin
-          rdata[RxPage+:RxPageW] = rx_current_page_i;
+          rdata[RxPage+:RxPageW] = rx_current_we_q ? rx_current_page_q : rx_current_page_i;
           locked = rx_run_q;
         end
         RxSelBoundary: begin
@@ -242,6 +267,11 @@ module lrs_regs
         RxSelIrqMask: rdata[NumIrq-1:0] = irq_mask_q;
         default: mapped = 1'b0;
       endcase
+    end else if (engine_hit) begin
+      rdata = engine_rdata;
+      mapped = engine_mapped;
+      read_only = engine_read_only;
+      locked = engine_locked;
     end else begin
       unique case (addr)
         RegId: begin
@@ -296,14 +326,31 @@ module lrs_regs
         default: mapped = 1'b0;
       endcase
     end
+  end
 
-    for (int unsigned b = 0; b < 4; b++) begin
-      wdata[8*b+:8] = pstrb_i[b] ? pwdata_i[8*b+:8] : rdata[8*b+:8];
+  // sampled read data and error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q  <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      read_q  <= sample && !pwrite_i;
+      error_q <= sample && (!mapped || (pwrite_i ? read_only || locked : write_only));
+      if (sample) begin
+        rdata_q <= rdata;
+      end
     end
   end
 
-  assign prdata_o  = read_access ? rdata : '0;
-  assign pslverr_o = access && (!mapped || (pwrite_i ? read_only || locked : write_only));
+  assign prdata_o  = read_q ? rdata_q : '0;
+  assign pslverr_o = error_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < 4; b++) begin
+      wdata[8*b+:8] = pstrb_i[b] ? pwdata_i[8*b+:8] : rdata_q[8*b+:8];
+    end
+  end
 
   // configuration registers
   logic [NumPorts-1:0][NumQueues-1:0] thresh_we;
@@ -343,7 +390,13 @@ module lrs_regs
       active_q <= 1'b1;
       if (write_en && !thresh_hit && !port_cnt_hit && !mac_cnt_hit) begin
         unique case (addr)
-          RegCtrl: ctrl_q <= wdata[CtrlW-1:0];
+          RegCtrl: begin
+            ctrl_q[CtrlCpuBcast]   <= wdata[CtrlCpuBcast];
+            ctrl_q[CtrlCpuPromisc] <= wdata[CtrlCpuPromisc];
+            if (!ring_cfg_o.enable) begin
+              ctrl_q[CtrlRingManager] <= wdata[CtrlRingManager];
+            end
+          end
           RegStationLo: station_q[31:0] <= wdata;
           RegStationHi: station_q[47:32] <= wdata[15:0];
           RegMcastLo: mcast_q[31:0] <= wdata;
@@ -392,6 +445,28 @@ module lrs_regs
 
   assign thresh_o = thresh_q;
 
+  // ring engine registers
+  logic engine_cnt_max;
+
+  lrs_regs_ring u_ring (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .addr_i       (addr),
+      .write_i      (write_en && engine_hit),
+      .wdata_i      (wdata),
+      .rdata_o      (engine_rdata),
+      .mapped_o     (engine_mapped),
+      .read_only_o  (engine_read_only),
+      .locked_o     (engine_locked),
+      .manager_i    (ctrl_q[CtrlRingManager]),
+      .station_i    (station_q),
+      .cfg_o        (ring_cfg_o),
+      .status_i     (ring_status_i),
+      .events_i     (ring_events_i),
+      .window_drop_i(window_drop_i),
+      .cnt_max_o    (engine_cnt_max)
+  );
+
   // receive ring control
   assign rx_run_o = rx_run_q;
   assign rx_run_start_o = write_en && addr == RegRxCtrl && wdata[RxCtrlRun] && !rx_run_q;
@@ -399,9 +474,8 @@ module lrs_regs
   assign rx_stop_page_o = rx_stop_q;
 
   // The current page goes out a cycle late, so the APB decode does not reach the ring pointers.
-  logic rx_current_we_q;
-  logic [RxPageW-1:0] rx_current_page_q;
-
+  // A read sampled in that cycle takes the page from here, because the receive ring has not
+  // loaded it yet.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_current_we_q   <= 1'b0;
@@ -492,7 +566,7 @@ module lrs_regs
   // egress accept adders and would otherwise share a cycle with the counter carry chain.
   logic learn_full_q, cpu_tx_err_q, rx_overflow_q, rx_dropped_q;
   logic [NumSources-1:0] no_cell_q;
-  logic [NumPorts-1:0] blocked_q, tail_drop_q, discard_q;
+  logic [NumPorts-1:0] blocked_q, tail_drop_q, discard_q, purge_discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -504,6 +578,7 @@ module lrs_regs
       blocked_q    <= '0;
       tail_drop_q  <= '0;
       discard_q    <= '0;
+      purge_discard_q <= '0;
     end else begin
       learn_full_q <= learn_full_i;
       cpu_tx_err_q <= cpu_tx_err_i;
@@ -513,12 +588,14 @@ module lrs_regs
       blocked_q    <= blocked_i;
       tail_drop_q  <= tail_drop_i;
       discard_q    <= discard_i;
+      purge_discard_q <= purge_discard_i;
     end
   end
 
   logic [NumGlobalCnt-1:0] global_clr;
   cnt_step_t [NumGlobalCnt-1:0] global_step;
-  logic [NumPorts-1:0][NumPortCnt-1:0] port_clr, port_step;
+  logic [NumPorts-1:0][NumPortCnt-1:0] port_clr;
+  cnt_step_t [NumPorts-1:0][NumPortCnt-1:0] port_step;
 
   always_comb begin
     global_clr = '0;
@@ -541,9 +618,9 @@ module lrs_regs
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      port_step[p][PortCntBlocked/4]  = blocked_q[p];
-      port_step[p][PortCntTailDrop/4] = tail_drop_q[p];
-      port_step[p][PortCntDiscard/4]  = discard_q[p];
+      port_step[p][PortCntBlocked/4]  = cnt_step_t'(blocked_q[p]);
+      port_step[p][PortCntTailDrop/4] = cnt_step_t'(tail_drop_q[p]);
+      port_step[p][PortCntDiscard/4]  = cnt_step_t'(discard_q[p]) + cnt_step_t'(purge_discard_q[p]);
     end
   end
 
@@ -577,7 +654,8 @@ module lrs_regs
 
   // counters at their limit
   // The compares are split over two stages, so neither the counter adders nor the MAC count
-  // outputs see a 32-bit AND in the same cycle. A limit counts once, when it is reached.
+  // outputs see a 32-bit AND in the same cycle. A limit counts once, when it is reached. The ring
+  // counters are staged the same way in lrs_regs_ring.
   localparam int unsigned NumSwitchCnt = NumGlobalCnt + NumPorts * NumPortCnt;
   localparam int unsigned NumAllCnt = NumSwitchCnt + NumMacPorts * NumMacCnt;
 
@@ -604,7 +682,7 @@ module lrs_regs
         end
       end
       was_max_q <= at_max_q;
-      cnt_max_q <= |(at_max_q & ~was_max_q);
+      cnt_max_q <= |(at_max_q & ~was_max_q) || engine_cnt_max;
     end
   end
 
@@ -619,9 +697,9 @@ module lrs_regs
     irq_cause[IrqCpuTxErr] = cpu_tx_err_q;
     irq_cause[IrqRxOverflow] = rx_overflow_q;
     irq_cause[IrqCntMax] = cnt_max_q;
-    irq_cause[IrqRingState] = ring_irq_i[0];
-    irq_cause[IrqTestLoss] = ring_irq_i[1];
-    irq_cause[IrqOtherManager] = ring_irq_i[2];
+    irq_cause[IrqRingState] = ring_irq_i.state_change;
+    irq_cause[IrqTestLoss] = ring_irq_i.test_loss;
+    irq_cause[IrqOtherManager] = ring_irq_i.other_manager;
     irq_cause[IrqLinkChange] = link_q != link_up_i;
     irq_clear = (write_en && addr == RegIrqStatus && pstrb_i[0]) ? pwdata_i[NumIrq-1:0] : '0;
   end
@@ -650,5 +728,23 @@ module lrs_regs
   `LRS_ASSERT(RingPointersLocked, rx_run_q |-> !rx_current_we_o && $stable({rx_start_q, rx_stop_q})
                                   || $past(!rx_run_q), clk_i, rst_ni)
   `LRS_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_mask_q)), clk_i, rst_ni)
+  `LRS_ASSERT(ApbRequestHeld, psel_i && penable_i |-> $stable
+                              ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
+  `LRS_ASSERT(ResponseOnlyInAccess, !(psel_i && penable_i) |-> prdata_o == '0 && !pslverr_o, clk_i,
+              rst_ni)
+  `LRS_ASSERT(ReadFromSetup, access && !pwrite_i |-> prdata_o == $past(rdata), clk_i, rst_ni)
+  `LRS_ASSERT(ManagerHeldWhileEnabled, ring_cfg_o.enable |=> $stable(ctrl_q[CtrlRingManager]),
+              clk_i, rst_ni)
+  `LRS_ASSERT(RingStateLegal,
+              ring_cfg_o.enable |-> ring_state_i[0] != 2'd3 && ring_state_i[1] != 2'd3, clk_i,
+              rst_ni)
+  `LRS_ASSERT(
+      RingPort0State,
+      ring_cfg_o.enable && link_up_i[0] && !rmii_down_i[0] |-> state_o[0] == ring_state_i[0],
+      clk_i, rst_ni)
+  `LRS_ASSERT(
+      RingPort1State,
+      ring_cfg_o.enable && link_up_i[1] && !rmii_down_i[1] |-> state_o[1] == ring_state_i[1],
+      clk_i, rst_ni)
 
 endmodule
