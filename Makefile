@@ -6,6 +6,10 @@ RTL_F := rtl/lrs_switch.f
 SEEDS ?= 1 2 3
 PDK_ROOT ?= /opt/pdk
 
+# elaboration and synthesis reports go under the build folder too
+ELAB_LOG ?= $(BUILD)/elab/elab.log
+SYNTH_DIR ?= $(BUILD)/synth
+
 include tools/tools.mk
 include model/model.mk
 
@@ -23,7 +27,7 @@ lint:
 	$(SLANG) -q --top lrs_switch -f $(RTL_F)
 	$(SLANG) -q --top lrs_switch -DSYNTHESIS -f $(RTL_F) $(SRAM_MODEL_FILES)
 
-test: test-unit test-vl test-top test-top-vl
+test: test-header test-unit test-vl test-top test-top-vl
 
 field = $(word $(2),$(subst :, ,$(1)))
 
@@ -35,7 +39,8 @@ UNIT_TESTS := \
 	qm:dv/unit/qm/qm.f:tb_qm \
 	egress:dv/unit/egress/tb_egress.f:tb_egress \
 	cls:dv/unit/cls/tb_cls.f:tb_cls \
-	header:dv/unit/header/header.f:tb_header
+	ring:dv/unit/ring/ring.f:tb_ring_engine \
+	header:$(BUILD)/header/header.f:tb_header
 
 define unit_seed_rule
 test-unit-$(call field,$(1),1)-$(2):
@@ -55,6 +60,7 @@ test-vl-$(call field,$(1),1):
 	  $$(BUILD)/vl/$(call field,$(1),1)/sim +verilator+seed+$$$$seed +seed=$$$$seed \
 	    > $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log 2>&1 \
 	  && grep -q PASSED $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log \
+	  && ! grep -q '^\(\[[0-9]*\] \)\?%Error' $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log \
 	  || { tail -n 30 $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log; \
 	       echo "FAIL verilator $(call field,$(1),3) seed $$$$seed"; exit 1; }; done
 test-vl: test-vl-$(call field,$(1),1)
@@ -62,6 +68,22 @@ endef
 
 $(foreach unit,$(UNIT_TESTS),$(foreach seed,$(SEEDS),$(eval $(call unit_seed_rule,$(unit),$(seed)))))
 $(foreach unit,$(UNIT_TESTS),$(eval $(call unit_vl_rule,$(unit))))
+
+# The header check pairs every define of the committed header with a package constant by name,
+# and the committed header must be exactly what the generator writes from the package.
+REG_HEADER ?= sw/lrs_regs.h
+HEADER_CHECK := $(BUILD)/header
+$(HEADER_CHECK)/header.f: $(REG_HEADER) rtl/pkg/lrs_regs_pkg.sv dv/unit/header/header.f \
+	  dv/unit/header/header_map.py
+	python3 dv/unit/header/header_map.py --header $(REG_HEADER) --out $(HEADER_CHECK)
+$(foreach seed,$(SEEDS),test-unit-header-$(seed)) test-vl-header: $(HEADER_CHECK)/header.f
+
+.PHONY: test-header
+test-header:
+	@mkdir -p $(HEADER_CHECK)
+	python3 dv/scripts/gen_header.py --output $(HEADER_CHECK)/lrs_regs.h
+	@diff -u $(REG_HEADER) $(HEADER_CHECK)/lrs_regs.h \
+	  || { echo "FAIL $(REG_HEADER) is not what dv/scripts/gen_header.py writes"; exit 1; }
 
 # Top-level tests come from the test list: harness, test, seeds, then the words "random-init" for
 # a random start of every register and "known-issue" for a test that is known to fail. A known
@@ -89,6 +111,7 @@ run-top-$(call run_name,$(1)): $$(DPI_LIB)
 	@$$(PCAP_CHECK) $$(BUILD)/top/$(call run_name,$(1)) > $$(BUILD)/top/$(call run_name,$(1))/pcap.log 2>&1 \
 	  || { cat $$(BUILD)/top/$(call run_name,$(1))/pcap.log; echo "FAIL pcap check $(call run_name,$(1))"; exit 1; }
 
+# The error limit lets a run go on past a failed assertion, so every error line fails it here.
 run-top-vl-$(call run_name,$(1)): $$(BUILD)/vl/$(call field,$(1),1)/sim
 	@mkdir -p $$(BUILD)/top-vl/$(call run_name,$(1))
 	@echo "verilator $(call run_name,$(1))"
@@ -97,6 +120,7 @@ run-top-vl-$(call run_name,$(1)): $$(BUILD)/vl/$(call field,$(1),1)/sim
 	  $(if $(filter ri,$(call field,$(1),4)),+verilator+rand+reset+2) \
 	  > $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log 2>&1 \
 	  && grep -q PASSED $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log \
+	  && ! grep -q '^\(\[[0-9]*\] \)\?%Error' $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log \
 	  || { tail -n 30 $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log; echo "FAIL verilator $(call run_name,$(1))"; exit 1; }
 	@$$(PCAP_CHECK) $$(BUILD)/top-vl/$(call run_name,$(1)) > $$(BUILD)/top-vl/$(call run_name,$(1))/pcap.log 2>&1 \
 	  || { cat $$(BUILD)/top-vl/$(call run_name,$(1))/pcap.log; echo "FAIL pcap check $(call run_name,$(1))"; exit 1; }
@@ -105,11 +129,13 @@ ifeq ($(call known,$(1)),)
 test-top-$(call run_name,$(1)): run-top-$(call run_name,$(1))
 test-top-vl-$(call run_name,$(1)): run-top-vl-$(call run_name,$(1))
 else
-test-top-$(call run_name,$(1)):
+# The inner make finds the shared prerequisites built, so it never builds them a second time
+# alongside the outer one.
+test-top-$(call run_name,$(1)): $$(DPI_LIB)
 	@$$(MAKE) --no-print-directory run-top-$(call run_name,$(1)) \
 	  && echo "KNOWN ISSUE $(call run_name,$(1)) passes now" \
 	  || echo "KNOWN ISSUE $(call run_name,$(1)) fails, as listed in the README"
-test-top-vl-$(call run_name,$(1)):
+test-top-vl-$(call run_name,$(1)): $$(BUILD)/vl/$(call field,$(1),1)/sim
 	@$$(MAKE) --no-print-directory run-top-vl-$(call run_name,$(1)) \
 	  && echo "KNOWN ISSUE verilator $(call run_name,$(1)) passes now" \
 	  || echo "KNOWN ISSUE verilator $(call run_name,$(1)) fails, as listed in the README"

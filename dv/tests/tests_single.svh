@@ -559,11 +559,25 @@ task automatic test_flush_queued();
   end_test();
 endtask
 
+// Ring engine registers
+localparam int RingCounters = 16;
+localparam int RingCntTestSent = 0;
+localparam logic [11:0] RingProtocolRegs[4] = '{RegRingInterval, RegRingThreshold, RegRingRepeat,
+                                                RegRingWindow};
+
+function automatic logic [11:0] ring_rtt_addr(int direction, int offset);
+  return RegRingRttBase + 12'(16 * direction + offset);
+endfunction
+
+function automatic logic [11:0] ring_cnt_addr(int index);
+  return RegRingCntBase + 12'(4 * index);
+endfunction
+
 // Reset values, unmapped addresses, byte strobes and counter clearing
 task automatic test_regs();
   logic [11:0] unmapped[$] = '{12'h02C, 12'h03C, 12'h058, 12'h05C, 12'h07C, 12'h08C,
-                               12'h0CC, 12'h0F0, 12'h114, 12'h1A0, 12'h230, 12'h2FC, 12'h300,
-                               12'h400, 12'hFFC};
+                               12'h0CC, 12'h0F0, 12'h114, 12'h1A0, 12'h230, 12'h2FC, 12'h32C,
+                               12'h33C, 12'h380, 12'h3FC, 12'h400, 12'hFFC};
   logic [11:0] read_only[4] = '{RegId, RegVersion, RegPortStatus, RegFreeCells};
   logic [11:0] rx_pointers[3] = '{lrs_model_pkg::AddrRxStart, lrs_model_pkg::AddrRxStop,
                                   lrs_model_pkg::AddrRxCurrent};
@@ -606,6 +620,21 @@ task automatic test_regs();
   env.read_expect(lrs_model_pkg::AddrIrqStatus, 0, "RegIrqStatus", 32'hFFFF_FF7F);
   env.read_expect(lrs_model_pkg::AddrIrqMask, 0, "RegIrqMask");
   env.check_cpu_rx(8'h7F);
+  env.read_expect(RegRingCtrl, 0, "RegRingCtrl");
+  env.read_expect(RegRingInterval, 100, "RegRingInterval");
+  env.read_expect(RegRingThreshold, 3, "RegRingThreshold");
+  env.read_expect(RegRingRepeat, 32'h007C_0003, "RegRingRepeat");
+  env.read_expect(RegRingWindow, 16, "RegRingWindow");
+  env.read_expect(RegRingStatus, 0, "RegRingStatus");
+  env.read_expect(RegRingSeq, 0, "RegRingSeq");
+  env.read_expect(RegRingMiss, 0, "RegRingMiss");
+  for (int d = 0; d < 2; d++) begin
+    env.read_expect(ring_rtt_addr(d, 0), 0, $sformatf("RegRingRtt %0d last", d));
+    env.read_expect(ring_rtt_addr(d, 4), 32'hFFFF_FFFF, $sformatf("RegRingRtt %0d minimum", d));
+    env.read_expect(ring_rtt_addr(d, 8), 0, $sformatf("RegRingRtt %0d maximum", d));
+  end
+  for (int k = 0; k < RingCounters; k++)
+    env.read_expect(ring_cnt_addr(k), 0, $sformatf("RegRingCnt %0d", k));
 
   // CPU ring registers: fields, writes only while stopped, read-only pointers, write-one-to-clear
   foreach (rx_pointers[i]) begin
@@ -692,6 +721,8 @@ task automatic test_regs();
   env.read_expect(lrs_model_pkg::FdbAgePeriodAddr, 32'h0001_2345, "RegFdbAgePeriod", 32'h000F_FFFF);
   env.write(lrs_model_pkg::FdbAgePeriodAddr, lrs_model_pkg::FdbAgePeriodReset);
 
+  ring_register_checks();
+
   // a counter reads without clearing and clears on any write
   env.open_all();
   void'(env.send(2, lrs_frame::build(BroadcastMac, station_mac(2), 64)));
@@ -701,6 +732,437 @@ task automatic test_regs();
   apb.write_ok(lrs_model_pkg::mac_cnt_addr(2, lrs_pkg::MAC_CNT_RX_FRAMES), 32'h1234);
   model.mac_cnt[2][lrs_pkg::MAC_CNT_RX_FRAMES] = 0;
   env.read_expect(lrs_model_pkg::mac_cnt_addr(2, lrs_pkg::MAC_CNT_RX_FRAMES), 0, "cleared counter");
+  end_test();
+endtask
+
+function automatic mac_t frame_mac(lrs_frame frame, int offset);
+  mac_t mac;
+  for (int i = 0; i < 6; i++) mac = {mac[39:0], frame.data[offset+i]};
+  return mac;
+endfunction
+
+task automatic ring_write_expect(logic [11:0] addr, logic [31:0] data, logic [31:0] expected,
+                                 string what);
+  apb.write_ok(addr, data);
+  env.read_expect(addr, expected, what);
+endtask
+
+// Ring-control frames that reached the station of a ring port, and the test frames among them
+function automatic int ring_frames_at(int port, ref lrs_frame test_frames[$]);
+  int count = 0;
+  foreach (station[port].received[i]) begin
+    lrs_frame frame = station[port].received[i];
+    if (frame.data.size() < 64 || frame_mac(frame, 0) != DefaultGroup) continue;
+    count++;
+    if (frame.data[14][3:0] == lrs_ring_pkg::RING_TEST) test_frames.push_back(frame);
+  end
+  return count;
+endfunction
+
+// A short enable as manager on the lone switch. The engine sends the test frames of its first
+// round on both ring ports within 2 us, and the round would end only after P = 100 us, so the
+// engine is disabled again well before that and nothing is lost, opened or flushed. The test
+// frames are checked here and added to the model's transmit counters of ports 0 and 1.
+task automatic ring_enable_window(bit swap, ref int seen_before[2]);
+  logic [31:0] data;
+  lrs_frame test_frames[$];
+  int primary = swap ? 1 : 0;
+  bit slverr;
+
+  apb.write_ok(RegRingCtrl, {30'd0, swap, 1'b1});
+  wait_cycles(640);
+  env.read_expect(RegRingCtrl, {30'd0, swap, 1'b1}, "RegRingCtrl while enabled");
+  env.read_expect(RegRingStatus, 32'h1, "RegRingStatus of a closed ring", 32'h3F);
+  env.read_expect(RegRingSeq, 32'h0000_0001, "RegRingSeq after the first round");
+  env.read_expect(RegRingMiss, 0, "RegRingMiss within the first round");
+  apb.read_ok(RegPortStatus, data);
+  if (data[2*primary+:2] !== 2'd2 || data[2*(1-primary)+:2] !== 2'd1)
+    tb_error($sformatf("ring ports with primary %0d: effective states %0d and %0d, expected Forwarding and Blocking",
+                       primary, data[1:0], data[3:2]));
+
+  // protocol registers are locked
+  foreach (RingProtocolRegs[i]) begin
+    apb.write(RingProtocolRegs[i], 32'h0000_00C8, slverr);
+    if (!slverr)
+      tb_error($sformatf("write of 0x%03h while the engine runs without PSLVERR", RingProtocolRegs[i]));
+  end
+  env.read_expect(RegRingInterval, 100, "RegRingInterval after a refused write");
+  env.read_expect(RegRingThreshold, 3, "RegRingThreshold after a refused write");
+  env.read_expect(RegRingRepeat, 32'h007C_0003, "RegRingRepeat after a refused write");
+  env.read_expect(RegRingWindow, 16, "RegRingWindow after a refused write");
+
+  // RegRingCtrl bit 1 and RegCtrl bit 2 keep their values while enabled
+  ring_write_expect(RegRingCtrl, {30'd0, !swap, 1'b1}, {30'd0, swap, 1'b1},
+                    "RegRingCtrl after writing bit 1 while enabled");
+  apb.write_ok(RegCtrl, 32'h0000_0003);
+  model.write_reg(RegCtrl, 32'h0000_0007);
+  env.read_expect(RegCtrl, 32'h0000_0007, "RegCtrl after clearing bit 2 while enabled");
+  env.write(RegCtrl, 32'h0000_0005);
+  env.read_expect(RegCtrl, 32'h0000_0005, "RegCtrl restored");
+
+  // Disabling changes bit 0 only, so a set bit 1 stays until the next write.
+  ring_write_expect(RegRingCtrl, 32'h0, {30'd0, swap, 1'b0}, "RegRingCtrl after disabling");
+  wait_cycles(4);
+  env.read_expect(RegRingStatus, 0, "RegRingStatus after disabling");
+  env.read_expect(RegPortStatus, 32'h0000_02AA, "effective states after disabling", 32'h0000_03FF);
+  ring_write_expect(RegRingCtrl, 32'h0, 32'h0, "RegRingCtrl cleared");
+  wait_quiet();
+
+  for (int p = 0; p < 2; p++) begin
+    int count = ring_frames_at(p, test_frames) - seen_before[p];
+    lrs_frame frame;
+    seen_before[p] += count;
+    if (count != 1) begin
+      tb_error($sformatf("port %0d sent %0d ring-control frames in an enable of one round, expected one test frame",
+                         p, count));
+      continue;
+    end
+    frame = test_frames[$];
+    for (int i = 21; i < 60; i++)
+      if ((i < 24 || i > 27) && frame.data[i] != 8'h00) begin
+        tb_error($sformatf("port %0d test frame: byte %0d is 0x%02h, expected zero", p, i,
+                           frame.data[i]));
+        break;
+      end
+    if (frame.data.size() != 64 || frame_mac(frame, 6) != StationAddr ||
+        {frame.data[12], frame.data[13]} != DefaultEtype || frame.data[15] != 8'h00 ||
+        {frame.data[16], frame.data[17]} != 16'd1 || {frame.data[18], frame.data[19]} != 16'd0 ||
+        frame.data[20] != 8'd0)
+      tb_error($sformatf("port %0d test frame of round 1: %0d bytes, origin %012h, EtherType %02h%02h, flags %02h, sequence %02h%02h, topology %02h%02h, port %0d",
+                         p, frame.data.size(), frame_mac(frame, 6), frame.data[12], frame.data[13],
+                         frame.data[15], frame.data[16], frame.data[17], frame.data[18],
+                         frame.data[19], frame.data[20]));
+    model.mac_cnt[p][lrs_pkg::MAC_CNT_TX_FRAMES]++;
+    model.mac_cnt[p][lrs_pkg::MAC_CNT_TX_BYTES] += frame.data.size() - 4;
+  end
+  env.read_expect(ring_cnt_addr(RingCntTestSent), 1, "test frames sent by the enable");
+  for (int k = 1; k < RingCounters; k++)
+    env.read_expect(ring_cnt_addr(k), 0, $sformatf("RegRingCnt %0d after the enable", k));
+  for (int d = 0; d < 2; d++)
+    env.read_expect(ring_rtt_addr(d, 4), 32'hFFFF_FFFF,
+                    $sformatf("RegRingRtt %0d minimum with no return", d));
+  apb.write_ok(ring_cnt_addr(RingCntTestSent), 32'h0000_0001);
+  env.read_expect(ring_cnt_addr(RingCntTestSent), 0, "test frames sent after a clear");
+endtask
+
+task automatic ring_register_checks();
+  logic [11:0] read_only[$] = '{RegRingStatus, RegRingSeq, RegRingMiss};
+  int seen[2] = '{0, 0};
+  bit slverr;
+
+  // fields and clamping while the engine is disabled
+  ring_write_expect(RegRingCtrl, 32'hFFFF_FFFE, 32'h2, "RegRingCtrl bit 1");
+  ring_write_expect(RegRingCtrl, 32'h0, 32'h0, "RegRingCtrl cleared");
+  ring_write_expect(RegRingInterval, 0, 50, "RegRingInterval 0");
+  ring_write_expect(RegRingInterval, 49, 50, "RegRingInterval 49");
+  ring_write_expect(RegRingInterval, 50, 50, "RegRingInterval 50");
+  ring_write_expect(RegRingInterval, 51, 51, "RegRingInterval 51");
+  ring_write_expect(RegRingInterval, 20_000, 20_000, "RegRingInterval 20,000");
+  ring_write_expect(RegRingInterval, 20_001, 20_000, "RegRingInterval 20,001");
+  ring_write_expect(RegRingInterval, 32'h7FFF, 20_000, "RegRingInterval 0x7FFF");
+  ring_write_expect(RegRingInterval, 32'hFFFF_FFFF, 20_000, "RegRingInterval all ones");
+  ring_write_expect(RegRingThreshold, 0, 2, "RegRingThreshold 0");
+  ring_write_expect(RegRingThreshold, 1, 2, "RegRingThreshold 1");
+  ring_write_expect(RegRingThreshold, 2, 2, "RegRingThreshold 2");
+  ring_write_expect(RegRingThreshold, 5, 5, "RegRingThreshold 5");
+  ring_write_expect(RegRingThreshold, 8, 8, "RegRingThreshold 8");
+  ring_write_expect(RegRingThreshold, 9, 8, "RegRingThreshold 9");
+  ring_write_expect(RegRingThreshold, 32'hFFFF_FFFF, 8, "RegRingThreshold all ones");
+  ring_write_expect(RegRingRepeat, 32'h007C_0000, 32'h007C_0001, "RegRingRepeat count 0");
+  ring_write_expect(RegRingRepeat, 32'h007C_000F, 32'h007C_000F, "RegRingRepeat count 15");
+  ring_write_expect(RegRingRepeat, 32'h007B_0003, 32'h007C_0003, "RegRingRepeat spacing 123");
+  ring_write_expect(RegRingRepeat, 32'h0000_0003, 32'h007C_0003, "RegRingRepeat spacing 0");
+  ring_write_expect(RegRingRepeat, 32'h007D_0003, 32'h007D_0003, "RegRingRepeat spacing 125");
+  ring_write_expect(RegRingRepeat, 32'hFFFF_FFFF, 32'hFFFF_000F, "RegRingRepeat all ones");
+  ring_write_expect(RegRingWindow, 32'hFFFF_FFFF, 32'h0000_FFFF, "RegRingWindow all ones");
+
+  // bits outside a field are dropped before the field is clamped
+  ring_write_expect(RegRingInterval, 32'h0000_8064, 100, "RegRingInterval with bit 15 set");
+  ring_write_expect(RegRingThreshold, 32'h0000_0015, 5, "RegRingThreshold with bit 4 set");
+  ring_write_expect(RegRingRepeat, 32'h007C_0013, 32'h007C_0003, "RegRingRepeat with bit 4 set");
+  apb.write(RegRingRepeat, 32'hAA80_0005, slverr, 4'b0100);
+  env.read_expect(RegRingRepeat, 32'h0080_0003, "RegRingRepeat after strobe 0100");
+  apb.write(RegRingRepeat, 32'h0000_0000, slverr, 4'b0011);
+  env.read_expect(RegRingRepeat, 32'h0080_0001, "RegRingRepeat after a strobed write of count 0");
+  ring_write_expect(RegRingWindow, 0, 0, "RegRingWindow 0");
+  ring_write_expect(RegRingInterval, 100, 100, "RegRingInterval restored");
+  ring_write_expect(RegRingThreshold, 3, 3, "RegRingThreshold restored");
+  ring_write_expect(RegRingRepeat, 32'h007C_0003, 32'h007C_0003, "RegRingRepeat restored");
+  ring_write_expect(RegRingWindow, 16, 16, "RegRingWindow restored");
+
+  // read-only ring registers
+  for (int d = 0; d < 2; d++)
+    for (int offset = 0; offset < 12; offset += 4) read_only.push_back(ring_rtt_addr(d, offset));
+  foreach (read_only[i]) begin
+    apb.write(read_only[i], 32'h1234_5678, slverr);
+    if (!slverr) tb_error($sformatf("write of read-only 0x%03h without PSLVERR", read_only[i]));
+  end
+  env.read_expect(RegRingStatus, 0, "RegRingStatus after a refused write");
+  env.read_expect(RegRingSeq, 0, "RegRingSeq after a refused write");
+  env.read_expect(RegRingMiss, 0, "RegRingMiss after a refused write");
+  for (int d = 0; d < 2; d++) begin
+    env.read_expect(ring_rtt_addr(d, 0), 0, $sformatf("RegRingRtt %0d last after a refused write", d));
+    env.read_expect(ring_rtt_addr(d, 4), 32'hFFFF_FFFF,
+                    $sformatf("RegRingRtt %0d minimum after a refused write", d));
+    env.read_expect(ring_rtt_addr(d, 8), 0, $sformatf("RegRingRtt %0d maximum after a refused write", d));
+  end
+
+  // two short enables as manager, with port 0 and then port 1 as primary
+  env.write(RegStationLo, StationAddr[31:0]);
+  env.write(RegStationHi, 32'(StationAddr[47:32]));
+  env.open_all();
+  env.write(RegCtrl, 32'h0000_0005);
+  sb.ring_ctrl_allowed[env.sink_name[0]] = 1;
+  sb.ring_ctrl_allowed[env.sink_name[1]] = 1;
+  ring_enable_window(0, seen);
+  ring_enable_window(1, seen);
+
+  // every register is writable again once the engine is off
+  env.write(RegCtrl, CtrlReset);
+  env.read_expect(RegCtrl, CtrlReset, "RegCtrl bit 2 cleared with the engine off");
+  ring_write_expect(RegRingInterval, 200, 200, "RegRingInterval with the engine off");
+  ring_write_expect(RegRingInterval, 100, 100, "RegRingInterval restored");
+endtask
+
+// Bus accesses placed cycle by cycle. Each one starts at the clock edge the caller has just
+// waited for and leaves the bus selected, so the next one follows with no idle cycle. The setup
+// edge returned is the value of cycles at that edge.
+task automatic bus_access(bit write, logic [11:0] addr, logic [31:0] wdata,
+                          output logic [31:0] rdata, output longint unsigned setup_edge);
+  setup_edge = cycles;
+  apb_if.psel <= 1'b1;
+  apb_if.penable <= 1'b0;
+  apb_if.pwrite <= write;
+  apb_if.paddr <= addr;
+  apb_if.pwdata <= write ? wdata : '0;
+  apb_if.pstrb <= write ? 4'hF : 4'h0;
+  @(posedge clk);
+  apb_if.penable <= 1'b1;
+  @(posedge clk);
+  if (apb_if.pready !== 1'b1 || apb_if.pslverr !== 1'b0)
+    tb_error($sformatf("access to 0x%03h at edge %0d: PREADY %b PSLVERR %b", addr, setup_edge,
+                       apb_if.pready, apb_if.pslverr));
+  rdata = apb_if.prdata;
+endtask
+
+task automatic bus_release();
+  apb_if.psel <= 1'b0;
+  apb_if.penable <= 1'b0;
+  apb_if.pwrite <= 1'b0;
+endtask
+
+// Frames for the CPU are stored while the bus reads one register back to back. irq_o, sampled
+// at every edge, shows the cycle of each store: with cause 0 enabled, a store that moves
+// RegRxUsed at edge E sets the cause at E + 1 and irq_o at E + 2. Each read must return the value
+// after its setup edge, so a store at the edge that begins its access phase is not seen yet.
+// Reads of RegRxUsed and of RegIrqStatus are checked this way.
+task automatic reg_read_race(logic [11:0] addr, int frames);
+  longint unsigned read_at[$], store_at[$], clear_at[$];
+  longint unsigned sample_at[$];
+  logic sample[$];
+  logic [31:0] value[$];
+  logic [31:0] data;
+  longint unsigned setup_edge;
+  longint unsigned deadline = cycles + 200_000;
+  int used_before;
+  int rises = 0, cleared = 0, reads_since = 0;
+  int late = 0, early = 0;
+  bit sampling = 1, sampled = 0;
+
+  env.read(lrs_model_pkg::AddrRxUsed, data);
+  used_before = data;
+  for (int i = 0; i < frames; i++) void'(env.send(2, lrs_frame::build(StationAddr, station_mac(2), 64)));
+
+  fork
+    while (sampling) begin
+      @(posedge clk);
+      sample.push_back(irq);
+      sample_at.push_back(cycles);
+      if (sample.size() > 1 && sample[$] === 1'b1 && sample[$-1] === 1'b0) rises++;
+    end
+    sampled = 1;
+  join_none
+
+  @(posedge clk);
+  while (cleared < frames && cycles < deadline) begin
+    if (rises > cleared && reads_since >= 2) begin
+      bus_access(1, lrs_model_pkg::AddrIrqStatus, 32'h1, data, setup_edge);
+      clear_at.push_back(setup_edge + 2);
+      cleared++;
+      reads_since = 0;
+      // an idle cycle now and then moves the read grid against the stores
+      if ($urandom_range(1)) begin
+        bus_release();
+        @(posedge clk);
+      end
+    end else begin
+      bus_access(0, addr, 0, data, setup_edge);
+      read_at.push_back(setup_edge);
+      value.push_back(data);
+      if (rises > cleared) reads_since++;
+    end
+  end
+  bus_release();
+  repeat (4) @(posedge clk);
+  sampling = 0;
+  wait (sampled);
+  if (cleared < frames) tb_error($sformatf("read race: %0d of %0d stores seen on irq_o", cleared, frames));
+
+  // store edges from irq_o, and the clears seen on irq_o as well
+  foreach (sample[i]) begin
+    if (i == 0 || sample[i] !== 1'b1 || sample[i-1] !== 1'b0) continue;
+    store_at.push_back(sample_at[i] - 3);
+  end
+  foreach (clear_at[i]) begin
+    int at = -1;
+    foreach (sample_at[k])
+      if (sample_at[k] == clear_at[i] + 1) at = k;
+    if (at < 0 || sample[at] !== 1'b1 || sample[at+1] !== 1'b0)
+      tb_error($sformatf("read race: irq_o does not fall one cycle after the clear that ends at edge %0d",
+                         clear_at[i]));
+  end
+
+  foreach (read_at[i]) begin
+    int stored = 0;
+    bit pending = 0;
+    logic [31:0] expected;
+    foreach (store_at[j]) begin
+      if (store_at[j] <= read_at[i]) stored++;
+      if (store_at[j] == read_at[i] + 1) late++;
+      if (store_at[j] == read_at[i]) early++;
+    end
+    // cause 0 is set from the edge after a store until the clear that follows it
+    foreach (store_at[j])
+      if (store_at[j] + 1 <= read_at[i] && (j >= clear_at.size() || clear_at[j] > read_at[i]))
+        pending = 1;
+    if (addr == lrs_model_pkg::AddrRxUsed) begin
+      expected = used_before + stored;
+      if (value[i] !== expected)
+        tb_error($sformatf("RegRxUsed read with setup edge %0d gives %0d, expected %0d", read_at[i],
+                           value[i], expected));
+    end else if (value[i][0] !== pending) begin
+      tb_error($sformatf("RegIrqStatus read with setup edge %0d gives bit 0 = %b, expected %b",
+                         read_at[i], value[i][0], pending));
+    end
+  end
+  $display("read race on 0x%03h: %0d reads, %0d stores, %0d at the first edge of an access phase, %0d at the first edge of a setup phase",
+           addr, read_at.size(), store_at.size(), late, early);
+  if (late == 0 || early == 0)
+    tb_error($sformatf("read race on 0x%03h: no store fell on the edge that starts an access phase (%0d) or a setup phase (%0d)",
+                       addr, late, early));
+endtask
+
+// The last beat of a stored frame is taken at an edge H chosen by the testbench, while the bus
+// reads one register with setup edges H - 3, H - 1, H + 1 and H + 3. The read whose access phase
+// begins at H must still give the old value and the read at H + 1 the new one. No read has its
+// setup edge at H, so the check holds whether the register moves at H or one edge later.
+task automatic reg_release_race(logic [11:0] addr);
+  logic [31:0] value[4];
+  longint unsigned setup_edge[4];
+  longint unsigned taken_at = 0;
+  logic [31:0] step;
+
+  // every beat but the last, one every two cycles
+  axis_rx.ready_percent = 0;
+  forever begin
+    @(negedge clk);
+    if (m_axis_if.tvalid === 1'b1 && m_axis_if.tlast === 1'b1 && m_axis_if.tready !== 1'b1) break;
+    axis_rx.ready_percent = (m_axis_if.tvalid === 1'b1 && m_axis_if.tready !== 1'b1) ? 100 : 0;
+  end
+
+  @(posedge clk);
+  fork
+    begin
+      repeat (2) @(negedge clk);
+      axis_rx.ready_percent = 100;
+      @(negedge clk);
+      axis_rx.ready_percent = 0;
+    end
+    repeat (8) begin
+      @(posedge clk);
+      if (m_axis_if.tvalid === 1'b1 && m_axis_if.tready === 1'b1 && m_axis_if.tlast === 1'b1)
+        taken_at = cycles;
+    end
+    for (int i = 0; i < 4; i++) bus_access(0, addr, 0, value[i], setup_edge[i]);
+  join
+  bus_release();
+
+  if (taken_at != setup_edge[1] + 1) begin
+    tb_error($sformatf("release race: last beat taken at edge %0d, planned for %0d", taken_at,
+                       setup_edge[1] + 1));
+    return;
+  end
+  step = addr == lrs_model_pkg::AddrRxUsed ? 32'hFFFF_FFFF : 32'h1;
+  if (value[1] !== value[0] || value[2] !== value[0] + step || value[3] !== value[2])
+    tb_error($sformatf("0x%03h read with setup edges %0d, %0d, %0d and %0d around a frame end at %0d gives %0d %0d %0d %0d, expected a step of %0d between the second and the third",
+                       addr, setup_edge[0], setup_edge[1], setup_edge[2], setup_edge[3], taken_at,
+                       value[0], value[1], value[2], value[3], $signed(step)));
+endtask
+
+// Read and write timing seen from the pins
+task automatic test_reg_timing();
+  logic [31:0] data;
+  longint unsigned setup_edge, write_edge;
+  logic irq_after[3];
+  start_test(600_000);
+  env.open_all();
+  env.write(RegStationLo, StationAddr[31:0]);
+  env.write(RegStationHi, 32'(StationAddr[47:32]));
+  env.write(lrs_model_pkg::AddrIrqStatus, 32'hFF);
+  axis_rx.ready_percent = 0;
+
+  // a read that follows a write on the bus sees the written value
+  @(posedge clk);
+  for (int i = 0; i < 8; i++) begin
+    logic [31:0] pattern = {$urandom};
+    bus_access(1, RegMcastLo, pattern, data, setup_edge);
+    bus_access(0, RegMcastLo, 0, data, setup_edge);
+    if (data !== pattern)
+      tb_error($sformatf("RegMcastLo read right after a write of 0x%08h gives 0x%08h", pattern, data));
+    model.write_reg(RegMcastLo, pattern);
+  end
+  bus_release();
+
+  // stores into the CPU ring, read as a page count and as a cause
+  env.write(lrs_model_pkg::AddrIrqMask, 32'h1);
+  reg_read_race(lrs_model_pkg::AddrRxUsed, 20);
+  reg_read_race(lrs_model_pkg::AddrIrqStatus, 20);
+
+  // A mask write takes effect at the end of its access phase, so irq_o, one cycle behind the
+  // mask, moves at the edge after it.
+  env.write(lrs_model_pkg::AddrIrqMask, 32'h0);
+  void'(env.send(2, lrs_frame::build(StationAddr, station_mac(2), 64)));
+  for (int polls = 0; polls < 500; polls++) begin
+    apb.read_ok(lrs_model_pkg::AddrIrqStatus, data);
+    if (data[0] === 1'b1) break;
+  end
+  if (data[0] !== 1'b1) tb_error("cause 0 not set by a stored frame before the mask checks");
+  for (int i = 0; i < 4; i++) begin
+    logic [31:0] mask = i % 2 ? 32'h0 : 32'h1;
+    @(posedge clk);
+    bus_access(1, lrs_model_pkg::AddrIrqMask, mask, data, write_edge);
+    bus_release();
+    for (int k = 0; k < 3; k++) begin
+      @(posedge clk);
+      irq_after[k] = irq;
+    end
+    // samples at write_edge + 3, + 4 and + 5 show irq_o after edges + 2, + 3 and + 4
+    if (irq_after[0] !== !mask[0] || irq_after[1] !== mask[0] || irq_after[2] !== mask[0])
+      tb_error($sformatf("mask write of %0d ending at edge %0d: irq_o %b %b %b at the next three edges, expected %b %b %b",
+                         mask[0], write_edge + 2, irq_after[0], irq_after[1], irq_after[2],
+                         !mask[0], mask[0], mask[0]));
+    model.write_reg(lrs_model_pkg::AddrIrqMask, mask);
+  end
+
+  // frame ends placed on the bus, then the rest of the stored frames leave for the scoreboard
+  reg_release_race(lrs_model_pkg::AddrRxUsed);
+  reg_release_race(lrs_model_pkg::AddrRxBoundary);
+  reg_release_race(lrs_model_pkg::AddrRxUsed);
+  axis_rx.ready_percent = 100;
+  env.write(lrs_model_pkg::AddrIrqMask, 32'h0);
+  wait_quiet();
+  env.write(lrs_model_pkg::AddrIrqStatus, 32'hFF);
+  axis_rx.ready_percent = 70;
   end_test();
 endtask
 
@@ -1017,35 +1479,82 @@ task automatic test_cpu_hold();
   end_test();
 endtask
 
-// A ring-control queue holds one test frame: relayed test frames that meet a waiting one are
-// dropped while the ring port is busy with a long data frame
+// The two places of a ring-control queue on a client, one for a test frame and one for a frame of
+// another type. Relays from port 0 meet port 1 busy with a long data frame, then with a long test
+// frame and a long link-up report being sent, so they find frames waiting and frames being sent.
 task automatic test_ring_queue_limit();
   mac_t origin = 48'h02_00_00_00_77_02;
-  lrs_frame ring_frames[3];
+  lrs_ring_pkg::ring_type_e kinds[$];
+  logic [7:0] flag_values[$];
+  int lengths[$];
+  bit relayed[$];
+  int tail_drops[3] = '{2, 4, 1};
+  int discards[3] = '{2, 1, 1};
+  logic [15:0] seq = 16'h8100;
   start_test(1_000_000);
-  env.write(RegPortState, 32'h0000_02AA);
-  sb.ring_ctrl_allowed[env.sink_name[0]] = 1;
-  sb.ring_ctrl_allowed[env.sink_name[1]] = 1;
-  foreach (ring_frames[i]) begin
-    bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, origin, DefaultEtype,
-                                                   lrs_ring_pkg::RING_TEST, 16'(16'h8100 + i));
-    lrs_model_pkg::add_fcs(data);
-    ring_frames[i] = lrs_frame::from_bytes(data);
-  end
+  env.open_all();
 
-  // port 1 starts a 1518-byte frame about 1 us after station 2 ends it
-  void'(env.send(2, lrs_frame::build(BroadcastMac, station_mac(2), 1518)));
-  phy[2].wait_idle();
-  #(10_000.0);
-  sb.expect_frame(env.sink_name[1], lrs_model_pkg::wire_image(env.body(ring_frames[0])), "ring");
-  model.mac_send(1, 60);
-  foreach (ring_frames[i]) begin
-    void'(model.mac_receive(0, 64, 0, lrs_model_pkg::NoFault));
-    station[0].send(ring_frames[i]);
-  end
+  for (int phase = 0; phase < 3; phase++) begin
+    case (phase)
+      // behind a data frame: T1 T2 U1 U2 C1 T3, port 1 then sends U1 and T3
+      0: begin
+        kinds = '{lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_LINK_UP,
+                  lrs_ring_pkg::RING_LINK_UP, lrs_ring_pkg::RING_TOPO, lrs_ring_pkg::RING_TEST};
+        flag_values = '{8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
+        lengths = '{60, 60, 60, 60, 60, 60};
+        relayed = '{0, 0, 1, 0, 0, 1};
+      end
+      // while a long test frame is sent: plain and urgent test frames are tail drops, a link-down
+      // report replaces the waiting link-up report, then holds its place against an urgent change
+      1: begin
+        kinds = '{lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_LINK_UP,
+                  lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_LINK_DOWN,
+                  lrs_ring_pkg::RING_LINK_UP, lrs_ring_pkg::RING_TOPO};
+        flag_values = '{8'h00, 8'h00, 8'h00, 8'h02, 8'h00, 8'h00, 8'h01};
+        lengths = '{1196, 60, 60, 60, 60, 60, 60};
+        relayed = '{1, 0, 0, 0, 1, 0, 0};
+      end
+      // while a long link-up report is sent: an urgent change is a tail drop, because a frame
+      // being sent keeps its place, and the test place still works
+      default: begin
+        kinds = '{lrs_ring_pkg::RING_LINK_UP, lrs_ring_pkg::RING_TOPO, lrs_ring_pkg::RING_TEST,
+                  lrs_ring_pkg::RING_TEST};
+        flag_values = '{8'h00, 8'h01, 8'h00, 8'h00};
+        lengths = '{1196, 60, 60, 60};
+        relayed = '{1, 0, 0, 1};
+      end
+    endcase
 
-  // the refused destinations count as tail drops, as a full data queue would
-  model.port_cnt[1][PortCntTailDrop/4] += 2;
+    if (phase == 0) begin
+      void'(env.send(2, lrs_frame::build(BroadcastMac, station_mac(2), 1518)));
+      wait (rmii_tx_en[1] === 1'b1);
+    end
+
+    foreach (kinds[i]) begin
+      bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, origin, DefaultEtype, kinds[i],
+                                                     seq);
+      seq++;
+      data[lrs_ring_pkg::OffsetFlags] = flag_values[i];
+      while (data.size() < lengths[i]) data.push_back(8'h00);
+      if (relayed[i]) begin
+        sb.expect_frame(env.sink_name[1], lrs_model_pkg::wire_image(data), "ring");
+        model.mac_send(1, lengths[i]);
+      end
+      void'(model.mac_receive(0, lengths[i] + 4, 0, lrs_model_pkg::NoFault));
+      lrs_model_pkg::add_fcs(data);
+      station[0].send(lrs_frame::from_bytes(data));
+    end
+    model.port_cnt[1][PortCntTailDrop/4] += tail_drops[phase];
+    model.port_cnt[1][PortCntDiscard/4] += discards[phase];
+    wait_quiet();
+
+    env.read_expect(lrs_model_pkg::port_cnt_addr(1, PortCntTailDrop),
+                    model.port_cnt[1][PortCntTailDrop/4],
+                    $sformatf(" ring queue phase %0d: port 1 tail drops", phase));
+    env.read_expect(lrs_model_pkg::port_cnt_addr(1, PortCntDiscard),
+                    model.port_cnt[1][PortCntDiscard/4],
+                    $sformatf(" ring queue phase %0d: port 1 discards", phase));
+  end
   end_test();
 endtask
 
@@ -1072,6 +1581,7 @@ task automatic run_test(string name);
     "fdb_commands": test_fdb_commands();
     "flush_queued": test_flush_queued();
     "regs": test_regs();
+    "reg_timing": test_reg_timing();
     "core_reset": test_core_reset();
     "rmii_reset": test_rmii_reset();
     "back_to_back": test_back_to_back();

@@ -1,3 +1,2 @@
 rtl/pkg/lrs_regs_pkg.sv
 dv/unit/header/tb_header.sv
-dv/unit/header/header_values.c
