@@ -1,42 +1,46 @@
 // Egress port: queues, scheduler and frame reader
 //
-// The scheduler takes the head of the highest non-empty queue, ring control first and then data
-// queues 3 to 0. A data frame goes to the reader only while the port forwards, its epoch is still
-// the port's epoch and no flush of the port has come since it was queued. A ring-control frame goes
-// only while the port is not disabled. Any other frame is released unsent on the spot, so a dead or
-// flushed port drains its queues at once.
+// The scheduler takes the head of the highest non-empty queue, ring control first, then a data
+// frame held after an abort, then data queues 3 to 0. A data frame goes to the reader only while
+// the port forwards, its epoch is still the port's epoch and no flush of the port has come since it
+// was queued, and a ring-control frame only while the port is not disabled. Any other frame is
+// released unsent on the spot, so a dead or flushed port drains its queues at once. An urgent frame
+// waiting in the ring-control queue cuts the data frame being read, which is held with its cells
+// and tried again like a queue head once the ring-control queue is empty.
 module lrs_egress
   import lrs_pkg::*;
 #(
     parameter int unsigned Port = 0
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  port_state_e          state_i,
-    input  epoch_t               epoch_i,
-    input  queue_thresh_t        thresh_i,
-    input  enq_t                 enq_i,
-    output logic                 enq_accept_o,
-    input  logic                 enq_offer_i,
-    input  logic                 enq_commit_i,
-    output logic                 buf_req_o,
-    output buf_req_t             buf_o,
-    input  logic                 buf_gnt_i,
-    input  logic                 buf_rvalid_i,
-    input  logic          [31:0] buf_rdata_i,
-    output logic                 walk_req_o,
-    output cell_t                walk_cell_o,
-    input  logic                 walk_gnt_i,
-    input  logic                 walk_rvalid_i,
-    input  cell_t                walk_next_i,
-    output logic                 rel_req_o,
-    output cell_t                rel_head_o,
-    input  logic                 rel_gnt_i,
-    output logic                 tx_valid_o,
-    input  logic                 tx_ready_i,
-    output tx_word_t             tx_word_o,
-    output logic                 tail_drop_o,
-    output logic                 discard_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  port_state_e                     state_i,
+    input  epoch_t                          epoch_i,
+    input  queue_thresh_t                   thresh_i,
+    input  enq_t                            enq_i,
+    output logic                            enq_accept_o,
+    input  logic                            enq_offer_i,
+    input  logic                            enq_commit_i,
+    output logic                            buf_req_o,
+    output buf_req_t                        buf_o,
+    input  logic                            buf_gnt_i,
+    input  logic                            buf_rvalid_i,
+    input  logic                     [31:0] buf_rdata_i,
+    output logic                            walk_req_o,
+    output cell_t                           walk_cell_o,
+    input  logic                            walk_gnt_i,
+    input  logic                            walk_rvalid_i,
+    input  cell_t                           walk_next_i,
+    output logic                            rel_req_o,
+    output cell_t                           rel_head_o,
+    input  logic                            rel_gnt_i,
+    output logic                            tx_valid_o,
+    input  logic                            tx_ready_i,
+    output tx_word_t                        tx_word_o,
+    output logic                            tail_drop_o,
+    output logic                            discard_o,
+    output lrs_ring_pkg::ring_room_t        ring_room_o,
+    output logic                            notify_busy_o
 );
 
   `include "lrs_assert.svh"
@@ -44,48 +48,79 @@ module lrs_egress
   // verilator lint_off SYNCASYNCNET
   // The assertions read the reset in their disable iff, which is not a synchronous use.
 
-  logic                      queues_ready;
-  logic      [NumQueues-1:0] queue_busy;
-  qentry_t   [NumQueues-1:0] queue_head;
-  logic      [NumQueues-1:0] queue_stale;
+  typedef enum logic [1:0] {
+    PICK_DATA = 2'd0,
+    PICK_HELD = 2'd1,
+    PICK_RING = 2'd2
+  } pick_source_e;
 
-  epoch_t                    epoch_q;
-  logic                      epoch_seen_q;
-  logic                      flush;
+  logic                         queues_ready;
+  logic         [NumQueues-1:0] queue_busy;
+  qentry_t      [NumQueues-1:0] queue_head;
+  logic         [NumQueues-1:0] queue_stale;
+  logic                         victim_valid;
+  cell_t                        victim_head;
+  logic                         victim_take;
+  logic                         ring_notify;
+  logic                         ring_arrival;
+  logic                         ring_done;
 
-  logic                      pick_valid;
-  queue_id_e                 pick_queue;
-  // The ring test flag only matters to the ring queue limit.
-  // verilator lint_off UNUSEDSIGNAL
-  qentry_t                   pick;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                      pick_stale;
-  logic                      pick_send;
-  logic                      deq;
-  logic                      job_ready;
-  logic                      done_valid;
-  logic                      done_ready;
-  cell_t                     done_head;
+  epoch_t                       epoch_q;
+  logic                         epoch_seen_q;
+  logic                         flush;
 
-  logic                      rel_pending_q;
-  cell_t                     rel_head_q;
+  logic                         pick_valid;
+  pick_source_e                 pick_source;
+  queue_id_e                    pick_queue;
+  qentry_t                      pick;
+  logic                         pick_stale;
+  logic                         pick_send;
+  logic                         take;
+  logic                         deq;
+  logic                         sched_discard;
+  logic                         job_ready;
+  logic                         done_valid;
+  logic                         done_ready;
+  cell_t                        done_head;
+  logic                         cut;
+  logic                         cut_done;
+
+  logic                         rel_pending_q;
+  cell_t                        rel_head_q;
+  logic                         rel_free;
+
+  // frame in the reader, and a data frame held after an abort
+  logic                         job_valid_q;
+  qentry_t                      job_q;
+  logic                         job_data_q;
+  logic                         job_stale_q;
+  logic                         held_valid_q;
+  qentry_t                      held_q;
+  logic                         held_stale_q;
 
   lrs_egress_queues #(
       .Port(Port)
   ) u_queues (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .thresh_i    (thresh_i),
-      .enq_i       (enq_i),
-      .enq_accept_o(enq_accept_o),
-      .enq_commit_i(enq_commit_i),
-      .ready_o     (queues_ready),
-      .busy_o      (queue_busy),
-      .head_o      (queue_head),
-      .stale_o     (queue_stale),
-      .deq_i       (deq),
-      .deq_queue_i (pick_queue),
-      .flush_i     (flush)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .thresh_i      (thresh_i),
+      .enq_i         (enq_i),
+      .enq_accept_o  (enq_accept_o),
+      .enq_commit_i  (enq_commit_i),
+      .ready_o       (queues_ready),
+      .busy_o        (queue_busy),
+      .head_o        (queue_head),
+      .stale_o       (queue_stale),
+      .deq_i         (deq),
+      .deq_queue_i   (pick_queue),
+      .deq_send_i    (pick_send),
+      .ring_done_i   (ring_done),
+      .flush_i       (flush),
+      .victim_valid_o(victim_valid),
+      .victim_head_o (victim_head),
+      .victim_take_i (victim_take),
+      .ring_room_o   (ring_room_o),
+      .ring_notify_o (ring_notify)
   );
 
   assign tail_drop_o = enq_offer_i && !enq_accept_o;
@@ -105,13 +140,14 @@ module lrs_egress
 
   assign flush = epoch_seen_q && (epoch_i != epoch_q);
 
-  // strict priority, ring queue first
+  // strict priority: ring queue, held frame, data queues 3 to 0
   always_comb begin
     pick_valid = 1'b0;
+    pick_source = PICK_DATA;
     pick_queue = QUEUE_DATA0;
     pick = queue_head[0];
     pick_stale = queue_stale[0];
-    for (int q = 0; q < NumQueues; q++) begin
+    for (int q = 0; q < NumDataQueues; q++) begin
       if (queue_busy[q]) begin
         pick_valid = 1'b1;
         pick_queue = queue_id_e'(q);
@@ -119,26 +155,51 @@ module lrs_egress
         pick_stale = queue_stale[q];
       end
     end
+    if (held_valid_q) begin
+      pick_valid = 1'b1;
+      pick_source = PICK_HELD;
+      pick = held_q;
+      pick_stale = held_stale_q || flush;
+    end
+    if (queue_busy[QUEUE_RING]) begin
+      pick_valid = 1'b1;
+      pick_source = PICK_RING;
+      pick_queue = QUEUE_RING;
+      pick = queue_head[QUEUE_RING];
+      pick_stale = 1'b0;
+    end
   end
 
   // send or discard
   always_comb begin
-    if (pick_queue == QUEUE_RING) begin
+    if (pick_source == PICK_RING) begin
       pick_send = (state_i != PORT_DISABLED);
     end else begin
       pick_send = (state_i == PORT_FORWARDING) && (pick.epoch == epoch_i) && !pick_stale;
     end
   end
 
-  // A discard needs the release register, and the reader's own release goes first.
-  assign deq = queues_ready && pick_valid
-      && (pick_send ? job_ready : (!rel_pending_q && !done_valid));
-  assign discard_o = deq && !pick_send;
+  // A discard needs the release register, and the reader's release and a replaced test frame go
+  // first.
+  assign rel_free = !rel_pending_q && !done_valid;
+  assign victim_take = victim_valid && rel_free;
+  // A ring-control frame is not taken while another is offered to the queue, so the new frame can
+  // replace it or go ahead of it first.
+  assign ring_arrival = enq_offer_i && (enq_i.queue == QUEUE_RING);
+  assign take = queues_ready && pick_valid && !((pick_source == PICK_RING) && ring_arrival)
+      && (pick_send ? job_ready : (rel_free && !victim_valid));
+  assign deq = take && (pick_source != PICK_HELD);
+  assign sched_discard = take && !pick_send;
+  assign discard_o = sched_discard || victim_take;
+
+  // An urgent ring-control frame cuts a data frame whose last word has not gone. Waiting urgent
+  // frames always head the ring-control queue.
+  assign cut = queue_busy[QUEUE_RING] && queue_head[QUEUE_RING].urgent && job_valid_q && job_data_q;
 
   lrs_egress_reader u_reader (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .job_valid_i  (deq && pick_send),
+      .job_valid_i  (take && pick_send),
       .job_ready_o  (job_ready),
       .job_head_i   (pick.head),
       .job_len_i    (pick.len),
@@ -158,12 +219,58 @@ module lrs_egress
       .tx_word_o    (tx_word_o),
       .done_valid_o (done_valid),
       .done_ready_i (done_ready),
-      .done_head_o  (done_head)
+      .done_head_o  (done_head),
+      .cut_i        (cut),
+      .cut_done_o   (cut_done)
   );
+
+  // job and held frame
+  // Every flush marks them stale, as the queues mark their frames, so a held frame is judged by
+  // the same rule as a queue head.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      job_q <= '0;
+      job_data_q <= 1'b0;
+      job_stale_q <= 1'b0;
+      held_valid_q <= 1'b0;
+      held_q <= '0;
+      held_stale_q <= 1'b0;
+    end else begin
+      if (flush) begin
+        job_stale_q  <= 1'b1;
+        held_stale_q <= 1'b1;
+      end
+
+      if (take && pick_send) begin
+        job_valid_q <= 1'b1;
+        job_q <= pick;
+        job_data_q <= (pick_source != PICK_RING);
+        job_stale_q <= flush;
+      end else if (done_valid && done_ready) begin
+        job_valid_q <= 1'b0;
+      end else if (cut_done) begin
+        job_valid_q <= 1'b0;
+      end
+
+      if (cut_done) begin
+        held_valid_q <= 1'b1;
+        held_q <= job_q;
+        held_stale_q <= job_stale_q || flush;
+      end else if (take && (pick_source == PICK_HELD)) begin
+        held_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign notify_busy_o = ring_notify || (job_valid_q && job_q.notify);
+
+  // A ring-control frame keeps its place in the queue until its last word has gone.
+  assign ring_done = tx_valid_o && tx_ready_i && tx_word_o.last && job_valid_q && !job_data_q;
 
   // release
   assign done_ready = !rel_pending_q;
-  assign rel_req_o  = rel_pending_q;
+  assign rel_req_o = rel_pending_q;
   assign rel_head_o = rel_head_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,7 +284,10 @@ module lrs_egress
       if (done_valid && done_ready) begin
         rel_pending_q <= 1'b1;
         rel_head_q <= done_head;
-      end else if (discard_o) begin
+      end else if (victim_take) begin
+        rel_pending_q <= 1'b1;
+        rel_head_q <= victim_head;
+      end else if (sched_discard) begin
         rel_pending_q <= 1'b1;
         rel_head_q <= pick.head;
       end
@@ -185,15 +295,37 @@ module lrs_egress
   end
 
   // checks
+  logic  rel_load;
+  logic  held_discard;
+  logic  job_release;
+  cell_t rel_load_head;
+
+  assign rel_load = (done_valid && done_ready) || victim_take || sched_discard;
+  assign held_discard = sched_discard && (pick_source == PICK_HELD);
+  assign job_release = done_valid && done_ready;
+  assign rel_load_head = (done_valid && done_ready) ? done_head
+      : victim_take ? victim_head : pick.head;
+
   `LRS_ASSERT(RelReqStable, rel_req_o && !rel_gnt_i |=> rel_req_o && $stable(rel_head_o), clk_i,
               rst_ni)
   `LRS_ASSERT(RelGntOnlyWithReq, rel_gnt_i |-> rel_req_o, clk_i, rst_ni)
   `LRS_ASSERT(BufGntOnlyWithReq, buf_gnt_i |-> buf_req_o, clk_i, rst_ni)
   `LRS_ASSERT(WalkGntOnlyWithReq, walk_gnt_i |-> walk_req_o, clk_i, rst_ni)
-  `LRS_ASSERT(DiscardHasRoom, discard_o |-> !rel_pending_q && !done_valid, clk_i, rst_ni)
+  `LRS_ASSERT(OneReleaseAtATime, rel_load |-> !rel_pending_q, clk_i, rst_ni)
+  `LRS_ASSERT(OneDiscardAtATime, !(sched_discard && victim_take), clk_i, rst_ni)
   `LRS_ASSERT(TailDropOnlyOnRefusal, tail_drop_o |-> !enq_commit_i, clk_i, rst_ni)
   `LRS_ASSERT(EpochSingleStep, flush |-> epoch_i == epoch_q + 1'b1, clk_i, rst_ni)
-  `LRS_ASSERT(RingNeverStale, !queue_stale[QUEUE_RING], clk_i, rst_ni)
+  `LRS_ASSERT(RingFrameNeverCut, cut |-> job_data_q, clk_i, rst_ni)
+  `LRS_ASSERT(JobOneAtATime, take && pick_send |-> !job_valid_q, clk_i, rst_ni)
+  `LRS_ASSERT(HeldFromDataJob, cut_done |-> job_valid_q && job_data_q && !held_valid_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT(HeldOnlyBehindRing, held_valid_q |-> !(job_valid_q && job_data_q), clk_i, rst_ni)
+  `LRS_ASSERT(HeldNeverReleased,
+              rel_load && held_valid_q && !held_discard |-> rel_load_head != held_q.head, clk_i,
+              rst_ni)
+  `LRS_ASSERT(JobNotReleasedEarly,
+              rel_load && job_valid_q && !job_release |-> rel_load_head != job_q.head, clk_i,
+              rst_ni)
   `LRS_ASSERT_KNOWN(StateKnown, {state_i, epoch_i, enq_offer_i, rel_gnt_i}, clk_i, rst_ni)
 
 endmodule

@@ -1,32 +1,42 @@
 // Queue lists of one egress port
 //
-// Every queue is a linked list of frames kept by head cell. The head frame of a queue sits in flops,
-// and the link RAM entry at the head cell of a frame holds the entry of the frame queued behind it,
-// so an enqueue costs one RAM write at the tail and a dequeue one RAM read at the old head. While
-// that read is in flight the scheduler holds off, because the queue's new head is not yet known.
-// At a flush we mark every data frame then queued as stale by counting them, and since the queues
-// are first in, first out, the stale frames are always the ones at the front.
+// Every data queue is a linked list of frames kept by head cell. The head frame of a queue sits in
+// flops, and the link RAM entry at the head cell of a frame holds the entry of the frame queued
+// behind it, so an enqueue costs one RAM write at the tail and a dequeue one RAM read at the old
+// head. While that read is in flight the scheduler holds off, because the queue's new head is not
+// yet known. At a flush we mark every data frame then queued as stale by counting them, and since
+// the queues are first in, first out, the stale frames are always the ones at the front. The
+// ring-control queue of a ring port has one place for a test frame and one for any other frame,
+// both in flops. A frame keeps its place while it is sent, urgent frames leave first, and a frame
+// that arrives for a waiting place may replace the frame there.
 module lrs_egress_queues
   import lrs_pkg::*;
 #(
     parameter int unsigned Port = 0
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  queue_thresh_t                 thresh_i,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  queue_thresh_t                            thresh_i,
     // The tail cell and the mask are the buffer's business, and only this port's epoch is kept.
     // verilator lint_off UNUSEDSIGNAL
-    input  enq_t                          enq_i,
+    input  enq_t                                     enq_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                          enq_accept_o,
-    input  logic                          enq_commit_i,
-    output logic                          ready_o,
-    output logic          [NumQueues-1:0] busy_o,
-    output qentry_t       [NumQueues-1:0] head_o,
-    output logic          [NumQueues-1:0] stale_o,
-    input  logic                          deq_i,
-    input  queue_id_e                     deq_queue_i,
-    input  logic                          flush_i
+    output logic                                     enq_accept_o,
+    input  logic                                     enq_commit_i,
+    output logic                                     ready_o,
+    output logic                     [NumQueues-1:0] busy_o,
+    output qentry_t                  [NumQueues-1:0] head_o,
+    output logic                     [NumQueues-1:0] stale_o,
+    input  logic                                     deq_i,
+    input  queue_id_e                                deq_queue_i,
+    input  logic                                     deq_send_i,
+    input  logic                                     ring_done_i,
+    input  logic                                     flush_i,
+    output logic                                     victim_valid_o,
+    output cell_t                                    victim_head_o,
+    input  logic                                     victim_take_i,
+    output lrs_ring_pkg::ring_room_t                 ring_room_o,
+    output logic                                     ring_notify_o
 );
 
   `include "lrs_assert.svh"
@@ -36,7 +46,6 @@ module lrs_egress_queues
 
   localparam bit HasRing = (Port < NumRingPorts);
   localparam int unsigned RingQueue = int'(QUEUE_RING);
-  localparam int unsigned RingFramesW = $clog2(RingQueueFrames + 1);
   localparam int unsigned SumW = $bits(cell_count_t) + 1;
   localparam int unsigned LinkLatency = 2;
   localparam int unsigned FramesW = $clog2(NumCells + 1);
@@ -48,37 +57,59 @@ module lrs_egress_queues
 
   localparam int unsigned LinkW = $bits(link_t);
 
-  link_t       [  NumQueues-1:0] head_q;
-  cell_t       [  NumQueues-1:0] tail_q;
-  cell_count_t [  NumQueues-1:0] depth_q;
-  cell_count_t [  NumQueues-1:0] depth_d;
-  logic        [RingFramesW-1:0] ring_frames_q;
-  logic                          ring_test_q;
-
-  logic                          live_q;
-  logic                          room;
-  link_t                         enq_link;
-  logic        [  NumQueues-1:0] more;
-  logic        [  NumQueues-1:0] empty_after;
-  logic                          enq_to_head;
-  logic                          link_write;
-  logic                          read_now;
-  logic                          link_read;
-  cell_t                         link_addr;
-  logic        [      LinkW-1:0] link_rdata;
-
-  logic                          fetch_wait_q;
-  cell_t                         fetch_addr_q;
-  logic        [  NumQueues-1:0] fetch_sel_q;
-  logic        [  NumQueues-1:0] enq_sel;
-  logic        [  NumQueues-1:0] deq_sel;
-  cell_t                         enq_tail;
-  cell_t                         deq_head;
-  logic        [LinkLatency-1:0] fetch_pipe_q;
-
+  // data queues
+  link_t       [NumDataQueues-1:0]              head_q;
+  cell_t       [NumDataQueues-1:0]              tail_q;
+  cell_count_t [NumDataQueues-1:0]              depth_q;
+  cell_count_t [NumDataQueues-1:0]              depth_d;
   logic        [NumDataQueues-1:0][FramesW-1:0] frames_q;
   logic        [NumDataQueues-1:0][FramesW-1:0] stale_q;
   logic        [NumDataQueues-1:0][FramesW-1:0] stale_now;
+
+  logic                                         live_q;
+  logic                                         room;
+  link_t                                        enq_link;
+  logic        [NumDataQueues-1:0]              data_busy;
+  logic        [NumDataQueues-1:0]              more;
+  logic        [NumDataQueues-1:0]              empty_after;
+  logic                                         enq_to_head;
+  logic                                         link_write;
+  logic                                         read_now;
+  logic                                         link_read;
+  cell_t                                        link_addr;
+  logic        [        LinkW-1:0]              link_rdata;
+
+  logic                                         fetch_wait_q;
+  cell_t                                        fetch_addr_q;
+  logic        [NumDataQueues-1:0]              fetch_sel_q;
+  logic        [    NumQueues-1:0]              enq_sel;
+  logic        [    NumQueues-1:0]              deq_sel;
+  logic        [NumDataQueues-1:0]              enq_data_sel;
+  logic        [NumDataQueues-1:0]              deq_data_sel;
+  cell_t                                        enq_tail;
+  cell_t                                        deq_head;
+  logic        [  LinkLatency-1:0]              fetch_pipe_q;
+
+  // ring-control queue
+  qentry_t                                      ring_test_q;
+  qentry_t                                      ring_other_q;
+  logic                                         ring_test_valid_q;
+  logic                                         ring_other_valid_q;
+  logic                                         ring_test_sending_q;
+  logic                                         ring_other_sending_q;
+  logic                                         ring_test_first_q;
+  logic                                         test_victim_q;
+  cell_t                                        test_victim_head_q;
+  logic                                         other_victim_q;
+  cell_t                                        other_victim_head_q;
+  logic                                         ring_test_waiting;
+  logic                                         ring_other_waiting;
+  logic                                         ring_enq;
+  logic                                         ring_deq;
+  logic                                         ring_head_test;
+  logic                                         replace_test;
+  logic                                         replace_other;
+  logic                                         take_test_victim;
 
   // entry as held by the port
   always_comb begin
@@ -86,6 +117,8 @@ module lrs_egress_queues
     enq_link.entry.len = enq_i.len;
     enq_link.entry.epoch = enq_i.epochs[Port];
     enq_link.entry.ring_test = enq_i.ring_test;
+    enq_link.entry.urgent = enq_i.urgent;
+    enq_link.entry.notify = enq_i.notify;
     enq_link.entry.tstamp = enq_i.tstamp;
     enq_link.ncells = enq_i.ncells;
   end
@@ -105,8 +138,12 @@ module lrs_egress_queues
       enq_sel[q] = (enq_i.queue == queue_id_e'(q));
       deq_sel[q] = (deq_queue_i == queue_id_e'(q));
     end
+    enq_data_sel = enq_sel[NumDataQueues-1:0];
+    deq_data_sel = deq_sel[NumDataQueues-1:0];
   end
 
+  // A frame that would replace another is refused while the frame replaced before in the same
+  // place still waits for its release, so one victim register per place is enough.
   always_comb begin
     logic [SumW-1:0] sum;
     room = 1'b0;
@@ -117,20 +154,23 @@ module lrs_egress_queues
       end
     end
     if (enq_sel[RingQueue]) begin
-      room = HasRing && (ring_frames_q < RingFramesW'(RingQueueFrames))
-          && !(enq_i.ring_test && ring_test_q);
+      if (enq_i.ring_test) begin
+        room = HasRing && !ring_test_sending_q && !(ring_test_valid_q && test_victim_q);
+      end else begin
+        room = HasRing && (!ring_other_valid_q || (ring_other_waiting && !ring_other_q.urgent
+            && enq_i.urgent && !other_victim_q));
+      end
     end
   end
 
   assign enq_accept_o = live_q && room;
 
-  // queue occupancy
+  // data queue occupancy
   always_comb begin
-    for (int q = 0; q < NumQueues; q++) begin
-      busy_o[q] = (depth_q[q] != '0) && (HasRing || (q != RingQueue));
-      head_o[q] = head_q[q].entry;
+    for (int q = 0; q < NumDataQueues; q++) begin
+      data_busy[q] = (depth_q[q] != '0);
       more[q] = (depth_q[q] != cell_count_t'(head_q[q].ncells));
-      empty_after[q] = !busy_o[q] || (deq_i && deq_sel[q] && !more[q]);
+      empty_after[q] = !data_busy[q] || (deq_i && deq_data_sel[q] && !more[q]);
     end
   end
 
@@ -138,19 +178,19 @@ module lrs_egress_queues
   always_comb begin
     enq_tail = '0;
     deq_head = '0;
-    for (int q = 0; q < NumQueues; q++) begin
-      if (enq_sel[q]) begin
+    for (int q = 0; q < NumDataQueues; q++) begin
+      if (enq_data_sel[q]) begin
         enq_tail = tail_q[q];
       end
-      if (deq_sel[q]) begin
+      if (deq_data_sel[q]) begin
         deq_head = head_q[q].entry.head;
       end
     end
   end
 
-  assign enq_to_head = |(enq_sel & empty_after);
-  assign link_write = enq_commit_i && !enq_to_head;
-  assign read_now = deq_i && |(deq_sel & more);
+  assign enq_to_head = |(enq_data_sel & empty_after);
+  assign link_write = enq_commit_i && |enq_data_sel && !enq_to_head;
+  assign read_now = deq_i && |(deq_data_sel & more);
   assign link_read = !link_write && (fetch_wait_q || read_now);
   assign ready_o = !fetch_wait_q && (fetch_pipe_q == '0);
 
@@ -187,7 +227,7 @@ module lrs_egress_queues
     end else begin
       if (read_now) begin
         fetch_addr_q <= deq_head;
-        fetch_sel_q  <= deq_sel;
+        fetch_sel_q  <= deq_data_sel;
       end
       fetch_wait_q <= (fetch_wait_q || read_now) && !link_read;
       fetch_pipe_q <= {fetch_pipe_q[LinkLatency-2:0], link_read};
@@ -196,16 +236,13 @@ module lrs_egress_queues
 
   // depths
   always_comb begin
-    for (int q = 0; q < NumQueues; q++) begin
+    for (int q = 0; q < NumDataQueues; q++) begin
       depth_d[q] = depth_q[q];
-      if (enq_commit_i && enq_sel[q]) begin
+      if (enq_commit_i && enq_data_sel[q]) begin
         depth_d[q] = depth_d[q] + cell_count_t'(enq_i.ncells);
       end
-      if (deq_i && deq_sel[q]) begin
+      if (deq_i && deq_data_sel[q]) begin
         depth_d[q] = depth_d[q] - cell_count_t'(head_q[q].ncells);
-      end
-      if (!HasRing && (q == RingQueue)) begin
-        depth_d[q] = '0;
       end
     end
   end
@@ -214,85 +251,226 @@ module lrs_egress_queues
   // A frame committed in the flush cycle is left out, because its entry already carries the epoch
   // of its lookup and the epoch check judges it. The head frame counts as stale in that cycle.
   always_comb begin
-    stale_o = '0;
     for (int q = 0; q < NumDataQueues; q++) begin
       stale_now[q] = flush_i ? frames_q[q] : stale_q[q];
-      stale_o[q] = (stale_now[q] != '0);
     end
   end
 
   // lists
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      depth_q <= '0;
-      tail_q <= '0;
-      head_q <= '0;
-      ring_frames_q <= '0;
-      ring_test_q <= 1'b0;
+      depth_q  <= '0;
+      tail_q   <= '0;
+      head_q   <= '0;
       frames_q <= '0;
-      stale_q <= '0;
+      stale_q  <= '0;
     end else begin
       depth_q <= depth_d;
 
-      for (int q = 0; q < NumQueues; q++) begin
+      for (int q = 0; q < NumDataQueues; q++) begin
         if (fetch_pipe_q[LinkLatency-1] && fetch_sel_q[q]) begin
           head_q[q] <= link_t'(link_rdata);
         end
-        if (enq_commit_i && enq_sel[q]) begin
+        if (enq_commit_i && enq_data_sel[q]) begin
           tail_q[q] <= enq_i.head;
           if (enq_to_head) begin
             head_q[q] <= enq_link;
           end
         end
-      end
-
-      for (int q = 0; q < NumDataQueues; q++) begin
-        frames_q[q] <= frames_q[q] + FramesW'(enq_commit_i && enq_sel[q])
-            - FramesW'(deq_i && deq_sel[q]);
-        stale_q[q] <= stale_now[q] - FramesW'(deq_i && deq_sel[q] && (stale_now[q] != '0));
-      end
-
-      if (HasRing) begin
-        ring_frames_q <= ring_frames_q
-            + RingFramesW'(enq_commit_i && (enq_i.queue == QUEUE_RING))
-            - RingFramesW'(deq_i && (deq_queue_i == QUEUE_RING));
-        if (enq_commit_i && (enq_i.queue == QUEUE_RING) && enq_i.ring_test) begin
-          ring_test_q <= 1'b1;
-        end else if (deq_i && (deq_queue_i == QUEUE_RING) && head_q[RingQueue].entry.ring_test) begin
-          ring_test_q <= 1'b0;
-        end
+        frames_q[q] <= frames_q[q] + FramesW'(enq_commit_i && enq_data_sel[q])
+            - FramesW'(deq_i && deq_data_sel[q]);
+        stale_q[q] <= stale_now[q] - FramesW'(deq_i && deq_data_sel[q] && (stale_now[q] != '0));
       end
     end
   end
 
+  // ring-control places
+  // Urgent frames leave first and frames of equal urgency in arrival order. The scheduler never
+  // dequeues from this queue in a cycle with an enqueue offered to it, so a frame is never
+  // replaced as it leaves and a new urgent frame is never passed by a non-urgent one.
+  assign ring_test_waiting = ring_test_valid_q && !ring_test_sending_q;
+  assign ring_other_waiting = ring_other_valid_q && !ring_other_sending_q;
+  assign ring_enq = HasRing && enq_commit_i && enq_sel[RingQueue];
+  assign ring_deq = HasRing && deq_i && deq_sel[RingQueue];
+  assign replace_test = ring_enq && enq_i.ring_test && ring_test_valid_q;
+  assign replace_other = ring_enq && !enq_i.ring_test && ring_other_valid_q;
+
+  always_comb begin
+    if (!ring_test_waiting) begin
+      ring_head_test = 1'b0;
+    end else if (!ring_other_waiting) begin
+      ring_head_test = 1'b1;
+    end else if (ring_test_q.urgent != ring_other_q.urgent) begin
+      ring_head_test = ring_test_q.urgent;
+    end else begin
+      ring_head_test = ring_test_first_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_test_q <= '0;
+      ring_other_q <= '0;
+      ring_test_valid_q <= 1'b0;
+      ring_other_valid_q <= 1'b0;
+      ring_test_sending_q <= 1'b0;
+      ring_other_sending_q <= 1'b0;
+      ring_test_first_q <= 1'b0;
+    end else begin
+      // last word handed over
+      if (ring_done_i) begin
+        if (ring_test_sending_q) begin
+          ring_test_valid_q   <= 1'b0;
+          ring_test_sending_q <= 1'b0;
+        end else begin
+          ring_other_valid_q   <= 1'b0;
+          ring_other_sending_q <= 1'b0;
+        end
+      end
+
+      // taken by the scheduler, to send or to drop
+      if (ring_deq) begin
+        if (ring_head_test) begin
+          ring_test_valid_q   <= deq_send_i;
+          ring_test_sending_q <= deq_send_i;
+        end else begin
+          ring_other_valid_q   <= deq_send_i;
+          ring_other_sending_q <= deq_send_i;
+        end
+      end
+
+      // new frame, in a free place or over a waiting one
+      if (ring_enq) begin
+        if (enq_i.ring_test) begin
+          ring_test_q <= enq_link.entry;
+          ring_test_valid_q <= 1'b1;
+        end else begin
+          ring_other_q <= enq_link.entry;
+          ring_other_valid_q <= 1'b1;
+        end
+        ring_test_first_q <= !enq_i.ring_test;
+      end
+    end
+  end
+
+  // replaced frames, released unsent
+  assign take_test_victim = victim_take_i && test_victim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_victim_q <= 1'b0;
+      test_victim_head_q <= '0;
+      other_victim_q <= 1'b0;
+      other_victim_head_q <= '0;
+    end else begin
+      if (take_test_victim) begin
+        test_victim_q <= 1'b0;
+      end else if (victim_take_i) begin
+        other_victim_q <= 1'b0;
+      end
+      if (replace_test) begin
+        test_victim_q <= 1'b1;
+        test_victim_head_q <= ring_test_q.head;
+      end
+      if (replace_other) begin
+        other_victim_q <= 1'b1;
+        other_victim_head_q <= ring_other_q.head;
+      end
+    end
+  end
+
+  assign victim_valid_o = test_victim_q || other_victim_q;
+  assign victim_head_o  = test_victim_q ? test_victim_head_q : other_victim_head_q;
+
+  // room as the generator sees it
+  always_comb begin
+    ring_room_o = '0;
+    if (HasRing) begin
+      ring_room_o.test_sending = ring_test_sending_q;
+      ring_room_o.other_busy = ring_other_valid_q;
+      ring_room_o.other_replaceable = ring_other_waiting && !ring_other_q.urgent;
+    end
+  end
+
+  assign ring_notify_o = (ring_test_valid_q && ring_test_q.notify)
+      || (ring_other_valid_q && ring_other_q.notify);
+
+  // queue heads for the scheduler
+  always_comb begin
+    busy_o  = '0;
+    head_o  = '0;
+    stale_o = '0;
+    for (int q = 0; q < NumDataQueues; q++) begin
+      busy_o[q]  = data_busy[q];
+      head_o[q]  = head_q[q].entry;
+      stale_o[q] = (stale_now[q] != '0);
+    end
+    busy_o[RingQueue] = ring_test_waiting || ring_other_waiting;
+    head_o[RingQueue] = ring_head_test ? ring_test_q : ring_other_q;
+  end
+
   // checks
+  logic head_race;
+  logic ring_urgent_waits;
+
+  assign head_race = enq_commit_i && enq_to_head && |(enq_data_sel & fetch_sel_q);
+  assign ring_urgent_waits = (ring_test_waiting && ring_test_q.urgent)
+      || (ring_other_waiting && ring_other_q.urgent);
+
   `LRS_ASSERT(CommitOnlyIfAccepted, enq_commit_i |-> enq_accept_o, clk_i, rst_ni)
   `LRS_ASSERT(CommitHasCells, enq_commit_i |-> enq_i.ncells != '0, clk_i, rst_ni)
   `LRS_ASSERT(CommitHasBytes, enq_commit_i |-> enq_i.len != '0, clk_i, rst_ni)
   `LRS_ASSERT(DequeueWhenReady, deq_i |-> ready_o && busy_o[deq_queue_i], clk_i, rst_ni)
-  `LRS_ASSERT(DepthNoUnderflow,
-              deq_i |-> depth_q[deq_queue_i] >= cell_count_t'(head_q[deq_queue_i].ncells), clk_i,
-              rst_ni)
-  `LRS_ASSERT(DepthNoOverflow,
-              enq_commit_i |-> SumW'(depth_q[enq_i.queue]) + SumW'(enq_i.ncells) <= SumW'(NumCells),
-              clk_i, rst_ni)
-  `LRS_ASSERT(
-      HeadLoadHasNoRace,
-      fetch_pipe_q[LinkLatency-1] |-> !(enq_commit_i && enq_to_head && |(enq_sel & fetch_sel_q)),
-      clk_i, rst_ni)
-  `LRS_ASSERT(RingQueueBounded, ring_frames_q <= RingFramesW'(RingQueueFrames), clk_i, rst_ni)
-  `LRS_ASSERT(RingTestNeedsFrame, ring_test_q |-> ring_frames_q != '0, clk_i, rst_ni)
-  if (!HasRing) begin : gen_local_checks
-    `LRS_ASSERT(RingQueueUnused, depth_q[RingQueue] == '0, clk_i, rst_ni)
+  for (genvar q = 0; q < NumDataQueues; q++) begin : gen_depth_checks
+    `LRS_ASSERT(DepthNoUnderflow,
+                deq_i && deq_data_sel[q] |-> depth_q[q] >= cell_count_t'(head_q[q].ncells), clk_i,
+                rst_ni)
+    `LRS_ASSERT(DepthNoOverflow,
+                enq_commit_i && enq_data_sel[q]
+                |-> SumW'(depth_q[q]) + SumW'(enq_i.ncells) <= SumW'(NumCells),
+                clk_i, rst_ni)
   end
-  `LRS_ASSERT(RingFramesMatchDepth, (ring_frames_q == '0) == (depth_q[RingQueue] == '0), clk_i,
+  `LRS_ASSERT(HeadLoadHasNoRace, fetch_pipe_q[LinkLatency-1] |-> !head_race, clk_i, rst_ni)
+  `LRS_ASSERT(RingTestPlaceHoldsTest, ring_test_valid_q |-> ring_test_q.ring_test, clk_i, rst_ni)
+  `LRS_ASSERT(RingOtherPlaceHoldsOther, ring_other_valid_q |-> !ring_other_q.ring_test, clk_i,
               rst_ni)
+  `LRS_ASSERT(SendingHoldsPlace, ring_test_sending_q |-> ring_test_valid_q, clk_i, rst_ni)
+  `LRS_ASSERT(SendingHoldsPlaceOther, ring_other_sending_q |-> ring_other_valid_q, clk_i, rst_ni)
+  `LRS_ASSERT(OneRingFrameSent, !(ring_test_sending_q && ring_other_sending_q), clk_i, rst_ni)
+  `LRS_ASSERT(RingDoneWhileSending, ring_done_i |-> ring_test_sending_q || ring_other_sending_q,
+              clk_i, rst_ni)
+  `LRS_ASSERT(RingDeqOnlyWhenIdle,
+              ring_deq && deq_send_i |-> !ring_test_sending_q && !ring_other_sending_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT(NoRingEnqAndDeq, !(ring_enq && ring_deq), clk_i, rst_ni)
+  `LRS_ASSERT(NoTestBehindTestSent, ring_enq && enq_i.ring_test |-> !ring_test_sending_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT(NoOtherOverSent, ring_enq && !enq_i.ring_test |-> !ring_other_sending_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT(ReplaceOnlyNonUrgent, replace_other |-> enq_i.urgent && !ring_other_q.urgent, clk_i,
+              rst_ni)
+  `LRS_ASSERT(UrgentNeverBehindNonUrgent, ring_urgent_waits |-> head_o[RingQueue].urgent, clk_i,
+              rst_ni)
+  if (!HasRing) begin : gen_local_checks
+    `LRS_ASSERT(RingQueueUnused, !ring_test_valid_q && !ring_other_valid_q && !victim_valid_o,
+                clk_i, rst_ni)
+  end
+  `LRS_ASSERT(OneTestVictim, replace_test |-> !test_victim_q, clk_i, rst_ni)
+  `LRS_ASSERT(OneOtherVictim, replace_other |-> !other_victim_q, clk_i, rst_ni)
+  `LRS_ASSERT(VictimTakenOnce, victim_take_i |-> victim_valid_o, clk_i, rst_ni)
+  `LRS_ASSERT(VictimNotHead,
+              test_victim_q && ring_test_valid_q |-> test_victim_head_q != ring_test_q.head, clk_i,
+              rst_ni)
+  `LRS_ASSERT(VictimNotHeadOther,
+              other_victim_q && ring_other_valid_q |-> other_victim_head_q != ring_other_q.head,
+              clk_i, rst_ni)
   for (genvar q = 0; q < NumDataQueues; q++) begin : gen_data_checks
     `LRS_ASSERT(StaleWithinFrames, stale_q[q] <= frames_q[q], clk_i, rst_ni)
     `LRS_ASSERT(FramesMatchDepth, (frames_q[q] == '0) == (depth_q[q] == '0), clk_i, rst_ni)
     `LRS_ASSERT(FramesWithinCells, frames_q[q] <= FramesW'(depth_q[q]), clk_i, rst_ni)
   end
   `LRS_ASSERT(StrictPriority, deq_i |-> ((busy_o >> (int'(deq_queue_i) + 1)) == '0), clk_i, rst_ni)
-  `LRS_ASSERT_KNOWN(ControlKnown, {enq_commit_i, deq_i}, clk_i, rst_ni)
+  `LRS_ASSERT_KNOWN(ControlKnown, {enq_commit_i, deq_i, deq_send_i, ring_done_i, victim_take_i},
+                    clk_i, rst_ni)
 
 endmodule

@@ -3,7 +3,9 @@
 // We take one frame at a time, walk its cell chain and read its words from the shared buffer into a
 // small FIFO that feeds the transmit stream. The next-cell pointer is fetched as soon as we enter a
 // cell, so the chain walk stays ahead of the reads. Reads are only issued against free FIFO slots,
-// which lets the returning data be pushed without backpressure.
+// which lets the returning data be pushed without backpressure. A cut stops the reads of the frame,
+// drops its words still in the FIFO or in flight, ends it with an abort word if any of its words
+// went out, and hands the frame back unreleased once the buffer and the chain walk are quiet.
 module lrs_egress_reader
   import lrs_pkg::*;
 #(
@@ -31,7 +33,9 @@ module lrs_egress_reader
     output tx_word_t          tx_word_o,
     output logic              done_valid_o,
     input  logic              done_ready_i,
-    output cell_t             done_head_o
+    output cell_t             done_head_o,
+    input  logic              cut_i,
+    output logic              cut_done_o
 );
 
   `include "lrs_assert.svh"
@@ -48,7 +52,8 @@ module lrs_egress_reader
   typedef enum logic [1:0] {
     READ_IDLE,
     READ_BUSY,
-    READ_DONE
+    READ_DONE,
+    READ_CUT
   } read_state_e;
 
   typedef struct packed {
@@ -80,9 +85,14 @@ module lrs_egress_reader
   tag_t        [BufReadLatency-1:0] tag_q;
   tag_t                             tag_issue;
 
+  logic                             pushed_q;
+  logic                             abort_pending_q;
+
   logic                             job_fire;
   logic                             read_fire;
   logic                             tx_fire;
+  logic                             cut_take;
+  logic                             drained;
   logic                             cell_end;
   logic                             walk_start;
   cell_t                            walk_start_cell;
@@ -90,7 +100,11 @@ module lrs_egress_reader
   frame_len_t                       left_after;
 
   tx_word_t                         push_word;
+  tx_word_t                         fifo_word;
+  tx_word_t                         abort_word;
   logic                             push_ready;
+  logic                             fifo_valid;
+  logic                             fifo_pop;
   logic        [       TxWordW-1:0] fifo_out;
   logic        [    FifoCountW-1:0] fifo_count;
 
@@ -101,8 +115,8 @@ module lrs_egress_reader
   assign done_head_o = frame_head_q;
 
   // buffer reads against free FIFO slots
-  assign buf_req_o = (state_q == READ_BUSY) && (read_left_q != '0) && !cell_wait_q
-      && (slots_q < SlotW'(FifoDepth));
+  assign buf_req_o = ((state_q == READ_BUSY) || (state_q == READ_CUT)) && (read_left_q != '0)
+      && !cell_wait_q && (slots_q < SlotW'(FifoDepth));
   assign buf_o.we = 1'b0;
   assign buf_o.addr = {cell_q, read_offset_q};
   assign buf_o.wdata = '0;
@@ -120,10 +134,13 @@ module lrs_egress_reader
   assign walk_cell_o = walk_cell_q;
   assign walk_return = walk_rvalid_i && (walk_wait_q || (walk_req_q && walk_gnt_i));
 
+  // No new walk starts with a cut. One already under way is answered and its pointer ignored.
   always_comb begin
     walk_start = 1'b0;
     walk_start_cell = cell_q;
-    if (job_fire) begin
+    if (cut_take) begin
+      walk_start = 1'b0;
+    end else if (job_fire) begin
       walk_start = (job_words > CellWordsLen);
       walk_start_cell = job_head_i;
     end else if (cell_end && next_valid_q) begin
@@ -176,8 +193,15 @@ module lrs_egress_reader
           end
         end
         READ_BUSY: begin
-          if (tx_fire && tx_word_o.last) begin
+          if (cut_take) begin
+            state_q <= READ_CUT;
+          end else if (tx_fire && tx_word_o.last) begin
             state_q <= READ_DONE;
+          end
+        end
+        READ_CUT: begin
+          if (drained) begin
+            state_q <= READ_IDLE;
           end
         end
         READ_DONE: begin
@@ -204,6 +228,12 @@ module lrs_egress_reader
         read_left_q   <= read_left_q - frame_len_t'(1);
         read_first_q  <= 1'b0;
         read_offset_q <= read_offset_q + 1'b1;
+      end
+
+      // A read that is requested but not yet granted must still be served, so it is kept as the
+      // only one left. Its word is dropped like the rest.
+      if (cut_take) begin
+        read_left_q <= frame_len_t'(buf_req_o && !buf_gnt_i);
       end
 
       // move to the next cell, or wait for its pointer
@@ -237,11 +267,10 @@ module lrs_egress_reader
     end else begin
       tag_valid_q <= {tag_valid_q[BufReadLatency-2:0], read_fire};
       tag_q <= {tag_q[BufReadLatency-2:0], tag_issue};
-      slots_q <= slots_q + SlotW'(read_fire) - SlotW'(tx_fire);
+      slots_q <= slots_q + SlotW'(read_fire) - SlotW'(fifo_pop);
     end
   end
 
-  // The abort bit stays low until urgent ring frames can cut a data frame short.
   always_comb begin
     push_word.data   = buf_rdata_i;
     push_word.bytes  = tag_q[BufReadLatency-1].bytes;
@@ -259,22 +288,67 @@ module lrs_egress_reader
       .in_valid_i (buf_rvalid_i),
       .in_ready_o (push_ready),
       .in_data_i  (TxWordW'(push_word)),
-      .out_valid_o(tx_valid_o),
-      .out_ready_i(tx_ready_i),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
       .out_data_o (fifo_out),
       .count_o    (fifo_count)
   );
 
-  assign tx_word_o = tx_word_t'(fifo_out);
-  assign tx_fire   = tx_valid_o && tx_ready_i;
+  assign fifo_word = tx_word_t'(fifo_out);
+
+  // transmit stream, or the abort word after a cut
+  always_comb begin
+    abort_word = '0;
+    abort_word.last = 1'b1;
+    abort_word.abort = 1'b1;
+  end
+
+  assign tx_valid_o = (state_q == READ_CUT) ? abort_pending_q : fifo_valid;
+  assign tx_word_o = (state_q == READ_CUT) ? abort_word : fifo_word;
+  assign tx_fire = tx_valid_o && tx_ready_i;
+  assign fifo_pop = fifo_valid && ((state_q == READ_CUT) || tx_ready_i);
+
+  // cut
+  // A cut waits while a word is offered and not taken, so the stream never changes under
+  // backpressure, and it never comes once the last word has gone.
+  assign cut_take = cut_i && (state_q == READ_BUSY) && (!tx_valid_o || tx_ready_i)
+      && !(tx_fire && tx_word_o.last);
+  assign drained = (state_q == READ_CUT) && (read_left_q == '0) && (tag_valid_q == '0)
+      && (fifo_count == '0) && !walk_req_q && !walk_wait_q && !abort_pending_q;
+  assign cut_done_o = drained;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= 1'b0;
+      abort_pending_q <= 1'b0;
+    end else begin
+      if (job_fire) begin
+        pushed_q <= 1'b0;
+      end else if (tx_fire && (state_q == READ_BUSY)) begin
+        pushed_q <= 1'b1;
+      end
+      if (cut_take) begin
+        abort_pending_q <= pushed_q || tx_fire;
+      end else if (tx_fire && (state_q == READ_CUT)) begin
+        abort_pending_q <= 1'b0;
+      end
+    end
+  end
 
   // checks
+  `LRS_ASSERT(AbortAtOnce, cut_take && (pushed_q || tx_fire) |=> tx_valid_o && tx_word_o.abort,
+              clk_i, rst_ni)
   `LRS_ASSERT(JobHasBytes, job_fire |-> job_len_i != '0, clk_i, rst_ni)
   `LRS_ASSERT(ReturnMatchesTag, buf_rvalid_i == tag_valid_q[BufReadLatency-1], clk_i, rst_ni)
   `LRS_ASSERT(PushHasRoom, buf_rvalid_i |-> push_ready, clk_i, rst_ni)
   `LRS_ASSERT(SlotsCoverFifo, fifo_count <= slots_q, clk_i, rst_ni)
   `LRS_ASSERT(SlotsBounded, slots_q <= SlotW'(FifoDepth), clk_i, rst_ni)
-  `LRS_ASSERT(TxOnlyWhenBusy, tx_valid_o |-> state_q == READ_BUSY, clk_i, rst_ni)
+  `LRS_ASSERT(TxOnlyWhenBusy, tx_valid_o |-> (state_q == READ_BUSY) || (state_q == READ_CUT),
+              clk_i, rst_ni)
+  `LRS_ASSERT(AbortOnlyAfterWords, tx_fire && tx_word_o.abort |-> pushed_q, clk_i, rst_ni)
+  `LRS_ASSERT(NothingButAbortAfterCut, tx_fire && (state_q == READ_CUT) |-> tx_word_o.abort, clk_i,
+              rst_ni)
+  `LRS_ASSERT(CutDrainsReads, state_q == READ_CUT |-> read_left_q <= frame_len_t'(1), clk_i, rst_ni)
   `LRS_ASSERT(WalkOneAtATime, walk_start |-> !walk_req_q && (!walk_wait_q || walk_return), clk_i,
               rst_ni)
   `LRS_ASSERT(WalkOnlyWhenWaiting, walk_rvalid_i |-> walk_wait_q || (walk_req_q && walk_gnt_i),
@@ -288,6 +362,6 @@ module lrs_egress_reader
   `LRS_ASSERT(DoneStable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_head_o),
               clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {job_valid_i, buf_gnt_i, buf_rvalid_i, walk_gnt_i, walk_rvalid_i,
-                                  tx_ready_i, done_ready_i}, clk_i, rst_ni)
+                                  tx_ready_i, done_ready_i, cut_i}, clk_i, rst_ni)
 
 endmodule

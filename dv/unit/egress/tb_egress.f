@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/pkg/lrs_pkg.sv
+rtl/pkg/lrs_ring_pkg.sv
 rtl/common/lrs_fifo.sv
 rtl/common/lrs_ram_sp.sv
 -f rtl/egress/egress.f

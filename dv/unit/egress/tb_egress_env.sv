@@ -16,32 +16,34 @@ module tb_egress_env
   localparam int BurstLengths[5] = '{16, 17, 32, 40, 23};
 
   // DUT ports
-  logic                 rst_n;
-  port_state_e          state;
-  epoch_t               epoch;
-  queue_thresh_t        thresh;
-  enq_t                 enq;
-  logic                 enq_accept;
-  logic                 enq_offer;
-  logic                 enq_commit;
-  logic                 buf_req;
-  buf_req_t             buf_out;
-  logic                 buf_gnt;
-  logic                 buf_rvalid;
-  logic          [31:0] buf_rdata;
-  logic                 walk_req;
-  cell_t                walk_cell;
-  logic                 walk_gnt;
-  logic                 walk_rvalid;
-  cell_t                walk_next;
-  logic                 rel_req;
-  cell_t                rel_head;
-  logic                 rel_gnt;
-  logic                 tx_valid;
-  logic                 tx_ready;
-  tx_word_t             tx_word;
-  logic                 tail_drop;
-  logic                 discard;
+  logic                            rst_n;
+  port_state_e                     state;
+  epoch_t                          epoch;
+  queue_thresh_t                   thresh;
+  enq_t                            enq;
+  logic                            enq_accept;
+  logic                            enq_offer;
+  logic                            enq_commit;
+  logic                            buf_req;
+  buf_req_t                        buf_out;
+  logic                            buf_gnt;
+  logic                            buf_rvalid;
+  logic                     [31:0] buf_rdata;
+  logic                            walk_req;
+  cell_t                           walk_cell;
+  logic                            walk_gnt;
+  logic                            walk_rvalid;
+  cell_t                           walk_next;
+  logic                            rel_req;
+  cell_t                           rel_head;
+  logic                            rel_gnt;
+  logic                            tx_valid;
+  logic                            tx_ready;
+  tx_word_t                        tx_word;
+  logic                            tail_drop;
+  logic                            discard;
+  lrs_ring_pkg::ring_room_t        ring_room;
+  logic                            notify_busy;
 
   lrs_egress #(
       .Port(Port)
@@ -72,26 +74,35 @@ module tb_egress_env
       .tx_ready_i   (tx_ready),
       .tx_word_o    (tx_word),
       .tail_drop_o  (tail_drop),
-      .discard_o    (discard)
+      .discard_o    (discard),
+      .ring_room_o  (ring_room),
+      .notify_busy_o(notify_busy)
   );
 
   // buffer contents and cell pool
-  logic     [31:0] mem                  [ BufWords];
-  cell_t           next_of              [ NumCells];
-  int              free_cells           [        $];
+  logic     [31:0] mem                              [ BufWords];
+  cell_t           next_of                          [ NumCells];
+  int              free_cells                       [        $];
 
   // reference queues
-  tb_frame         queues               [NumQueues] [$];
-  tb_frame         sent                 [        $];
-  tb_frame         unreleased           [int];
+  tb_frame         queues                           [NumQueues] [$];
+  tb_frame         sent                             [        $];
+  tb_frame         unreleased                       [int];
+  tb_frame         held;
   int              tx_index;
   tb_frame         offered;
+  int              replaced_pending;
+  int              replaced_other_pending;
+  int              discards_expected;
+  int              discards_seen;
+  bit              last_sent_notify;
+  int              last_sent_cycle;
 
   // responder state
   int              cycle;
   int              buf_delay;
-  int              read_due             [        $];
-  int              read_addr            [        $];
+  int              read_due                         [        $];
+  int              read_addr                        [        $];
   int              walk_delay;
   int              walk_due;
   cell_t           walk_value;
@@ -116,6 +127,8 @@ module tb_egress_env
   int              burst_spacing;
   int              burst_due;
   int              slow_walk_percent;
+  int              urgent_percent;
+  int              force_urgent;
 
   // flushes of this port since time zero, kept apart from the 4-bit epoch
   int              flushes;
@@ -152,6 +165,29 @@ module tb_egress_env
   int              n_walk_same_cycle;
   int              n_fetch_wait;
   int              n_cell_wait;
+  int              n_replaced;
+  int              n_ring_other_refused;
+  int              n_cuts;
+  int              n_cut_silent;
+  int              n_aborts;
+  int              n_resent;
+  int              n_held_flush_discard;
+  int              n_held_state_discard;
+  int              n_held_wrap_discard;
+  int              n_recut;
+  int              n_room_low;
+  int              n_room_high;
+  int              n_room_test_sending;
+  int              n_room_other_busy;
+  int              n_room_replaceable;
+  int              n_urgent_first;
+  int              n_urgent_behind_sent;
+  int              n_test_refused_sending;
+  int              n_other_refused_sending;
+  int              n_urgent_replaced;
+  int              n_paced_cuts;
+  int              n_notify_busy;
+  int              n_notify_sending;
 
   assign errors_o = errors;
 
@@ -172,14 +208,56 @@ module tb_egress_env
     return n;
   endfunction
 
+  function automatic int ring_others();
+    return queues[QUEUE_RING].size() - ring_tests();
+  endfunction
+
+  function automatic bit ring_notify_waits();
+    foreach (queues[QUEUE_RING][i]) if (queues[QUEUE_RING][i].notify) return 1;
+    return 0;
+  endfunction
+
+  // ring-control frame being handed to the consumer, if any
+  function automatic tb_frame ring_in_flight();
+    if (sent.size() != 0 && sent[0].queue == QUEUE_RING) return sent[0];
+    return null;
+  endfunction
+
+  function automatic tb_frame waiting_other();
+    foreach (queues[QUEUE_RING][i])
+    if (!queues[QUEUE_RING][i].ring_test) return queues[QUEUE_RING][i];
+    return null;
+  endfunction
+
+  function automatic bit ring_urgent_waits();
+    foreach (queues[QUEUE_RING][i]) if (queues[QUEUE_RING][i].urgent) return 1;
+    return 0;
+  endfunction
+
+  // The oldest urgent frame leaves first, otherwise the oldest frame.
+  function automatic int ring_head_index();
+    foreach (queues[QUEUE_RING][i]) if (queues[QUEUE_RING][i].urgent) return i;
+    return 0;
+  endfunction
+
+  // A test frame gets in unless another test frame is being sent, and takes the place of a
+  // waiting one. Another frame gets in while its place is free, or when it is urgent and the frame
+  // waiting there is not.
+  function automatic bit ring_accept(enq_t e);
+    tb_frame in_flight = ring_in_flight();
+    tb_frame waiting = waiting_other();
+    if (e.ring_test) return !(in_flight != null && in_flight.ring_test);
+    if (in_flight != null && !in_flight.ring_test) return 0;
+    if (waiting == null) return 1;
+    return e.urgent && !waiting.urgent;
+  endfunction
+
   function automatic bit model_accept(enq_t e);
     if (!live) return 0;
     case (e.queue)
       QUEUE_DATA0, QUEUE_DATA1, QUEUE_DATA2, QUEUE_DATA3:
       return depth_of(int'(e.queue)) + int'(e.ncells) <= int'(thresh[e.queue]);
-      QUEUE_RING:
-      return HasRing && queues[QUEUE_RING].size() < RingQueueFrames
-          && !(e.ring_test && ring_tests() != 0);
+      QUEUE_RING: return HasRing && ring_accept(e);
       default: return 0;
     endcase
   endfunction
@@ -202,7 +280,7 @@ module tb_egress_env
 
   function automatic bit work_pending();
     foreach (queues[q]) if (queues[q].size() != 0) return 1;
-    return sent.size() != 0 || unreleased.num() != 0;
+    return sent.size() != 0 || unreleased.num() != 0 || held != null;
   endfunction
 
   function automatic void scrub_cell(int index);
@@ -221,6 +299,13 @@ module tb_egress_env
     foreach (queues[q]) queues[q].delete();
     sent.delete();
     unreleased.delete();
+    held = null;
+    replaced_pending = 0;
+    replaced_other_pending = 0;
+    discards_expected = 0;
+    discards_seen = 0;
+    last_sent_notify = 0;
+    force_urgent = 0;
     free_cells.delete();
     for (int c = 0; c < NumCells; c++) begin
       free_cells.push_back(c);
@@ -239,15 +324,26 @@ module tb_egress_env
   endfunction
 
   // frame of random size in cells taken from the pool in random order
-  function automatic tb_frame make_frame();
+  // The egress unit holds one replaced frame per place until its release, so a frame that would
+  // replace another is offered only once the one replaced before in that place has been released.
+  // In the switch, frames for one place reach a port at least a frame time apart.
+  function automatic tb_frame make_frame(bit urgent_ring = 0, bit one_cell = 0);
     tb_frame f = new();
     int pick;
     int mode;
     f.id = next_id++;
-    if ($urandom_range(99) < ring_percent) begin
+    if (urgent_ring || (!one_cell && $urandom_range(99) < ring_percent)) begin
       f.queue = QUEUE_RING;
       f.len = 60;
       f.ring_test = bit'($urandom_range(1));
+      if (urgent_ring && ring_others() != 0) f.ring_test = 1;
+      if (f.ring_test && ring_tests() != 0 && replaced_pending != 0) f.ring_test = 0;
+      f.urgent = urgent_ring || ($urandom_range(99) < urgent_percent);
+      if (!f.ring_test && f.urgent && replaced_other_pending != 0 && waiting_other() != null) begin
+        if (urgent_ring) return null;
+        f.urgent = 0;
+      end
+      f.notify = bit'($urandom_range(1));
     end else begin
       f.queue = queue_id_e'($urandom_range(3));
       f.ring_test = 0;
@@ -258,6 +354,7 @@ module tb_egress_env
       else f.len = CellBytes * $urandom_range(max_len / CellBytes, 1) + $urandom_range(8) - 4;
       if (f.len < 1) f.len = 1;
       if (f.len > max_len) f.len = max_len;
+      if (one_cell) f.len = $urandom_range(CellBytes, 1);
     end
     f.tstamp = ($urandom_range(3) == 0);
     // Looked up 1 to 15 flushes ago. The entry carries only 4 bits of epoch, so a lookup 16 or
@@ -266,7 +363,7 @@ module tb_egress_env
     if ($urandom_range(99) < stale_percent || (flush_now && $urandom_range(1))) begin
       f.lookup_flushes = flushes - 1 - (flush_now ? 0 : $urandom_range(14));
     end
-    f.epoch = epoch - epoch_t'(flushes - f.lookup_flushes);
+    f.epoch  = epoch - epoch_t'(flushes - f.lookup_flushes);
     f.ncells = (f.len + CellBytes - 1) / CellBytes;
     if (free_cells.size() < f.ncells) return null;
     for (int i = 0; i < f.ncells; i++) begin
@@ -291,6 +388,8 @@ module tb_egress_env
     e.len = frame_len_t'(f.len);
     e.queue = f.queue;
     e.ring_test = f.ring_test;
+    e.urgent = f.urgent;
+    e.notify = f.notify;
     e.tstamp = f.tstamp;
     e.mask = port_mask_t'($urandom) | port_mask_t'(1 << Port);
     for (int p = 0; p < NumPorts; p++) e.epochs[p] = epoch_t'($urandom);
@@ -400,7 +499,15 @@ module tb_egress_env
     // enqueue offer, or unrelated values that must not matter
     offered   = null;
     enq_offer = 0;
-    if (since_reset < 2 || ($urandom_range(99) < enq_percent)) offered = make_frame();
+    if (force_urgent != 0 && HasRing) begin
+      offered = make_frame(1);
+      if (offered != null && model_accept(enq_of(offered))) force_urgent--;
+    end else if (since_reset < 2) begin
+      // one cell fits any threshold, so the offer right after a reset is taken
+      offered = make_frame(0, 1);
+    end else if ($urandom_range(99) < enq_percent) begin
+      offered = make_frame();
+    end
     if (offered != null) begin
       enq = enq_of(offered);
       enq_offer = 1;
@@ -420,6 +527,15 @@ module tb_egress_env
       return;
     end
     f = sent[0];
+    // After a cut only the abort word may follow, and only when part of the frame went out.
+    if (f.cut) begin
+      if (tx_word.abort !== 1'b1 || !f.abort_expected) begin
+        fail($sformatf("frame %0d: word after its cut (abort %0b)", f.id, tx_word.abort));
+      end
+      f.abort_expected = 0;
+      n_aborts++;
+      return;
+    end
     w = tx_index;
     last = (w == f.nwords() - 1);
     bytes = last ? 2'((f.len - 1) % 4) : 2'd3;
@@ -441,12 +557,15 @@ module tb_egress_env
     if (tx_word.tstamp !== (w == 0 && f.tstamp)) begin
       fail($sformatf("frame %0d word %0d tstamp %0b", f.id, w, tx_word.tstamp));
     end
-    if (tx_word.abort !== 1'b0) fail("abort set");
+    if (tx_word.abort !== 1'b0) fail($sformatf("frame %0d: abort without a cut", f.id));
     tx_index++;
     if (last) begin
       void'(sent.pop_front());
       tx_index = 0;
       unreleased[int'(f.head)] = f;
+      last_sent_notify = f.notify;
+      last_sent_cycle = cycle;
+      if (f.cuts != 0) n_resent++;
       n_sent++;
       if (f.ncells > 1) n_multi_cell++;
       if (f.tstamp) n_tstamp++;
@@ -455,34 +574,118 @@ module tb_egress_env
 
   // reference updates, sampled late in the cycle when every DUT output has settled
   task automatic monitor(bit model_accept_now);
-    tb_frame f;
-    int      top;
-    bit      send;
+    tb_frame                  f;
+    int                       top;
+    bit                       send;
+    bit                       cut_expected;
+    bit                       notify_expected;
+    tb_frame                  in_flight;
+    tb_frame                  waiting;
+    int                       index;
+    lrs_ring_pkg::ring_room_t room_expected;
+
+    top = -1;
 
     for (int q = 0; q < NumDataQueues; q++) begin
       if (int'(dut.u_queues.frames_q[q]) != queues[q].size()) begin
-        fail($sformatf("queue %0d holds %0d frames, expected %0d", q, dut.u_queues.frames_q[q],
-                       queues[q].size()));
+        fail($sformatf(
+             "queue %0d holds %0d frames, expected %0d",
+             q,
+             dut.u_queues.frames_q[q],
+             queues[q].size()
+             ));
       end
-    end
-    foreach (queues[q]) begin
       if (int'(dut.u_queues.depth_q[q]) != depth_of(q)) begin
         fail($sformatf("queue %0d depth %0d, expected %0d", q, dut.u_queues.depth_q[q], depth_of(q)
              ));
       end
     end
+    if (int'(dut.u_queues.ring_test_waiting) + int'(dut.u_queues.ring_other_waiting)
+        != queues[QUEUE_RING].size()) begin
+      fail($sformatf(
+           "ring queue holds %0d waiting frames, expected %0d",
+           int'(dut.u_queues.ring_test_waiting) + int'(dut.u_queues.ring_other_waiting),
+           queues[QUEUE_RING].size()
+           ));
+    end
+    in_flight = ring_in_flight();
+    if (dut.u_queues.ring_test_sending_q !== (in_flight != null && in_flight.ring_test)
+        || dut.u_queues.ring_other_sending_q !== (in_flight != null && !in_flight.ring_test)) begin
+      fail($sformatf(
+           "ring places sending %0b %0b, expected frame %0d",
+           dut.u_queues.ring_test_sending_q,
+           dut.u_queues.ring_other_sending_q,
+           (in_flight == null) ? -1 : in_flight.id
+           ));
+    end
+
+    // ring room and notify, from the state at the start of the cycle
+    waiting = waiting_other();
+    room_expected = '0;
+    if (HasRing) begin
+      room_expected.test_sending = (in_flight != null && in_flight.ring_test);
+      room_expected.other_busy = (waiting != null) || (in_flight != null && !in_flight.ring_test);
+      room_expected.other_replaceable = (waiting != null) && !waiting.urgent;
+    end
+    if (ring_room !== room_expected) begin
+      fail($sformatf(
+           "ring room %03b, expected %03b (test sending, other busy, other replaceable)",
+           ring_room,
+           room_expected
+           ));
+    end
+    if (HasRing && !ring_room.other_busy) n_room_high++;
+    if (HasRing && ring_room.other_busy) n_room_low++;
+    if (ring_room.test_sending) n_room_test_sending++;
+    if (ring_room.other_busy) n_room_other_busy++;
+    if (ring_room.other_replaceable) n_room_replaceable++;
+    if (ring_urgent_waits() && in_flight != null && !in_flight.urgent) n_urgent_behind_sent++;
+    notify_expected = ring_notify_waits() || (sent.size() != 0 && sent[0].notify && !sent[0].cut);
+    if (notify_expected && notify_busy !== 1'b1) fail("notify busy low while a notify frame waits");
+    // The release of a sent frame can wait a few cycles for the release register.
+    if (!notify_expected && notify_busy !== 1'b0
+        && !(last_sent_notify && cycle - last_sent_cycle <= 8)) begin
+      fail("notify busy high with no notify frame waiting or being sent");
+    end
+    if (notify_busy) n_notify_busy++;
+    if (notify_busy && sent.size() != 0 && sent[0].notify) n_notify_sending++;
+
+    // A waiting urgent frame cuts the data frame being sent, unless its last word goes in this
+    // cycle. A word offered and not taken is not withdrawn, so the cut waits for it to be taken. A
+    // ring-control frame being sent is never cut.
+    cut_expected = HasRing && ring_urgent_waits() && sent.size() != 0;
+    cut_expected = cut_expected && sent[0].queue != QUEUE_RING && !sent[0].cut;
+    cut_expected = cut_expected && (!tx_valid || tx_ready);
+    cut_expected = cut_expected && !(tx_valid && tx_ready && tx_word.last);
+    if (dut.u_reader.cut_take !== cut_expected) begin
+      fail($sformatf("cut %0b, expected %0b", dut.u_reader.cut_take, cut_expected));
+    end
 
     // scheduler decision against the reference queues
-    if (dut.deq) begin
+    if (dut.take) begin
       top = -1;
-      for (int q = 0; q < NumQueues; q++) if (queues[q].size() != 0) top = q;
+      for (int q = 0; q < NumDataQueues; q++) if (queues[q].size() != 0) top = q;
+      if (held != null) top = NumQueues;
+      if (queues[QUEUE_RING].size() != 0) top = int'(QUEUE_RING);
       if (top < 0) begin
         fail("dequeue from empty queues");
       end else begin
-        f = queues[top].pop_front();
-        if (int'(dut.pick_queue) != top || dut.pick.head !== f.head) begin
+        if (top == NumQueues) begin
+          f = held;
+          held = null;
+        end else if (top == int'(QUEUE_RING)) begin
+          index = ring_head_index();
+          f = queues[top][index];
+          queues[top].delete(index);
+          if (index != 0) n_urgent_first++;
+        end else begin
+          f = queues[top].pop_front();
+        end
+        if ((top == NumQueues) != (dut.pick_source == 1) || (top < NumQueues
+            && int'(dut.pick_queue) != top) || dut.pick.head !== f.head) begin
           fail($sformatf(
-               "dequeued queue %0d head %0d, expected queue %0d head %0d",
+               "dequeued source %0d queue %0d head %0d, expected queue %0d head %0d",
+               dut.pick_source,
                dut.pick_queue,
                dut.pick.head,
                top,
@@ -491,32 +694,41 @@ module tb_egress_env
         end
         if (top == int'(QUEUE_RING)) send = (state != PORT_DISABLED);
         else send = (state == PORT_FORWARDING) && (f.lookup_flushes == flushes);
-        if (discard !== !send)
-          fail($sformatf("frame %0d discard %0b, expected %0b", f.id, discard, !send));
+        if (dut.sched_discard !== !send)
+          fail($sformatf("frame %0d discard %0b, expected %0b", f.id, dut.sched_discard, !send));
         if (send) begin
           sent.push_back(f);
           if (top == int'(QUEUE_RING) && state == PORT_BLOCKING) n_ring_sent_blocking++;
+          if (top == NumQueues) n_recut += (f.cuts > 1);
         end else begin
           unreleased[int'(f.head)] = f;
+          discards_expected++;
           n_discard++;
           if (top == int'(QUEUE_RING)) n_ring_discard++;
-          if (top != int'(QUEUE_RING) && state == PORT_FORWARDING) n_stale++;
-          if (top != int'(QUEUE_RING) && f.stale_at_enqueue) n_stale_lookup++;
-          if (top != int'(QUEUE_RING) && state == PORT_FORWARDING && f.epoch == epoch) begin
+          if (top == NumQueues && state == PORT_FORWARDING) n_held_flush_discard++;
+          if (top == NumQueues && state == PORT_FORWARDING && f.epoch == epoch)
+            n_held_wrap_discard++;
+          if (top == NumQueues && state != PORT_FORWARDING) n_held_state_discard++;
+          if (top < int'(QUEUE_RING) && state == PORT_FORWARDING) n_stale++;
+          if (top < int'(QUEUE_RING) && f.stale_at_enqueue) n_stale_lookup++;
+          if (top < int'(QUEUE_RING) && state == PORT_FORWARDING && f.epoch == epoch) begin
             n_wrap_discard++;
           end
         end
         last_progress = cycle;
       end
-    end else if (discard !== 1'b0) begin
+    end else if (dut.sched_discard !== 1'b0) begin
       fail("discard without a dequeue");
     end
 
-    if (flush_now && dut.deq && top != int'(QUEUE_RING)) n_flush_deq++;
+    if (flush_now && dut.deq && top >= 0 && top < int'(QUEUE_RING)) n_flush_deq++;
     if (flush_now && dut.deq && enq_commit) n_flush_enq_deq++;
 
-    // enqueue
-    if (enq_accept !== model_accept_now) begin
+    // enqueue, where a test frame takes the place of one still waiting and goes to the tail
+    // While a replaced frame still waits for its release, the answer to another frame that would
+    // replace one in the same place is left open. The stimulus offers none then.
+    if (enq_accept !== model_accept_now && !(enq.queue == QUEUE_RING && !enq_offer
+        && (enq.ring_test ? replaced_pending != 0 : replaced_other_pending != 0))) begin
       fail($sformatf(
            "accept %0b, expected %0b (queue %0d cells %0d)",
            enq_accept,
@@ -528,6 +740,24 @@ module tb_egress_env
     if (tail_drop !== (enq_offer && !model_accept_now)) fail("tail drop mismatch");
     if (offered != null) begin
       if (enq_commit) begin
+        // a waiting frame of the same place is replaced
+        if (offered.queue == QUEUE_RING) begin
+          foreach (queues[QUEUE_RING][i]) begin
+            if (queues[QUEUE_RING][i].ring_test == offered.ring_test) begin
+              f = queues[QUEUE_RING][i];
+              queues[QUEUE_RING].delete(i);
+              f.replaced = 1;
+              unreleased[int'(f.head)] = f;
+              if (offered.ring_test) replaced_pending++;
+              else replaced_other_pending++;
+              discards_expected++;
+              n_discard++;
+              if (offered.ring_test) n_replaced++;
+              else n_urgent_replaced++;
+              break;
+            end
+          end
+        end
         queues[offered.queue].push_back(offered);
         offered.stale_at_enqueue = (offered.lookup_flushes != flushes);
         n_enq++;
@@ -538,6 +768,13 @@ module tb_egress_env
         free_frame(offered);
         n_drop++;
         if (offered.queue == QUEUE_RING) n_ring_refused++;
+        if (offered.queue == QUEUE_RING && !offered.ring_test) n_ring_other_refused++;
+        if (offered.queue == QUEUE_RING && in_flight != null) begin
+          if (offered.ring_test && in_flight.ring_test) n_test_refused_sending++;
+          if (!offered.ring_test && !offered.urgent && !in_flight.ring_test) begin
+            n_other_refused_sending++;
+          end
+        end
       end
     end
 
@@ -553,17 +790,58 @@ module tb_egress_env
       pace_due = cycle + PaceCycles + (cycle % 2);
       if (tx_mode == TX_PACED) n_paced_words++;
     end
+    if (cut_expected) begin
+      f = sent[0];
+      f.cut = 1;
+      f.cuts++;
+      f.cut_cycle = cycle;
+      f.abort_expected = (tx_index != 0);
+      if (tx_index == 0) n_cut_silent++;
+      if (tx_mode == TX_PACED && tx_index != 0) n_paced_cuts++;
+      n_cuts++;
+    end
+
+    // The abort word is offered from the cycle after the cut until it is taken, ahead of the
+    // words still in flight, so a consumer that has started the frame never runs dry.
+    if (sent.size() != 0 && sent[0].cut && sent[0].abort_expected && cycle > sent[0].cut_cycle
+        && tx_valid !== 1'b1) begin
+      fail($sformatf("frame %0d: abort word not offered after its cut", sent[0].id));
+    end
+
+    // a cut frame comes back whole and waits behind the ring queue
+    if (dut.cut_done) begin
+      if (sent.size() == 0 || !sent[0].cut || sent[0].abort_expected) begin
+        fail("frame handed back without its cut and abort");
+      end else begin
+        held = sent.pop_front();
+        held.cut = 0;
+        tx_index = 0;
+      end
+      last_progress = cycle;
+    end
 
     // release
     if (rel_req && rel_gnt) begin
       if (!unreleased.exists(int'(rel_head))) begin
         fail($sformatf("release of head %0d, which is not done", rel_head));
       end else begin
+        if (unreleased[int'(rel_head)].replaced) begin
+          if (unreleased[int'(rel_head)].ring_test) replaced_pending--;
+          else replaced_other_pending--;
+        end
         free_frame(unreleased[int'(rel_head)]);
         unreleased.delete(int'(rel_head));
         n_releases++;
       end
       last_progress = cycle;
+    end
+
+    // Discards are counted when the frame goes to the release register, so a replaced frame is
+    // counted a few cycles after it was replaced.
+    if (discard) discards_seen++;
+    if (discards_seen > discards_expected) begin
+      fail($sformatf("%0d discards counted, %0d expected", discards_seen, discards_expected));
+      discards_seen = discards_expected;
     end
 
     // corners reached inside the unit
@@ -640,6 +918,47 @@ module tb_egress_env
       fail($sformatf(
            "not drained: %0d queued to send, %0d unreleased", sent.size(), unreleased.num()));
     end
+    if (discards_seen != discards_expected) begin
+      fail($sformatf("%0d discards counted, %0d expected", discards_seen, discards_expected));
+    end
+    if (free_cells.size() != NumCells) begin
+      fail($sformatf("%0d cells missing from the pool after draining", NumCells - free_cells.size()
+           ));
+    end
+  endtask
+
+  // A data frame part-way out meets an urgent ring-control frame. The frame is then left alone,
+  // flushed, or its port leaves Forwarding while it is held, and we wait until it is resolved. A
+  // burst of 16 flushes brings the epoch back to the frame's own, so only the stale mark stops it.
+  task automatic abort_round(int mode, int flush_count);
+    int start = cycle;
+    while (!(sent.size() != 0 && sent[0].queue != QUEUE_RING && !sent[0].cut && tx_index >= 1
+             && tx_index + 2 < sent[0].nwords()) && cycle - start < 50000) begin
+      @(negedge clk_i);
+    end
+    if (cycle - start >= 50000) begin
+      fail("no data frame part-way out for an abort");
+      return;
+    end
+    // Two frames keep the held one waiting for long enough for a burst of flushes.
+    force_urgent = (flush_count > 1) ? 2 : 1;
+    start = cycle;
+    while (held == null && cycle - start < 50000) @(negedge clk_i);
+    case (mode)
+      1: begin
+        burst_spacing = 1;
+        burst_due = cycle + 1;
+        burst_left = flush_count;
+      end
+      2: state = PORT_BLOCKING;
+      3: state = PORT_DISABLED;
+      default: ;
+    endcase
+    start = cycle;
+    while (held != null && cycle - start < 50000) @(negedge clk_i);
+    if (held != null) fail("held frame never resolved");
+    repeat (20) @(negedge clk_i);
+    state = PORT_FORWARDING;
   endtask
 
   task automatic require(string what, int count);
@@ -668,6 +987,8 @@ module tb_egress_env
     flushes = 0;
     flush_now = 0;
     slow_walk_percent = 0;
+    urgent_percent = 0;
+    force_urgent = 0;
     repeat (4) @(negedge clk_i);
     reset_req = 0;
 
@@ -676,6 +997,7 @@ module tb_egress_env
     enq_percent   = 8;
     stale_percent = 15;
     ring_percent  = 20;
+    urgent_percent = 30;
     state_wander  = 1;
     flush_rate    = 4;
     repeat (30000) @(negedge clk_i);
@@ -735,6 +1057,39 @@ module tb_egress_env
       wait_drained(200000);
     end
 
+    // urgent frames cutting long data frames: resend, flush while held, Blocking, Disabled
+    if (HasRing) begin
+      tx_mode = TX_RANDOM;
+      tx_percent = 30;
+      state = PORT_FORWARDING;
+      stale_percent = 0;
+      ring_percent = 0;
+      urgent_percent = 0;
+      enq_percent = 3;
+      randomize_thresholds(60, 160);
+      for (int round = 0; round < 32; round++) abort_round(round % 4, (round % 8 == 5) ? 16 : 1);
+      wait_drained(200000);
+
+      // cuts with a consumer that takes words at line rate and reports any gap in a frame
+      tx_mode = TX_PACED;
+      enq_percent = 3;
+      for (int round = 0; round < 6; round++) abort_round(0, 1);
+      wait_drained(200000);
+      tx_mode = TX_RANDOM;
+
+      // ring-control queue under pressure: replacements, refusals and cuts with a held consumer
+      tx_mode = TX_HOLD;
+      ring_percent = 50;
+      urgent_percent = 50;
+      enq_percent = 30;
+      repeat (2000) @(negedge clk_i);
+      tx_mode = TX_RANDOM;
+      tx_percent = 20;
+      repeat (6000) @(negedge clk_i);
+      wait_drained(200000);
+      urgent_percent = 20;
+    end
+
     // paced consumer at line rate
     tx_mode = TX_PACED;
     state = PORT_FORWARDING;
@@ -756,8 +1111,12 @@ module tb_egress_env
     wait_drained(100000);
 
     repeat (10) @(negedge clk_i);
-    foreach (queues[q]) begin
+    for (int q = 0; q < NumDataQueues; q++) begin
       if (dut.u_queues.depth_q[q] != '0) fail($sformatf("queue %0d not empty at the end", q));
+    end
+    if (dut.u_queues.ring_test_valid_q || dut.u_queues.ring_other_valid_q
+        || dut.u_queues.victim_valid_o || dut.held_valid_q || dut.job_valid_q) begin
+      fail("ring queue, held frame or reader not empty at the end");
     end
     if (free_cells.size() != NumCells) fail("cells missing from the pool at the end");
 
@@ -785,6 +1144,34 @@ module tb_egress_env
     if (HasRing) begin
       require("ring frame sent while blocking", n_ring_sent_blocking);
       require("ring frame discarded while disabled", n_ring_discard);
+      require("waiting test frame replaced", n_replaced);
+      require("second non-test ring frame refused", n_ring_other_refused);
+      require("data frame cut by an urgent frame", n_cuts);
+      require("abort word sent", n_aborts);
+      require("aborted frame sent again", n_resent);
+      require("held frame discarded after a flush", n_held_flush_discard);
+      require("held frame discarded after leaving Forwarding", n_held_state_discard);
+      require("held frame discarded after its epoch wrapped", n_held_wrap_discard);
+      require("ring room low", n_room_low);
+      require("ring room high", n_room_high);
+      require("notify busy while a notify frame is sent", n_notify_sending);
+      require("room: test frame being sent", n_room_test_sending);
+      require("room: other place taken", n_room_other_busy);
+      require("room: other place replaceable", n_room_replaceable);
+      require("urgent frame sent ahead of an earlier non-urgent one", n_urgent_first);
+      require("urgent frame waiting behind a non-urgent frame being sent", n_urgent_behind_sent);
+      require("test frame refused while a test frame is sent", n_test_refused_sending);
+      require("non-urgent frame refused while a non-test frame is sent", n_other_refused_sending);
+      require("waiting non-urgent frame replaced by an urgent one", n_urgent_replaced);
+      require("cut with a paced consumer after words went out", n_paced_cuts);
+    end else begin
+      if (n_cuts != 0 || n_replaced != 0 || n_urgent_replaced != 0 || n_room_high != 0
+          || n_notify_busy != 0) begin
+        fail("ring-control behaviour on a local port");
+      end
+    end
+    if (discards_seen != discards_expected) begin
+      fail($sformatf("%0d discards counted, %0d expected", discards_seen, discards_expected));
     end
     $display("port %0d: %0d enqueued, %0d refused (%0d ring), %0d sent, %0d discarded (%0d stale)",
              Port, n_enq, n_drop, n_ring_refused, n_sent, n_discard, n_stale);
@@ -796,6 +1183,13 @@ module tb_egress_env
              n_releases, n_paced_words, n_multi_cell, errors);
     $display("port %0d: corners %0d walk same cycle, %0d link waits, %0d pointer waits", Port,
              n_walk_same_cycle, n_fetch_wait, n_cell_wait);
+    $display("port %0d: %0d replaced, %0d non-test refused, %0d cuts (%0d before any word)", Port,
+             n_replaced, n_ring_other_refused, n_cuts, n_cut_silent);
+    $display("port %0d: %0d aborts, %0d resent, %0d cut again, held discards %0d flush %0d state",
+             Port, n_aborts, n_resent, n_recut, n_held_flush_discard, n_held_state_discard);
+    $display(
+        "port %0d: %0d urgent first, %0d urgent replaced, refused while sent %0d test %0d other",
+        Port, n_urgent_first, n_urgent_replaced, n_test_refused_sending, n_other_refused_sending);
     done_o = 1;
   end
 

@@ -10,11 +10,18 @@ package tb_egress_pkg;
     int               ncells;
     queue_id_e        queue;
     bit               ring_test;
+    bit               urgent;
+    bit               notify;
     bit               tstamp;
     epoch_t           epoch;
     int               lookup_flushes;
     bit               stale_at_enqueue;
     logic      [31:0] words            [$];
+    bit               cut;
+    bit               abort_expected;
+    bit               replaced;
+    int               cuts;
+    int               cut_cycle;
 
     function int nwords();
       return (len + 3) / 4;
