@@ -30,5 +30,16 @@ rtl/egress/lrs_egress_queues.sv
 rtl/egress/lrs_egress_reader.sv
 rtl/egress/lrs_egress.sv
 rtl/cpu/lrs_cpu_rx.sv
+rtl/ring/lrs_ring_window.sv
+rtl/ring/lrs_ring_tx.sv
+rtl/ring/lrs_ring_timer.sv
+rtl/ring/lrs_ring_round.sv
+rtl/ring/lrs_ring_rtt.sv
+rtl/ring/lrs_ring_mgr_rx.sv
+rtl/ring/lrs_ring_mgr_ind.sv
+rtl/ring/lrs_ring_mgr.sv
+rtl/ring/lrs_ring_client.sv
+rtl/ring/lrs_ring.sv
+rtl/regs/lrs_regs_ring.sv
 rtl/regs/lrs_regs.sv
 rtl/top/lrs_switch.sv

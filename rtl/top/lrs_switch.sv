@@ -1,9 +1,10 @@
 // Lepel-RSW five-port ring switch
 //
-// Four RMII MACs and the CPU transmit stream feed ingress writers that store
-// frames in the shared cell buffer. At the end of each frame the classifier
-// asks the FDB for a lookup with learn and enqueues the frame to the egress
-// units, which read it back out to the MACs and to the CPU receive stream.
+// Four RMII MACs, the CPU transmit stream and the ring engine's generator feed
+// ingress writers that store frames in the shared cell buffer. At the end of
+// each frame the classifier asks the FDB for a lookup with learn and enqueues
+// the frame to the egress units, which read it back out to the MACs and to the
+// CPU receive stream. The ring engine drives the state of ports 0 and 1.
 `include "lrs_assert.svh"
 
 module lrs_switch
@@ -53,10 +54,7 @@ module lrs_switch
   );
 
   // time base
-  // The binary time drives the ring engine's timers, which are not fitted yet.
-  // verilator lint_off UNUSEDSIGNAL
   logic [31:0] time_bin;
-  // verilator lint_on UNUSEDSIGNAL
   logic        tick_us;
   logic [31:0] time_gray;
 
@@ -79,9 +77,6 @@ module lrs_switch
   logic [NumMacPorts-1:0][NumMacCnt-1:0] mac_cnt_clr;
 
   // source streams
-  // Source 5 belongs to the ring engine. Its writer and the ring engine's receive side are not
-  // fitted yet, so its handshake returns and the ring-control outputs below are unused.
-  // verilator lint_off UNUSEDSIGNAL
   logic [NumSources-1:0]       src_valid;
   logic [NumSources-1:0]       src_ready;
   word_t [NumSources-1:0]      src_word;
@@ -144,13 +139,7 @@ module lrs_switch
     .tx_err_o       (cpu_tx_err)
   );
 
-  // The ring engine's frame generator is source 5. Until it is fitted the
-  // source stays idle and its writer is not built.
-  assign src_valid[SrcRing]  = 1'b0;
-  assign src_word[SrcRing]   = '0;
-  assign src_status[SrcRing] = '0;
-  assign src_ctrl[SrcRing]   = '0;
-  assign src_fire            = src_valid & src_ready;
+  assign src_fire = src_valid & src_ready;
 
   // ingress writers
   logic [NumSources-1:0]       class_valid;
@@ -173,9 +162,8 @@ module lrs_switch
   logic [NumSources-1:0]       rec_ready;
   frame_rec_t [NumSources-1:0] rec;
   logic [NumSources-1:0]       no_cell;
-  // verilator lint_on UNUSEDSIGNAL
 
-  for (genvar source = 0; source < NumSources - 1; source++) begin : g_ingress
+  for (genvar source = 0; source < NumSources; source++) begin : g_ingress
     lrs_ingress u_ingress (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -205,25 +193,15 @@ module lrs_switch
     );
   end
 
-  assign src_ready[SrcRing]    = 1'b0;
-  assign alloc_req[SrcRing]    = 1'b0;
-  assign alloc_ring[SrcRing]   = 1'b0;
-  assign link_req[SrcRing]     = 1'b0;
-  assign link_cell[SrcRing]    = '0;
-  assign link_next[SrcRing]    = '0;
-  assign buf_req[SrcRing]      = 1'b0;
-  assign buf_req_data[SrcRing] = '0;
-  assign rec_valid[SrcRing]    = 1'b0;
-  assign rec[SrcRing]          = '0;
-  assign no_cell[SrcRing]      = 1'b0;
-
   // classifier and forwarding decision
-  // verilator lint_off UNUSEDSIGNAL
   logic                       ring_rx_valid;
   port_id_t                   ring_rx_port;
   lrs_ring_pkg::ring_fields_t ring_rx;
   logic [31:0]                ring_rx_tstamp;
-  // verilator lint_on UNUSEDSIGNAL
+  lrs_ring_pkg::drop_window_t [NumRingPorts-1:0] window;
+  logic [NumRingPorts-1:0]    window_drop;
+  logic                       ring_src_done;
+  port_mask_t                 purge_discard;
   logic                 fdb_req_valid;
   logic                 fdb_req_ready;
   fdb_req_t             fdb_req;
@@ -263,6 +241,10 @@ module lrs_switch
     .ring_rx_port_o  (ring_rx_port),
     .ring_rx_o       (ring_rx),
     .ring_rx_tstamp_o(ring_rx_tstamp),
+    .window_i        (window),
+    .window_drop_o   (window_drop),
+    .ring_src_done_o (ring_src_done),
+    .purge_discard_o (purge_discard),
     .blocked_o       (blocked)
   );
 
@@ -283,6 +265,9 @@ module lrs_switch
   fdb_cpu_rsp_t fdb_cpu_rsp;
   logic         fdb_flush_valid;
   port_mask_t   fdb_flush_mask;
+  logic         reg_flush_valid;
+  port_mask_t   reg_flush_mask;
+  logic         ring_flush;
   logic         learn_full;
   logic [19:0]  fdb_age_period;
 
@@ -306,6 +291,13 @@ module lrs_switch
     .epochs_o     (epochs),
     .learn_full_o (learn_full)
   );
+
+  // The register file and the ring engine may flush in one cycle, so the masks merge.
+  localparam port_mask_t RingPortsMask = port_mask_t'((1 << NumRingPorts) - 1);
+
+  assign fdb_flush_valid = reg_flush_valid || ring_flush;
+  assign fdb_flush_mask  = (reg_flush_valid ? reg_flush_mask : '0)
+                         | (ring_flush ? RingPortsMask : '0);
 
   // queue manager and cell buffer
   logic [NumPorts-1:0]  walk_req;
@@ -357,6 +349,11 @@ module lrs_switch
   // egress units
   logic [NumPorts-1:0] tail_drop;
   logic [NumPorts-1:0] discard;
+  // Only the ring ports have a ring-control queue, so the other ports' flags go unused.
+  // verilator lint_off UNUSEDSIGNAL
+  lrs_ring_pkg::ring_room_t [NumPorts-1:0] ring_room;
+  logic [NumPorts-1:0] notify_busy;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_egress
     lrs_egress #(
@@ -388,7 +385,9 @@ module lrs_switch
       .tx_ready_i   (tx_ready[port]),
       .tx_word_o    (tx_word[port]),
       .tail_drop_o  (tail_drop[port]),
-      .discard_o    (discard[port])
+      .discard_o    (discard[port]),
+      .ring_room_o  (ring_room[port]),
+      .notify_busy_o(notify_busy[port])
     );
   end
 
@@ -431,10 +430,80 @@ module lrs_switch
     .dropped_o      (rx_dropped)
   );
 
-  // The ring engine is not fitted yet, so its three interrupt causes stay low.
-  logic [2:0] ring_irq;
+  // ring engine
+  lrs_ring_pkg::ring_cfg_t     ring_cfg;
+  lrs_ring_pkg::ring_status_t  ring_status;
+  lrs_ring_pkg::ring_events_t  ring_events;
+  lrs_ring_pkg::ring_irq_t     ring_irq;
+  lrs_ring_pkg::ring_tx_req_t  ring_tx;
+  logic                        ring_tx_valid;
+  logic                        ring_tx_ready;
+  port_state_e [NumRingPorts-1:0] ring_state;
+  logic [NumRingPorts-1:0]     ring_window_open;
+  logic [NumRingPorts-1:0]     ring_link;
+  logic [NumRingPorts-1:0]     ring_port_up;
+  logic [NumRingPorts-1:0]     ring_tx_notify_busy;
 
-  assign ring_irq = '0;
+  assign ring_link = link_up[NumRingPorts-1:0] & ~rmii_down[NumRingPorts-1:0];
+
+  for (genvar port = 0; port < NumRingPorts; port++) begin : g_ring_port
+    assign ring_port_up[port] = state[port] != PORT_DISABLED;
+  end
+
+  lrs_ring u_ring (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cfg_i        (ring_cfg),
+    .tick_us_i    (tick_us),
+    .time_i       (time_bin),
+    .link_i       (ring_link),
+    .rx_valid_i   (ring_rx_valid),
+    .rx_port_i    (ring_rx_port),
+    .rx_i         (ring_rx),
+    .rx_tstamp_i  (ring_rx_tstamp),
+    .tx_valid_o   (ring_tx_valid),
+    .tx_ready_i   (ring_tx_ready),
+    .tx_o         (ring_tx),
+    .state_o      (ring_state),
+    .flush_o      (ring_flush),
+    .window_open_o(ring_window_open),
+    .status_o     (ring_status),
+    .events_o     (ring_events),
+    .irq_o        (ring_irq)
+  );
+
+  lrs_ring_tx u_ring_tx (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .enable_i    (ring_cfg.enable),
+    .station_i   (cfg.station),
+    .group_i     (cfg.ring_group),
+    .etype_i     (cfg.ring_etype),
+    .port_up_i   (ring_port_up),
+    .ring_room_i (ring_room[NumRingPorts-1:0]),
+    .req_valid_i (ring_tx_valid),
+    .req_ready_o (ring_tx_ready),
+    .req_i       (ring_tx),
+    .done_i      (ring_src_done),
+    .notify_busy_o(ring_tx_notify_busy),
+    .src_valid_o (src_valid[SrcRing]),
+    .src_ready_i (src_ready[SrcRing]),
+    .src_word_o  (src_word[SrcRing]),
+    .src_status_o(src_status[SrcRing]),
+    .src_ctrl_o  (src_ctrl[SrcRing])
+  );
+
+  lrs_ring_window u_ring_window (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .enable_i   (ring_cfg.enable),
+    .tick_us_i  (tick_us),
+    .time_i     (time_bin),
+    .margin_us_i(ring_cfg.window_us),
+    .open_i     (ring_window_open),
+    .busy_i     (notify_busy[NumRingPorts-1:0] | ring_tx_notify_busy),
+    .window_o   (window)
+  );
 
   // registers
   lrs_regs u_regs (
@@ -460,8 +529,8 @@ module lrs_switch
     .fdb_cpu_req_o    (fdb_cpu_req),
     .fdb_cpu_done_i   (fdb_cpu_done),
     .fdb_cpu_rsp_i    (fdb_cpu_rsp),
-    .fdb_flush_valid_o(fdb_flush_valid),
-    .fdb_flush_mask_o (fdb_flush_mask),
+    .fdb_flush_valid_o(reg_flush_valid),
+    .fdb_flush_mask_o (reg_flush_mask),
     .fdb_age_period_o (fdb_age_period),
     .mac_cnt_i        (mac_cnt),
     .mac_cnt_clr_o    (mac_cnt_clr),
@@ -484,6 +553,12 @@ module lrs_switch
     .rx_frame_stored_i (rx_frame_stored),
     .rx_overflow_i     (rx_overflow),
     .rx_dropped_i      (rx_dropped),
+    .ring_cfg_o        (ring_cfg),
+    .ring_state_i      (ring_state),
+    .ring_status_i     (ring_status),
+    .ring_events_i     (ring_events),
+    .window_drop_i     (window_drop),
+    .purge_discard_i   (purge_discard),
     .ring_irq_i        (ring_irq),
     .irq_o             (irq_o)
   );

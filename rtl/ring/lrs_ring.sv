@@ -1,0 +1,147 @@
+// Ring engine
+//
+// The engine runs as manager or client, as the role bit selects, and the other role is held in
+// its reset state. The outputs of the active role are passed on unchanged.
+module lrs_ring
+  import lrs_pkg::*;
+  import lrs_ring_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  ring_cfg_t                       cfg_i,
+    input  logic                            tick_us_i,
+    input  logic         [            31:0] time_i,
+    input  logic         [NumRingPorts-1:0] link_i,
+    input  logic                            rx_valid_i,
+    input  port_id_t                        rx_port_i,
+    input  ring_fields_t                    rx_i,
+    input  logic         [            31:0] rx_tstamp_i,
+    output logic                            tx_valid_o,
+    input  logic                            tx_ready_i,
+    output ring_tx_req_t                    tx_o,
+    output port_state_e  [NumRingPorts-1:0] state_o,
+    output logic                            flush_o,
+    output logic         [NumRingPorts-1:0] window_open_o,
+    output ring_status_t                    status_o,
+    output ring_events_t                    events_o,
+    output ring_irq_t                       irq_o
+);
+
+  `include "lrs_assert.svh"
+
+  // verilator lint_off SYNCASYNCNET
+  // The assertions read the reset in their disable iff, which is not a synchronous use.
+
+  typedef logic [NumRingPorts-1:0] ports_t;
+
+  // The engine times everything in ticks and takes times only from the frames.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [31:0] unused_time;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_time = time_i;
+
+  // Each role registers the frames it receives, so only the origin check is shared here.
+  logic rx_own;
+  assign rx_own = (rx_i.origin == cfg_i.station);
+
+  // roles
+  logic manager_enable;
+  logic client_enable;
+
+  assign manager_enable = cfg_i.enable && cfg_i.manager;
+  assign client_enable  = cfg_i.enable && !cfg_i.manager;
+
+  logic                            mgr_tx_valid;
+  ring_tx_req_t                    mgr_tx;
+  port_state_e  [NumRingPorts-1:0] mgr_state;
+  logic                            mgr_flush;
+  ports_t                          mgr_window;
+  ring_status_t                    mgr_status;
+  ring_events_t                    mgr_events;
+  ring_irq_t                       mgr_irq;
+
+  logic                            client_tx_valid;
+  ring_tx_req_t                    client_tx;
+  port_state_e  [NumRingPorts-1:0] client_state;
+  logic                            client_flush;
+  ports_t                          client_window;
+  ring_status_t                    client_status;
+  ring_events_t                    client_events;
+  ring_irq_t                       client_irq;
+
+  lrs_ring_mgr u_mgr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (manager_enable),
+      .cfg_i        (cfg_i),
+      .tick_us_i    (tick_us_i),
+      .link_i       (link_i),
+      .rx_valid_i   (rx_valid_i),
+      .rx_port_i    (rx_port_i[0]),
+      .rx_own_i     (rx_own),
+      .rx_i         (rx_i),
+      .rx_tstamp_i  (rx_tstamp_i),
+      .tx_valid_o   (mgr_tx_valid),
+      .tx_ready_i   (tx_ready_i),
+      .tx_o         (mgr_tx),
+      .state_o      (mgr_state),
+      .flush_o      (mgr_flush),
+      .window_open_o(mgr_window),
+      .status_o     (mgr_status),
+      .events_o     (mgr_events),
+      .irq_o        (mgr_irq)
+  );
+
+  lrs_ring_client u_client (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (client_enable),
+      .cfg_i        (cfg_i),
+      .tick_us_i    (tick_us_i),
+      .link_i       (link_i),
+      .rx_valid_i   (rx_valid_i),
+      .rx_port_i    (rx_port_i[0]),
+      .rx_own_i     (rx_own),
+      .rx_i         (rx_i),
+      .tx_valid_o   (client_tx_valid),
+      .tx_ready_i   (tx_ready_i),
+      .tx_o         (client_tx),
+      .state_o      (client_state),
+      .flush_o      (client_flush),
+      .window_open_o(client_window),
+      .status_o     (client_status),
+      .events_o     (client_events),
+      .irq_o        (client_irq)
+  );
+
+  // The idle role holds its reset state, so its pulses and requests are all low.
+  assign tx_valid_o = cfg_i.manager ? mgr_tx_valid : client_tx_valid;
+  assign tx_o = cfg_i.manager ? mgr_tx : client_tx;
+  assign state_o = cfg_i.manager ? mgr_state : client_state;
+  assign flush_o = mgr_flush || client_flush;
+  assign window_open_o = mgr_window | client_window;
+  assign status_o = cfg_i.manager ? mgr_status : client_status;
+  assign events_o = mgr_events | client_events;
+  assign irq_o = mgr_irq | client_irq;
+
+  // checks
+  // Each role checks its own request handshake. A role that stops, because the engine is
+  // disabled or the role bit changes, may drop its request.
+  logic outputs_quiet;
+  logic roles_apart;
+
+  assign outputs_quiet = !tx_valid_o && !flush_o && window_open_o == '0 && events_o == '0
+      && irq_o == '0;
+  assign roles_apart = !(mgr_tx_valid && client_tx_valid) && !(mgr_flush && client_flush)
+      && (mgr_events & client_events) == '0;
+
+  `LRS_ASSERT(RxRingPort, rx_valid_i |-> rx_port_i < port_id_t'(NumRingPorts), clk_i, rst_ni)
+  `LRS_ASSERT(QuietWhileDisabled, !cfg_i.enable && !$past(cfg_i.enable) |-> outputs_quiet, clk_i,
+              rst_ni)
+  `LRS_ASSERT(IdleRoleQuiet, roles_apart, clk_i, rst_ni)
+  `LRS_ASSERT(StatusZeroWhileDisabled, !cfg_i.enable |-> status_o.state == RING_DISABLED, clk_i,
+              rst_ni)
+  `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_valid_i,
+                                  tx_ready_i}, clk_i, rst_ni)
+
+endmodule

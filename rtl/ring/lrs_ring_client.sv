@@ -1,0 +1,443 @@
+// Ring client
+//
+// A client follows the latest test and topology-change sequences of the manager, flushes on
+// every topology change and link report, and opens the drop window of the port a change is
+// relayed through. A ring port that comes up is held Blocking and reported with link-up frames
+// until a topology change newer than the sequences noted at its return releases it. A ring port
+// that fails is reported with link-down frames on the other port until a newer open change
+// arrives or R reports have gone. A test frame with the restart flag resets the sequences seen
+// and noted to its own, so a manager that starts again from sequence 0 is followed.
+module lrs_ring_client
+  import lrs_pkg::*;
+  import lrs_ring_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            enable_i,
+    // A client needs only the repeat settings.
+    // verilator lint_off UNUSEDSIGNAL
+    input  ring_cfg_t                       cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                            tick_us_i,
+    input  logic         [NumRingPorts-1:0] link_i,
+    input  logic                            rx_valid_i,
+    input  logic                            rx_port_i,
+    input  logic                            rx_own_i,
+    // A client acts on types, flags and sequences only.
+    // verilator lint_off UNUSEDSIGNAL
+    input  ring_fields_t                    rx_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                            tx_valid_o,
+    input  logic                            tx_ready_i,
+    output ring_tx_req_t                    tx_o,
+    output port_state_e  [NumRingPorts-1:0] state_o,
+    output logic                            flush_o,
+    output logic         [NumRingPorts-1:0] window_open_o,
+    output ring_status_t                    status_o,
+    output ring_events_t                    events_o,
+    output ring_irq_t                       irq_o
+);
+
+  `include "lrs_assert.svh"
+
+  // verilator lint_off SYNCASYNCNET
+  // The assertions read the reset in their disable iff, which is not a synchronous use.
+
+  localparam int unsigned RepeatW = 4;
+
+  typedef logic [NumRingPorts-1:0] ports_t;
+  typedef logic [RepeatW-1:0] repeat_t;
+  typedef logic [1:0] pend_t;
+
+  typedef struct packed {
+    ports_t                         link;
+    ports_t                         held;
+    ring_seq_t [NumRingPorts-1:0]   noted_test;
+    ring_seq_t [NumRingPorts-1:0]   noted_topo;
+    ring_seq_t                      last_test;
+    ring_seq_t                      last_topo;
+    logic                           open_seen;
+    repeat_t [NumRingPorts-1:0]     down_left;
+    pend_t [NumRingPorts-1:0]       down_pend;
+    ring_seq_t [NumRingPorts-1:0]   down_test;
+    ring_seq_t [NumRingPorts-1:0]   down_topo;
+    pend_t [NumRingPorts-1:0]       up_pend;
+    logic                           tx_valid;
+    ring_tx_req_t                   tx;
+    port_state_e [NumRingPorts-1:0] port_state;
+    logic                           flush;
+    ports_t                         window;
+    ring_events_t                   events;
+    ring_irq_t                      irq;
+  } client_t;
+
+  // Links start as up, so a ring port that is down at the enable counts as failing then.
+  localparam client_t ClientReset = '{
+      link: '1,
+      noted_test: '0,
+      noted_topo: '0,
+      down_left: '0,
+      down_test: '0,
+      down_topo: '0,
+      tx: '0,
+      port_state: {PORT_FORWARDING, PORT_FORWARDING},
+      events: '0,
+      irq: '0,
+      default: '0
+  };
+
+  client_t client_q, client_d;
+
+  // Reports that fall due while the generator is busy wait in a small count, so none is lost.
+  function automatic pend_t pend_add(pend_t count);
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
+
+  // report timers
+  ports_t down_start;
+  ports_t down_clear;
+  ports_t down_running;
+  ports_t down_expire;
+  ports_t up_start;
+  ports_t up_clear;
+  ports_t up_running;
+  ports_t up_expire;
+
+  for (genvar p = 0; p < NumRingPorts; p++) begin : gen_timer
+    lrs_ring_timer #(
+        .Width(16)
+    ) u_down_timer (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .clear_i  (down_clear[p]),
+        .start_i  (down_start[p]),
+        .tick_i   (tick_us_i),
+        .length_i (cfg_i.spacing_us),
+        .running_o(down_running[p]),
+        .expire_o (down_expire[p])
+    );
+
+    lrs_ring_timer #(
+        .Width(16)
+    ) u_up_timer (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .clear_i  (up_clear[p]),
+        .start_i  (up_start[p]),
+        .tick_i   (tick_us_i),
+        .length_i (cfg_i.spacing_us),
+        .running_o(up_running[p]),
+        .expire_o (up_expire[p])
+    );
+  end
+
+  // received frames
+  logic             in_valid_q;
+  logic             in_port_q;
+  logic             in_own_q;
+  ring_type_e       in_kind_q;
+  logic       [7:0] in_flags_q;
+  ring_seq_t        in_seq_q;
+  ring_seq_t        in_topo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_port_q  <= 1'b0;
+      in_own_q   <= 1'b0;
+      in_kind_q  <= RING_TEST;
+      in_flags_q <= '0;
+      in_seq_q   <= '0;
+      in_topo_q  <= '0;
+    end else begin
+      in_valid_q <= rx_valid_i && enable_i;
+      if (rx_valid_i) begin
+        in_port_q  <= rx_port_i;
+        in_own_q   <= rx_own_i;
+        in_kind_q  <= rx_i.kind;
+        in_flags_q <= rx_i.flags;
+        in_seq_q   <= rx_i.seq;
+        in_topo_q  <= rx_i.topo_seq;
+      end
+    end
+  end
+
+  // frames from other stations
+  logic      rx_test;
+  logic      rx_topo;
+  logic      rx_down;
+  logic      rx_up;
+  logic      rx_other;
+  logic      test_restart;
+  logic      test_newer;
+  logic      test_change;
+  logic      change;
+  logic      change_open;
+  ring_seq_t change_seq;
+  logic      change_newest;
+  ports_t    release_port;
+  ports_t    stop_down;
+
+  assign rx_test = in_valid_q && !in_own_q && (in_kind_q == RING_TEST);
+  assign rx_topo = in_valid_q && !in_own_q && (in_kind_q == RING_TOPO);
+  assign rx_down = in_valid_q && !in_own_q && (in_kind_q == RING_LINK_DOWN);
+  assign rx_up = in_valid_q && !in_own_q && (in_kind_q == RING_LINK_UP);
+  assign rx_other = !in_port_q;
+
+  // A test frame that carries a newer topology-change sequence acts as that change.
+  assign test_restart = rx_test && in_flags_q[FlagRestart];
+  assign test_newer = rx_test && seq_newer(in_seq_q, client_q.last_test);
+  assign test_change = rx_test && seq_newer(in_topo_q, client_q.last_topo);
+  assign change = rx_topo || test_change;
+  assign change_open = in_flags_q[FlagOpen];
+  assign change_seq = rx_topo ? in_seq_q : in_topo_q;
+  assign change_newest = change && !seq_newer(client_q.last_topo, change_seq);
+
+  always_comb begin
+    for (int p = 0; p < NumRingPorts; p++) begin
+      release_port[p] = change && client_q.held[p] &&
+          ((!change_open && seq_newer(change_seq, client_q.noted_topo[p])) ||
+           (rx_topo && in_flags_q[FlagRelease] && seq_newer(in_topo_q, client_q.noted_test[p])));
+      stop_down[p] = change && change_open
+          && (client_q.down_left[p] != '0 || client_q.down_pend[p] != '0) &&
+          seq_newer(change_seq, client_q.down_topo[p]);
+    end
+  end
+
+  // own links
+  ports_t down_edge;
+  ports_t up_edge;
+
+  assign down_edge = client_q.link & ~link_i;
+  assign up_edge   = ~client_q.link & link_i;
+
+  always_comb begin
+    ring_tx_req_t request;
+    logic         loaded;
+
+    client_d = client_q;
+    client_d.link = link_i;
+    client_d.flush = 1'b0;
+    client_d.window = '0;
+    client_d.events = '0;
+    client_d.irq = '0;
+    down_start = '0;
+    down_clear = '0;
+    up_start = '0;
+    up_clear = '0;
+
+    // sequences seen
+    if (test_newer) begin
+      client_d.last_test = in_seq_q;
+    end
+    if (change_newest) begin
+      client_d.last_topo = change_seq;
+      client_d.open_seen = change_open;
+    end
+
+    // topology changes and link reports from others
+    if (change) begin
+      client_d.flush = 1'b1;
+      client_d.window[rx_other] = 1'b1;
+    end
+    client_d.events[RCNT_TOPO_RECEIVED] = rx_topo;
+    if (rx_down) begin
+      client_d.flush = 1'b1;
+      client_d.events[RCNT_DOWN_RECEIVED] = 1'b1;
+    end
+    client_d.events[RCNT_UP_RECEIVED] = rx_up;
+
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (release_port[p]) begin
+        client_d.held[p] = 1'b0;
+        client_d.up_pend[p] = '0;
+        client_d.irq.state_change = 1'b1;
+        up_clear[p] = 1'b1;
+      end
+      if (stop_down[p]) begin
+        client_d.down_left[p] = '0;
+        client_d.down_pend[p] = '0;
+        down_clear[p] = 1'b1;
+      end
+    end
+
+    // A restarted manager's sequences are taken even when older, after any release they give.
+    if (test_restart) begin
+      client_d.last_test = in_seq_q;
+      client_d.last_topo = in_topo_q;
+      client_d.open_seen = in_flags_q[FlagOpen];
+      for (int p = 0; p < NumRingPorts; p++) begin
+        if (client_d.held[p]) begin
+          client_d.noted_test[p] = in_seq_q;
+          client_d.noted_topo[p] = in_topo_q;
+        end
+      end
+    end
+
+    // own ring ports
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (down_edge[p]) begin
+        client_d.flush = 1'b1;
+        client_d.held[p] = 1'b0;
+        client_d.up_pend[p] = '0;
+        up_clear[p] = 1'b1;
+        client_d.down_left[p] = '0;
+        client_d.down_pend[p] = pend_t'(link_i[1-p]);
+        client_d.down_test[p] = client_d.last_test;
+        client_d.down_topo[p] = client_d.last_topo;
+        down_clear[p] = 1'b1;
+        if (link_i[1-p] && cfg_i.repeats > repeat_t'(1)) begin
+          client_d.down_left[p] = cfg_i.repeats - 1'b1;
+          down_start[p] = 1'b1;
+        end
+
+        // The other port's reports would leave through this one. Their repeats go on and are
+        // dropped while this port is down.
+        client_d.down_pend[1-p] = '0;
+        if (client_d.held[1-p]) begin
+          client_d.up_pend[1-p] = pend_add(client_d.up_pend[1-p]);
+        end
+      end
+    end
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (up_edge[p]) begin
+        client_d.held[p] = 1'b1;
+        client_d.noted_test[p] = client_d.last_test;
+        client_d.noted_topo[p] = client_d.last_topo;
+        client_d.up_pend[p] = pend_add(client_d.up_pend[p]);
+        client_d.irq.state_change = 1'b1;
+        up_start[p] = 1'b1;
+      end
+    end
+
+    // Repeats keep their cadence from one due time to the next, whether or not the generator
+    // has taken the report before. A report that falls due while the one before still waits is
+    // merged with it.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (down_expire[p] && client_d.down_left[p] != '0 && !down_clear[p] && !down_start[p]) begin
+        client_d.down_pend[p] = pend_add(client_d.down_pend[p]);
+        client_d.down_left[p] = client_d.down_left[p] - 1'b1;
+        down_start[p] = (client_d.down_left[p] != '0);
+      end
+      if (up_expire[p] && client_d.held[p] && !up_clear[p] && !up_start[p]) begin
+        client_d.up_pend[p] = pend_add(client_d.up_pend[p]);
+        up_start[p] = 1'b1;
+      end
+    end
+    down_clear = down_clear & ~down_start;
+    up_clear   = up_clear & ~up_start;
+
+    // frame sent
+    if (client_q.tx_valid && tx_ready_i) begin
+      client_d.tx_valid = 1'b0;
+      client_d.events[RCNT_UP_SENT] = (client_q.tx.kind == RING_LINK_UP);
+      client_d.events[RCNT_DOWN_SENT] = (client_q.tx.kind == RING_LINK_DOWN);
+    end
+
+    // Next request, link-down reports ahead of link-up reports. The mask is the frame's port set,
+    // and the generator leaves out the ports that are down.
+    loaded  = 1'b0;
+    request = '0;
+    if (!client_q.tx_valid) begin
+      for (int p = 0; p < NumRingPorts; p++) begin
+        if (!loaded && client_d.down_pend[p] != '0 && link_i[1-p]) begin
+          loaded = 1'b1;
+          request.kind = RING_LINK_DOWN;
+          request.seq = client_d.down_test[p];
+          request.topo_seq = client_d.down_topo[p];
+          request.port = 8'(p);
+          request.mask = ports_t'(1 << (1 - p));
+          request.urgent = 1'b1;
+          client_d.down_pend[p] = client_d.down_pend[p] - 1'b1;
+        end
+      end
+      for (int p = 0; p < NumRingPorts; p++) begin
+        if (!loaded && client_d.up_pend[p] != '0 && link_i != '0) begin
+          loaded = 1'b1;
+          request.kind = RING_LINK_UP;
+          request.seq = client_d.noted_test[p];
+          request.topo_seq = client_d.noted_topo[p];
+          request.port = 8'(p);
+          request.mask = '1;
+          client_d.up_pend[p] = client_d.up_pend[p] - 1'b1;
+        end
+      end
+      if (loaded) begin
+        client_d.tx_valid = 1'b1;
+        client_d.tx = request;
+      end
+    end
+
+    // A report that falls due with none of its ports up is not sent later.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (!link_i[1-p]) begin
+        client_d.down_pend[p] = '0;
+      end
+      if (link_i == '0) begin
+        client_d.up_pend[p] = '0;
+      end
+    end
+
+    // A port that is down shows Blocking, which it keeps in the cycle its link comes back.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      client_d.port_state[p] = (client_d.held[p] || !link_i[p]) ? PORT_BLOCKING : PORT_FORWARDING;
+    end
+
+    if (!enable_i) begin
+      client_d   = ClientReset;
+      down_clear = '1;
+      up_clear   = '1;
+      down_start = '0;
+      up_start   = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      client_q <= ClientReset;
+    end else begin
+      client_q <= client_d;
+    end
+  end
+
+  // outputs
+  assign tx_valid_o = client_q.tx_valid;
+  assign tx_o = client_q.tx;
+  assign state_o = client_q.port_state;
+  assign flush_o = client_q.flush;
+  assign window_open_o = client_q.window;
+  assign events_o = client_q.events;
+  assign irq_o = client_q.irq;
+
+  always_comb begin
+    status_o = '0;
+    status_o.state = !enable_i ? RING_DISABLED : client_q.open_seen ? RING_OPEN : RING_CLOSED;
+    status_o.held = client_q.held;
+    status_o.test_seq = client_q.last_test;
+    status_o.topo_seq = client_q.last_topo;
+    status_o.rtt_min = '1;
+  end
+
+  // checks
+  `LRS_ASSERT(TxStable,
+              tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || (tx_valid_o && $stable(tx_o)),
+              clk_i, rst_ni)
+  `LRS_ASSERT(TxKind, tx_valid_o |-> tx_o.kind inside {RING_LINK_DOWN, RING_LINK_UP}, clk_i, rst_ni)
+  `LRS_ASSERT(TxMask, tx_valid_o |-> tx_o.mask != '0, clk_i, rst_ni)
+  for (genvar p = 0; p < NumRingPorts; p++) begin : gen_check
+    `LRS_ASSERT(HeldBlocks, client_q.held[p] |-> state_o[p] == PORT_BLOCKING, clk_i, rst_ni)
+    `LRS_ASSERT(HeldOnlyWhenUp, enable_i && client_q.held[p] |-> client_q.link[p], clk_i, rst_ni)
+    `LRS_ASSERT(DownRepeatTimed,
+                enable_i && client_q.down_left[p] != '0 |-> down_running[p] || down_expire[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(UpRepeatTimed, enable_i && client_q.held[p] |-> up_running[p] || up_expire[p],
+                clk_i, rst_ni)
+  end
+  `LRS_ASSERT(ChangeFlushesAndOpens,
+              enable_i && change |=> flush_o && window_open_o == ports_t'(1 << $past(rx_other)),
+              clk_i, rst_ni)
+  `LRS_ASSERT(WindowWithFlush, window_open_o != '0 |-> flush_o, clk_i, rst_ni)
+  `LRS_ASSERT_KNOWN(OutputsKnown, {tx_valid_o, flush_o, window_open_o, events_o, irq_o, state_o},
+                    clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,729 @@
+// Ring manager
+//
+// The manager sends a test frame on both ring ports every round and counts the frames that do
+// not come back, per direction and shared. From those counts, link-down reports and its own
+// links it moves the ring between closed, open and one-way loss, sets its secondary port, and
+// announces each change with repeated topology-change frames, each of them with a flush and both
+// drop windows. Received frames pass a register stage first, and every output is a register.
+// Test frames carry the restart flag from the enable until a round comes back both ways.
+module lrs_ring_mgr
+  import lrs_pkg::*;
+  import lrs_ring_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            enable_i,
+    // The role, the enable and the window margin are used outside the manager.
+    // verilator lint_off UNUSEDSIGNAL
+    input  ring_cfg_t                       cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                            tick_us_i,
+    input  logic         [NumRingPorts-1:0] link_i,
+    input  logic                            rx_valid_i,
+    input  logic                            rx_port_i,
+    input  logic                            rx_own_i,
+    input  ring_fields_t                    rx_i,
+    input  logic         [            31:0] rx_tstamp_i,
+    output logic                            tx_valid_o,
+    input  logic                            tx_ready_i,
+    output ring_tx_req_t                    tx_o,
+    output port_state_e  [NumRingPorts-1:0] state_o,
+    output logic                            flush_o,
+    output logic         [NumRingPorts-1:0] window_open_o,
+    output ring_status_t                    status_o,
+    output ring_events_t                    events_o,
+    output ring_irq_t                       irq_o
+);
+
+  `include "lrs_assert.svh"
+
+  // verilator lint_off SYNCASYNCNET
+  // The assertions read the reset in their disable iff, which is not a synchronous use.
+
+  localparam int unsigned OtherW = IntervalW + 4;
+  localparam int unsigned RepeatW = 4;
+  localparam int unsigned AgeW = $clog2(StaleAgeRounds) + 1;
+
+  typedef logic [NumRingPorts-1:0] ports_t;
+  typedef logic [MissW-1:0] miss_t;
+  typedef logic [RepeatW-1:0] repeat_t;
+  typedef logic [1:0] pend_t;
+  typedef logic [AgeW-1:0] age_t;
+
+  localparam age_t AgeMax = age_t'(StaleAgeRounds);
+
+  typedef struct packed {
+    ring_state_e                    ring;
+    logic                           closing;
+    ring_seq_t                      closing_round;
+    logic                           other;
+    ring_seq_t                      test_seq;
+    ring_seq_t                      topo_seq;
+    ring_seq_t                      close_round;
+    age_t                           close_age;
+    logic                           restart;
+    logic                           round_open;
+    logic                           round_urgent;
+    logic                           probe;
+    logic                           fresh;
+    ports_t                         sent;
+    ports_t                         returned;
+    logic                           prev_lost;
+    logic                           urgent_want;
+    logic                           probe_want;
+    ports_t                         mark;
+    ports_t                         armed;
+    miss_t                          miss_shared;
+    miss_t [NumDirections-1:0]      miss_dir;
+    logic                           loss_told;
+    logic                           test_due;
+    pend_t                          topo_pend;
+    logic                           topo_open;
+    logic                           topo_release;
+    ring_seq_t                      topo_field;
+    repeat_t                        topo_left;
+    logic                           tx_valid;
+    ring_tx_req_t                   tx;
+    logic                           tx_current;
+    ports_t                         link;
+    port_state_e [NumRingPorts-1:0] port_state;
+    logic                           flush;
+    ports_t                         window;
+    ring_events_t                   events;
+    ring_irq_t                      irq;
+    logic                           end_count;
+    ports_t                         end_lost;
+    logic                           end_urgent;
+    logic                           end_lost_owed;
+  } mgr_t;
+
+  // Links start as up, so a ring port that is down at the enable counts as failing then.
+  localparam mgr_t MgrReset = '{
+      ring: RING_CLOSED,
+      restart: 1'b1,
+      miss_dir: '0,
+      tx: '0,
+      link: '1,
+      port_state: {PORT_BLOCKING, PORT_FORWARDING},
+      events: '0,
+      irq: '0,
+      default: '0
+  };
+
+  mgr_t mgr_q, mgr_d;
+
+  logic primary;
+  logic secondary;
+  assign primary   = cfg_i.swap;
+  assign secondary = !cfg_i.swap;
+
+  // Copies that fall due while the generator is busy wait in a small count, so none is lost.
+  function automatic pend_t pend_add(pend_t count);
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
+
+  function automatic miss_t miss_add(miss_t count, logic [1:0] step);
+    logic [MissW:0] sum;
+    sum = {1'b0, count} + (MissW + 1)'(step);
+    return sum[MissW] ? '1 : sum[MissW-1:0];
+  endfunction
+
+  // Rounds run one cycle behind the tick. A frame that reaches the manager in the cycle of the
+  // tick is then still in its receive stage when the round ends, and counts as returned.
+  logic round_tick_q;
+  logic round_start;
+  logic round_wait_end;
+  logic spacing_ok;
+  logic start_urgent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_tick_q <= 1'b0;
+    end else begin
+      round_tick_q <= tick_us_i && enable_i;
+    end
+  end
+
+  lrs_ring_round u_round (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (enable_i),
+      .tick_i      (round_tick_q),
+      .interval_i  (cfg_i.interval_us),
+      .urgent_i    (start_urgent),
+      .start_o     (round_start),
+      .urgent_end_o(round_wait_end),
+      .spacing_ok_o(spacing_ok)
+  );
+
+  // other-manager hold, N x P microseconds
+  logic [OtherW-1:0] other_len_q;
+  logic              other_start;
+  logic              other_expire;
+  logic              other_running;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_len_q <= '0;
+    end else begin
+      other_len_q <= OtherW'(cfg_i.threshold) * OtherW'(cfg_i.interval_us);
+    end
+  end
+
+  lrs_ring_timer #(
+      .Width(OtherW)
+  ) u_other_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (!enable_i),
+      .start_i  (other_start),
+      .tick_i   (tick_us_i),
+      .length_i (other_len_q),
+      .running_o(other_running),
+      .expire_o (other_expire)
+  );
+
+  // topology-change repeats
+  logic repeat_start;
+  logic repeat_expire;
+  logic repeat_running;
+
+  lrs_ring_timer #(
+      .Width(16)
+  ) u_repeat_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (!enable_i),
+      .start_i  (repeat_start),
+      .tick_i   (tick_us_i),
+      .length_i (cfg_i.spacing_us),
+      .running_o(repeat_running),
+      .expire_o (repeat_expire)
+  );
+
+  // received frames
+  logic              in_valid;
+  ring_type_e        in_kind;
+  logic              in_port;
+  logic              in_own;
+  mac_addr_t         in_origin;
+  logic       [ 7:0] in_about;
+  logic       [31:0] in_carried;
+  logic       [31:0] in_tstamp;
+  logic              in_current;
+  logic              in_older;
+  logic              close_now;
+  logic              probe_close;
+
+  lrs_ring_mgr_rx u_rx (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .enable_i            (enable_i),
+      .rx_valid_i          (rx_valid_i),
+      .rx_port_i           (rx_port_i),
+      .rx_own_i            (rx_own_i),
+      .rx_i                (rx_i),
+      .rx_tstamp_i         (rx_tstamp_i),
+      .test_seq_i          (mgr_q.test_seq),
+      .close_round_i       (mgr_q.close_round),
+      .closing_round_i     (mgr_q.closing_round),
+      .round_start_i       (round_start),
+      .close_from_closing_i(close_now),
+      .close_from_test_i   (probe_close),
+      .valid_o             (in_valid),
+      .kind_o              (in_kind),
+      .port_o              (in_port),
+      .own_o               (in_own),
+      .origin_o            (in_origin),
+      .about_o             (in_about),
+      .carried_o           (in_carried),
+      .tstamp_o            (in_tstamp),
+      .current_o           (in_current),
+      .older_o             (in_older)
+  );
+
+  // round trips
+  logic returned_valid;
+
+  lrs_ring_rtt u_rtt (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (enable_i),
+      .valid_i    (returned_valid),
+      .dir_i      (!in_port),
+      .rx_tstamp_i(in_tstamp),
+      .tx_tstamp_i(in_carried),
+      .last_o     (status_o.rtt_last),
+      .min_o      (status_o.rtt_min),
+      .max_o      (status_o.rtt_max)
+  );
+
+  logic   rx_test;
+  logic   rx_topo;
+  logic   rx_down;
+  logic   rx_up;
+  logic   rx_dir;
+  logic   test_return;
+  logic   test_late;
+  logic   test_foreign;
+  logic   report_stale;
+  logic   report_live;
+  ports_t return_dir;
+  logic   both_back;
+
+  assign rx_test = in_valid && (in_kind == RING_TEST);
+  assign rx_topo = in_valid && (in_kind == RING_TOPO);
+  assign rx_down = in_valid && (in_kind == RING_LINK_DOWN);
+  assign rx_up = in_valid && (in_kind == RING_LINK_UP);
+
+  // Direction d is sent on port d and comes back on the other port.
+  assign rx_dir = !in_port;
+  assign test_return = rx_test && in_own && in_current
+      && mgr_q.round_open && mgr_q.sent[rx_dir] && !mgr_q.returned[rx_dir];
+  assign test_late = rx_test && in_own && !test_return;
+  assign test_foreign = rx_test && !in_own;
+  assign return_dir = test_return ? ports_t'(1 << rx_dir) : '0;
+  assign both_back = test_return && mgr_q.returned[!rx_dir];
+  assign returned_valid = test_return;
+
+  // Past the age limit the close round may compare either way, so no report is stale.
+  assign report_stale = rx_down && in_older && (mgr_q.close_age != AgeMax);
+  assign report_live = rx_down && !report_stale;
+
+  // own links
+  ports_t down_edge;
+  ports_t up_edge;
+
+  assign down_edge = mgr_q.link & ~link_i;
+  assign up_edge   = ~mgr_q.link & link_i;
+
+  // end of the round under way
+  logic   round_end;
+  ports_t returned_now;
+  ports_t lost;
+  logic   none_back;
+
+  assign round_end = mgr_q.round_open && (round_start || (round_wait_end && mgr_q.round_urgent));
+  assign returned_now = mgr_q.returned | return_dir;
+  assign lost = round_end ? (mgr_q.sent & ~returned_now) : '0;
+  assign none_back = (returned_now == '0);
+
+  // The losses of a round are counted in the cycle after its end, when no frame of the new round
+  // can have returned yet, so the count update never meets a return.
+  miss_t                      shared_next;
+  miss_t  [NumDirections-1:0] dir_next;
+  logic                       shared_hit;
+  ports_t                     dir_hit;
+
+  always_comb begin
+    shared_next = miss_add(mgr_q.miss_shared, 2'(mgr_q.end_lost[0]) + 2'(mgr_q.end_lost[1]));
+    for (int d = 0; d < NumDirections; d++) begin
+      dir_next[d] = miss_add(mgr_q.miss_dir[d], 2'(mgr_q.end_lost[d]));
+      dir_hit[d] = mgr_q.end_count && mgr_q.end_urgent && mgr_q.end_lost[d]
+          && (dir_next[d] >= cfg_i.threshold);
+    end
+  end
+
+  assign shared_hit = mgr_q.end_count && mgr_q.end_urgent && (mgr_q.end_lost != '0)
+      && (shared_next >= cfg_i.threshold);
+
+  // one-way loss indications
+  logic ind_track;
+  logic ind_open;
+
+  assign ind_track = enable_i && (mgr_q.ring == RING_ONE_WAY);
+
+  lrs_ring_mgr_ind u_ind (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .track_i (ind_track),
+      .report_i(report_live),
+      .origin_i(in_origin),
+      .about_i (in_about),
+      .down_i  (down_edge),
+      .open_o  (ind_open)
+  );
+
+  // decisions
+  logic      open_now;
+  logic      one_way_now;
+  logic      closing_now;
+  logic      release_now;
+  logic      one_way_end;
+  logic      announce;
+  logic      announce_open;
+  logic      announce_release;
+  ring_seq_t announce_seq;
+
+  always_comb begin
+    open_now = 1'b0;
+    one_way_now = 1'b0;
+    closing_now = 1'b0;
+    close_now = 1'b0;
+    probe_close = 1'b0;
+    release_now = 1'b0;
+    one_way_end = 1'b0;
+    unique case (mgr_q.ring)
+      // A live link-down report in the cycle of the closing return, or of the close step,
+      // keeps the ring open.
+      RING_OPEN: begin
+        if (mgr_q.closing) begin
+          close_now = (link_i == '1) && !report_live;
+        end else if (both_back && mgr_q.fresh && (link_i == '1) && !report_live) begin
+          closing_now = 1'b1;
+        end
+        release_now = round_end && mgr_q.probe && none_back;
+      end
+      RING_ONE_WAY: begin
+        if (!mgr_q.other && (ind_open || shared_hit)) begin
+          open_now = 1'b1;
+        end else if (both_back) begin
+          one_way_end = 1'b1;
+        end
+      end
+      default: begin
+        if (!mgr_q.other && (shared_hit || report_live || (down_edge != '0))) begin
+          open_now = 1'b1;
+        end else if ((dir_hit != '0) && (shared_next < cfg_i.threshold)) begin
+          one_way_now = 1'b1;
+        end else if (both_back && mgr_q.probe) begin
+          probe_close = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  assign announce = open_now || close_now || probe_close || release_now;
+  assign announce_open = open_now || release_now;
+  assign announce_release = release_now;
+  assign announce_seq = mgr_q.topo_seq + 1'b1;
+
+  // next state
+  always_comb begin
+    ring_tx_req_t request;
+
+    mgr_d = mgr_q;
+    mgr_d.link = link_i;
+    mgr_d.flush = 1'b0;
+    mgr_d.window = '0;
+    mgr_d.events = '0;
+    mgr_d.irq = '0;
+    mgr_d.end_count = 1'b0;
+    start_urgent = 1'b0;
+    other_start = 1'b0;
+    repeat_start = 1'b0;
+
+    // frames received
+    if (both_back) begin
+      mgr_d.restart = 1'b0;
+    end
+    if (test_return) begin
+      mgr_d.returned[rx_dir] = 1'b1;
+      mgr_d.miss_shared = '0;
+      mgr_d.miss_dir[rx_dir] = '0;
+      mgr_d.events[RCNT_TEST_RETURNED] = 1'b1;
+    end
+    mgr_d.events[RCNT_TEST_LATE] = test_late;
+    if (test_foreign) begin
+      mgr_d.events[RCNT_OTHER_MANAGER] = 1'b1;
+      mgr_d.irq.other_manager = !mgr_q.other;
+      mgr_d.other = 1'b1;
+      other_start = 1'b1;
+    end else if (other_expire) begin
+      mgr_d.other = 1'b0;
+    end
+    if (rx_topo) begin
+      mgr_d.events[RCNT_TOPO_RECEIVED] = 1'b1;
+      mgr_d.flush = 1'b1;
+    end
+    mgr_d.events[RCNT_DOWN_RECEIVED] = rx_down;
+    mgr_d.events[RCNT_STALE_REPORT]  = report_stale;
+    if (rx_up) begin
+      mgr_d.events[RCNT_UP_RECEIVED] = 1'b1;
+      mgr_d.probe_want = 1'b1;
+    end
+
+    // own ring ports
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (down_edge[p]) begin
+        mgr_d.mark[p]  = 1'b0;
+        mgr_d.armed[p] = 1'b0;
+      end
+      if (up_edge[p]) begin
+        mgr_d.mark[p] = 1'b1;
+        mgr_d.armed[p] = 1'b0;
+        mgr_d.urgent_want = 1'b1;
+      end
+    end
+
+    // miss counts and the test-loss cause, raised once until every count is below N again
+    if (mgr_q.end_count) begin
+      mgr_d.miss_shared = shared_next;
+      mgr_d.miss_dir = dir_next;
+      if ((shared_next >= cfg_i.threshold || dir_next[0] >= cfg_i.threshold
+           || dir_next[1] >= cfg_i.threshold) && !mgr_q.loss_told) begin
+        mgr_d.loss_told = 1'b1;
+        mgr_d.irq.test_loss = 1'b1;
+      end
+    end
+    if (mgr_d.miss_shared < cfg_i.threshold && mgr_d.miss_dir[0] < cfg_i.threshold
+        && mgr_d.miss_dir[1] < cfg_i.threshold) begin
+      mgr_d.loss_told = 1'b0;
+    end
+
+    // ring state
+    if (open_now) begin
+      mgr_d.ring = RING_OPEN;
+      mgr_d.fresh = 1'b0;
+      mgr_d.irq.state_change = 1'b1;
+      mgr_d.events[RCNT_OPENED] = 1'b1;
+    end else if (one_way_now) begin
+      mgr_d.ring = RING_ONE_WAY;
+      mgr_d.irq.test_loss = 1'b1;
+      mgr_d.events[RCNT_ONE_WAY] = 1'b1;
+    end else if (one_way_end) begin
+      mgr_d.ring = RING_CLOSED;
+    end
+    if (closing_now) begin
+      mgr_d.closing = 1'b1;
+      mgr_d.closing_round = mgr_q.test_seq;
+    end else if (mgr_q.closing) begin
+      mgr_d.closing = 1'b0;
+    end
+    if (close_now) begin
+      mgr_d.ring = RING_CLOSED;
+      mgr_d.close_round = mgr_q.closing_round;
+      mgr_d.close_age = '0;
+      mgr_d.irq.state_change = 1'b1;
+      mgr_d.events[RCNT_CLOSED] = 1'b1;
+    end else if (probe_close) begin
+      mgr_d.close_round = mgr_q.test_seq;
+      mgr_d.close_age   = '0;
+    end
+
+    // frame sent
+    if (mgr_q.tx_valid && tx_ready_i) begin
+      mgr_d.tx_valid = 1'b0;
+      if (mgr_q.tx.kind == RING_TEST) begin
+        mgr_d.events[RCNT_TEST_SENT] = 1'b1;
+        if (mgr_q.tx_current && !round_end) begin
+          mgr_d.sent = mgr_q.tx.mask & link_i;
+        end
+      end else begin
+        mgr_d.events[RCNT_TOPO_SENT] = 1'b1;
+      end
+    end
+
+    // Next request, topology changes ahead of test frames, taken from the registered due counts.
+    // The mask is the frame's port set, and the generator leaves out the ports that are down.
+    request = '0;
+    request.mask = '1;
+    request.notify = 1'b1;
+    if (!mgr_q.tx_valid && link_i != '0) begin
+      if (mgr_q.topo_pend != '0) begin
+        request.kind = RING_TOPO;
+        request.flags[FlagOpen] = mgr_q.topo_open;
+        request.flags[FlagRelease] = mgr_q.topo_release;
+        request.seq = mgr_q.topo_seq;
+        request.topo_seq = mgr_q.topo_field;
+        request.urgent = mgr_q.topo_open;
+        mgr_d.tx_valid = 1'b1;
+        mgr_d.tx = request;
+        mgr_d.topo_pend = mgr_q.topo_pend - 1'b1;
+      end else if (mgr_q.test_due && !round_start && !round_end && !mgr_q.end_count) begin
+        request.kind = RING_TEST;
+        request.flags[FlagOpen] = (mgr_q.ring != RING_CLOSED);
+        request.flags[FlagUrgent] = mgr_q.round_urgent;
+        request.flags[FlagRestart] = mgr_q.restart;
+        request.seq = mgr_q.test_seq;
+        request.topo_seq = mgr_q.topo_seq;
+        request.urgent = mgr_q.round_urgent;
+        mgr_d.tx_valid = 1'b1;
+        mgr_d.tx = request;
+        mgr_d.tx_current = 1'b1;
+        mgr_d.test_due = 1'b0;
+      end
+    end
+
+    // Topology change, due at once and then every S us, each copy with a flush and both windows
+    // when it falls due. The copies keep their cadence while the generator is busy, and a newer
+    // change replaces the copies of the one before that have not gone yet.
+    if (announce) begin
+      mgr_d.topo_seq = announce_seq;
+      mgr_d.flush = 1'b1;
+      mgr_d.window = '1;
+      mgr_d.topo_pend = pend_t'(1);
+      mgr_d.topo_open = announce_open;
+      mgr_d.topo_release = announce_release;
+      mgr_d.topo_field = announce_release ? mgr_q.test_seq : announce_seq;
+      mgr_d.topo_left = (cfg_i.repeats > repeat_t'(1)) ? cfg_i.repeats - 1'b1 : '0;
+      repeat_start = (cfg_i.repeats > repeat_t'(1));
+    end else if (repeat_expire && mgr_q.topo_left != '0) begin
+      mgr_d.flush = 1'b1;
+      mgr_d.window = '1;
+      mgr_d.topo_pend = pend_add(mgr_d.topo_pend);
+      mgr_d.topo_left = mgr_q.topo_left - 1'b1;
+      repeat_start = (mgr_q.topo_left > repeat_t'(1));
+    end
+
+    // rounds
+    if (round_end) begin
+      mgr_d.round_open = 1'b0;
+      mgr_d.prev_lost  = (lost != '0);
+      mgr_d.test_due   = 1'b0;
+      mgr_d.tx_current = 1'b0;
+      mgr_d.end_count  = 1'b1;
+      mgr_d.end_lost   = lost;
+      mgr_d.end_urgent = mgr_q.round_urgent;
+      if (mgr_q.round_urgent && none_back) begin
+        mgr_d.mark  = mgr_d.mark & ~mgr_q.armed;
+        mgr_d.armed = '0;
+      end
+    end
+    if (round_start) begin
+      start_urgent   = (mgr_d.prev_lost || mgr_d.urgent_want || mgr_d.probe_want) && spacing_ok;
+      mgr_d.test_seq = mgr_q.test_seq + 1'b1;
+      if (mgr_d.close_age != AgeMax) begin
+        mgr_d.close_age = mgr_d.close_age + 1'b1;
+      end
+      mgr_d.round_open = 1'b1;
+      mgr_d.round_urgent = start_urgent;
+      mgr_d.probe = start_urgent && mgr_d.probe_want;
+      mgr_d.fresh = (mgr_d.ring == RING_OPEN);
+      mgr_d.sent = '0;
+      mgr_d.returned = '0;
+      mgr_d.prev_lost = 1'b0;
+      mgr_d.test_due = 1'b1;
+      mgr_d.tx_current = 1'b0;
+      mgr_d.armed = start_urgent ? mgr_d.mark : '0;
+      if (start_urgent) begin
+        mgr_d.urgent_want = 1'b0;
+        mgr_d.probe_want  = 1'b0;
+      end
+    end
+
+    // A frame that falls due with both ring ports down is not sent later.
+    if (link_i == '0) begin
+      mgr_d.topo_pend = '0;
+      mgr_d.test_due  = 1'b0;
+    end
+
+    // Both windows are kept open while a topology change waits for the generator, which reports
+    // the frame itself as busy from the moment it takes it. A waiting test frame opens nothing,
+    // because a window pulse would also open a window that has closed.
+    if (mgr_d.topo_pend != '0 || (mgr_d.tx_valid && mgr_d.tx.kind == RING_TOPO)) begin
+      mgr_d.window = '1;
+    end
+
+    // A returned primary waits for the secondary to block. A returned secondary waits until the
+    // ring state would block it anyway.
+    if (mgr_q.port_state[secondary] == PORT_BLOCKING && mgr_q.link[secondary]
+        && link_i[secondary]) begin
+      mgr_d.mark[primary] = 1'b0;
+    end
+    if (mgr_d.ring != RING_OPEN || mgr_d.closing || mgr_d.other) begin
+      mgr_d.mark[secondary] = 1'b0;
+    end
+
+    // port states
+    mgr_d.port_state[primary] = mgr_d.mark[primary] ? PORT_BLOCKING : PORT_FORWARDING;
+    if (mgr_d.mark[secondary] || mgr_d.closing || mgr_d.other || mgr_d.ring != RING_OPEN) begin
+      mgr_d.port_state[secondary] = PORT_BLOCKING;
+    end else begin
+      mgr_d.port_state[secondary] = PORT_FORWARDING;
+    end
+
+    // A port that is down shows Blocking, which it keeps in the cycle its link comes back.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (!link_i[p]) begin
+        mgr_d.port_state[p] = PORT_BLOCKING;
+      end
+    end
+
+    // Two lost frames in one round give two counts in consecutive cycles.
+    mgr_d.events[RCNT_TEST_LOST] = (mgr_q.end_lost_owed || (mgr_q.end_count
+                                                            && mgr_q.end_lost != '0));
+    mgr_d.end_lost_owed = mgr_q.end_count && (mgr_q.end_lost == '1);
+
+    if (!enable_i) begin
+      mgr_d = MgrReset;
+      mgr_d.port_state[primary] = PORT_FORWARDING;
+      mgr_d.port_state[secondary] = PORT_BLOCKING;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mgr_q <= MgrReset;
+    end else begin
+      mgr_q <= mgr_d;
+    end
+  end
+
+  // outputs
+  assign tx_valid_o = mgr_q.tx_valid;
+  assign tx_o = mgr_q.tx;
+  assign state_o = mgr_q.port_state;
+  assign flush_o = mgr_q.flush;
+  assign window_open_o = mgr_q.window;
+  assign events_o = mgr_q.events;
+  assign irq_o = mgr_q.irq;
+
+  assign status_o.state = enable_i ? mgr_q.ring : RING_DISABLED;
+  assign status_o.other_manager = mgr_q.other;
+  assign status_o.one_way = (mgr_q.ring == RING_ONE_WAY);
+  assign status_o.held = mgr_q.mark;
+  assign status_o.test_seq = mgr_q.test_seq;
+  assign status_o.topo_seq = mgr_q.topo_seq;
+  assign status_o.miss_shared = mgr_q.miss_shared;
+  assign status_o.miss_dir = mgr_q.miss_dir;
+
+  // checks
+  logic both_forward;
+  logic blocks_expected;
+  logic topo_waits;
+  logic topo_stays;
+  logic repeat_due;
+  logic test_loaded;
+
+  assign both_forward = (state_o == {PORT_FORWARDING, PORT_FORWARDING});
+  assign blocks_expected = enable_i && (mgr_q.ring != RING_OPEN || mgr_q.other);
+  assign topo_waits = mgr_q.topo_pend != '0 || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO);
+  assign topo_stays = enable_i && link_i != '0 && (mgr_q.topo_pend != '0
+      || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO && !tx_ready_i));
+  assign repeat_due = enable_i && repeat_expire && mgr_q.topo_left != '0;
+  assign test_loaded = tx_valid_o && tx_o.kind == RING_TEST;
+
+  `LRS_ASSERT(TxStable,
+              tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || (tx_valid_o && $stable(tx_o)),
+              clk_i, rst_ni)
+  `LRS_ASSERT(TxKind, tx_valid_o |-> tx_o.kind inside {RING_TEST, RING_TOPO}, clk_i, rst_ni)
+  `LRS_ASSERT(TxMask, tx_valid_o |-> tx_o.mask != '0, clk_i, rst_ni)
+  `LRS_ASSERT(ClosedBlocksOne, enable_i && mgr_q.ring != RING_OPEN |-> !both_forward, clk_i, rst_ni)
+  `LRS_ASSERT(SecondaryBlocks, blocks_expected |-> state_o[secondary] == PORT_BLOCKING, clk_i,
+              rst_ni)
+  `LRS_ASSERT(WindowWithFlushOrWait, window_open_o != '0 |-> flush_o || $past(topo_waits), clk_i,
+              rst_ni)
+  `LRS_ASSERT(WindowWhileTopoWaits, topo_stays |=> !enable_i || window_open_o == '1, clk_i, rst_ni)
+  `LRS_ASSERT(RestartUntilBothBack, test_loaded && !$past(tx_valid_o)
+                                    |-> tx_o.flags[FlagRestart] == mgr_q.restart, clk_i, rst_ni)
+  `LRS_ASSERT(AnnounceFlushes, enable_i && announce |=> flush_o && window_open_o == '1, clk_i,
+              rst_ni)
+  `LRS_ASSERT(RepeatFlushes, repeat_due |=> flush_o && window_open_o == '1, clk_i, rst_ni)
+  `LRS_ASSERT(RepeatWaits, repeat_due && link_i != '0 |=> topo_waits, clk_i, rst_ni)
+  `LRS_ASSERT(CloseAfterBlock, enable_i && close_now |-> state_o[secondary] == PORT_BLOCKING,
+              clk_i, rst_ni)
+  `LRS_ASSERT(OneAnnounce, $onehot0({open_now, close_now, probe_close, release_now}), clk_i, rst_ni)
+  `LRS_ASSERT(ReportKeepsOpen,
+              report_live && mgr_q.ring == RING_OPEN |-> !closing_now && !close_now, clk_i, rst_ni)
+  `LRS_ASSERT(AgeBounded, mgr_q.close_age <= AgeMax, clk_i, rst_ni)
+  `LRS_ASSERT(LostOwedOnce, mgr_q.end_lost_owed |-> !mgr_q.end_count, clk_i, rst_ni)
+  `LRS_ASSERT(CountApartFromReturn, !(mgr_q.end_count && test_return), clk_i, rst_ni)
+  `LRS_ASSERT(RepeatTimed, enable_i && mgr_q.topo_left != '0 |-> repeat_running || repeat_expire,
+              clk_i, rst_ni)
+  `LRS_ASSERT(OtherWhileTimed, enable_i && mgr_q.other && !other_expire |-> other_running, clk_i,
+              rst_ni)
+  `LRS_ASSERT_KNOWN(OutputsKnown, {tx_valid_o, flush_o, window_open_o, events_o, irq_o, state_o},
+                    clk_i, rst_ni)
+
+endmodule
