@@ -191,7 +191,7 @@ module lrs_ring_client
   assign change = rx_topo || test_change;
   assign change_open = in_flags_q[FlagOpen];
   assign change_seq = rx_topo ? in_seq_q : in_topo_q;
-  assign change_newest = change && !seq_newer(client_q.last_topo, change_seq);
+  assign change_newest = change && seq_newer(change_seq, client_q.last_topo);
 
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
@@ -265,7 +265,6 @@ module lrs_ring_client
     if (test_restart) begin
       client_d.last_test = in_seq_q;
       client_d.last_topo = in_topo_q;
-      client_d.open_seen = in_flags_q[FlagOpen];
       for (int p = 0; p < NumRingPorts; p++) begin
         if (client_d.held[p]) begin
           client_d.noted_test[p] = in_seq_q;

@@ -40,7 +40,6 @@ module lrs_ring_mgr
   // verilator lint_off SYNCASYNCNET
   // The assertions read the reset in their disable iff, which is not a synchronous use.
 
-  localparam int unsigned OtherW = IntervalW + 4;
   localparam int unsigned RepeatW = 4;
   localparam int unsigned AgeW = $clog2(StaleAgeRounds) + 1;
 
@@ -56,7 +55,6 @@ module lrs_ring_mgr
     ring_state_e                    ring;
     logic                           closing;
     ring_seq_t                      closing_round;
-    logic                           other;
     ring_seq_t                      test_seq;
     ring_seq_t                      topo_seq;
     ring_seq_t                      close_round;
@@ -154,33 +152,6 @@ module lrs_ring_mgr
       .start_o     (round_start),
       .urgent_end_o(round_wait_end),
       .spacing_ok_o(spacing_ok)
-  );
-
-  // other-manager hold, N x P microseconds
-  logic [OtherW-1:0] other_len_q;
-  logic              other_start;
-  logic              other_expire;
-  logic              other_running;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      other_len_q <= '0;
-    end else begin
-      other_len_q <= OtherW'(cfg_i.threshold) * OtherW'(cfg_i.interval_us);
-    end
-  end
-
-  lrs_ring_timer #(
-      .Width(OtherW)
-  ) u_other_timer (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (!enable_i),
-      .start_i  (other_start),
-      .tick_i   (tick_us_i),
-      .length_i (other_len_q),
-      .running_o(other_running),
-      .expire_o (other_expire)
   );
 
   // topology-change repeats
@@ -290,6 +261,22 @@ module lrs_ring_mgr
   assign report_stale = rx_down && in_older && (mgr_q.close_age != AgeMax);
   assign report_live = rx_down && !report_stale;
 
+  // other-manager hold
+  logic other;
+  logic other_next;
+
+  lrs_ring_mgr_other u_other (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (enable_i),
+      .tick_i      (tick_us_i),
+      .threshold_i (cfg_i.threshold),
+      .interval_i  (cfg_i.interval_us),
+      .seen_i      (test_foreign),
+      .other_o     (other),
+      .other_next_o(other_next)
+  );
+
   // own links
   ports_t down_edge;
   ports_t up_edge;
@@ -375,14 +362,14 @@ module lrs_ring_mgr
         release_now = round_end && mgr_q.probe && none_back;
       end
       RING_ONE_WAY: begin
-        if (!mgr_q.other && (ind_open || shared_hit)) begin
+        if (!other && (ind_open || shared_hit)) begin
           open_now = 1'b1;
         end else if (both_back) begin
           one_way_end = 1'b1;
         end
       end
       default: begin
-        if (!mgr_q.other && (shared_hit || report_live || (down_edge != '0))) begin
+        if (!other && (shared_hit || report_live || (down_edge != '0))) begin
           open_now = 1'b1;
         end else if ((dir_hit != '0) && (shared_next < cfg_i.threshold)) begin
           one_way_now = 1'b1;
@@ -401,6 +388,7 @@ module lrs_ring_mgr
   // next state
   always_comb begin
     ring_tx_req_t request;
+    logic         secondary_blocks;
 
     mgr_d = mgr_q;
     mgr_d.link = link_i;
@@ -410,7 +398,6 @@ module lrs_ring_mgr
     mgr_d.irq = '0;
     mgr_d.end_count = 1'b0;
     start_urgent = 1'b0;
-    other_start = 1'b0;
     repeat_start = 1'b0;
 
     // frames received
@@ -426,11 +413,7 @@ module lrs_ring_mgr
     mgr_d.events[RCNT_TEST_LATE] = test_late;
     if (test_foreign) begin
       mgr_d.events[RCNT_OTHER_MANAGER] = 1'b1;
-      mgr_d.irq.other_manager = !mgr_q.other;
-      mgr_d.other = 1'b1;
-      other_start = 1'b1;
-    end else if (other_expire) begin
-      mgr_d.other = 1'b0;
+      mgr_d.irq.other_manager = !other;
     end
     if (rx_topo) begin
       mgr_d.events[RCNT_TOPO_RECEIVED] = 1'b1;
@@ -615,23 +598,20 @@ module lrs_ring_mgr
       mgr_d.window = '1;
     end
 
-    // A returned primary waits for the secondary to block. A returned secondary waits until the
-    // ring state would block it anyway.
-    if (mgr_q.port_state[secondary] == PORT_BLOCKING && mgr_q.link[secondary]
-        && link_i[secondary]) begin
-      mgr_d.mark[primary] = 1'b0;
-    end
-    if (mgr_d.ring != RING_OPEN || mgr_d.closing || mgr_d.other) begin
+    // A returned secondary waits until the ring state would block it anyway. A returned primary
+    // waits for the secondary to block, and is freed in the cycle the secondary shows Blocking.
+    if (mgr_d.ring != RING_OPEN || mgr_d.closing || other_next) begin
       mgr_d.mark[secondary] = 1'b0;
+    end
+    secondary_blocks = mgr_d.mark[secondary] || mgr_d.closing || other_next
+        || mgr_d.ring != RING_OPEN;
+    if (secondary_blocks && link_i[secondary]) begin
+      mgr_d.mark[primary] = 1'b0;
     end
 
     // port states
-    mgr_d.port_state[primary] = mgr_d.mark[primary] ? PORT_BLOCKING : PORT_FORWARDING;
-    if (mgr_d.mark[secondary] || mgr_d.closing || mgr_d.other || mgr_d.ring != RING_OPEN) begin
-      mgr_d.port_state[secondary] = PORT_BLOCKING;
-    end else begin
-      mgr_d.port_state[secondary] = PORT_FORWARDING;
-    end
+    mgr_d.port_state[primary]   = mgr_d.mark[primary] ? PORT_BLOCKING : PORT_FORWARDING;
+    mgr_d.port_state[secondary] = secondary_blocks ? PORT_BLOCKING : PORT_FORWARDING;
 
     // A port that is down shows Blocking, which it keeps in the cycle its link comes back.
     for (int p = 0; p < NumRingPorts; p++) begin
@@ -670,7 +650,7 @@ module lrs_ring_mgr
   assign irq_o = mgr_q.irq;
 
   assign status_o.state = enable_i ? mgr_q.ring : RING_DISABLED;
-  assign status_o.other_manager = mgr_q.other;
+  assign status_o.other_manager = other;
   assign status_o.one_way = (mgr_q.ring == RING_ONE_WAY);
   assign status_o.held = mgr_q.mark;
   assign status_o.test_seq = mgr_q.test_seq;
@@ -687,7 +667,7 @@ module lrs_ring_mgr
   logic test_loaded;
 
   assign both_forward = (state_o == {PORT_FORWARDING, PORT_FORWARDING});
-  assign blocks_expected = enable_i && (mgr_q.ring != RING_OPEN || mgr_q.other);
+  assign blocks_expected = enable_i && (mgr_q.ring != RING_OPEN || other);
   assign topo_waits = mgr_q.topo_pend != '0 || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO);
   assign topo_stays = enable_i && link_i != '0 && (mgr_q.topo_pend != '0
       || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO && !tx_ready_i));
@@ -705,8 +685,8 @@ module lrs_ring_mgr
   `LRS_ASSERT(WindowWithFlushOrWait, window_open_o != '0 |-> flush_o || $past(topo_waits), clk_i,
               rst_ni)
   `LRS_ASSERT(WindowWhileTopoWaits, topo_stays |=> !enable_i || window_open_o == '1, clk_i, rst_ni)
-  `LRS_ASSERT(RestartUntilBothBack, test_loaded && !$past(tx_valid_o)
-                                    |-> tx_o.flags[FlagRestart] == mgr_q.restart, clk_i, rst_ni)
+  `LRS_ASSERT(RestartFlagLoaded, test_loaded && !$past(tx_valid_o)
+                                 |-> tx_o.flags[FlagRestart] == mgr_q.restart, clk_i, rst_ni)
   `LRS_ASSERT(AnnounceFlushes, enable_i && announce |=> flush_o && window_open_o == '1, clk_i,
               rst_ni)
   `LRS_ASSERT(RepeatFlushes, repeat_due |=> flush_o && window_open_o == '1, clk_i, rst_ni)
@@ -721,8 +701,6 @@ module lrs_ring_mgr
   `LRS_ASSERT(CountApartFromReturn, !(mgr_q.end_count && test_return), clk_i, rst_ni)
   `LRS_ASSERT(RepeatTimed, enable_i && mgr_q.topo_left != '0 |-> repeat_running || repeat_expire,
               clk_i, rst_ni)
-  `LRS_ASSERT(OtherWhileTimed, enable_i && mgr_q.other && !other_expire |-> other_running, clk_i,
-              rst_ni)
   `LRS_ASSERT_KNOWN(OutputsKnown, {tx_valid_o, flush_o, window_open_o, events_o, irq_o, state_o},
                     clk_i, rst_ni)
 

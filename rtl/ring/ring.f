@@ -8,6 +8,7 @@ rtl/ring/lrs_ring_round.sv
 rtl/ring/lrs_ring_rtt.sv
 rtl/ring/lrs_ring_mgr_rx.sv
 rtl/ring/lrs_ring_mgr_ind.sv
+rtl/ring/lrs_ring_mgr_other.sv
 rtl/ring/lrs_ring_mgr.sv
 rtl/ring/lrs_ring_client.sv
 rtl/ring/lrs_ring.sv
