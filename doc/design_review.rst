@@ -173,3 +173,58 @@ Once the data path ran at the top level, its RTL was read against the specificat
      - low
      - The specification now gives the design's figures, which follow from the reset synchronizer.
      - ``rmii_reset_each``
+
+Review of the ring engine plan
+------------------------------
+
+The ring engine's part of the specification was reviewed before its RTL settled, by a reviewer who had only the requirements and the plan. Each finding came with a worked case and changed the specification as the fix column says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A topology change marked closed waits at the head of a ring-control queue behind a 1522-byte frame, and the urgent test frames of the next rounds queue behind it without cutting anything. Both are lost, and an intact ring opens into a loop. A link-down report behind such a frame misses the 200 µs heal.
+     - high
+     - Urgent frames go ahead of other ring-control frames and cut the data frame as soon as they are queued. An urgent frame replaces a waiting frame that is not urgent.
+     - ``tb_egress`` (urgent ahead of a waiting frame, replacement), ``ring_false_open``, ``ring_link_down_heal``
+   * - E2
+     - An urgent round ends at P/2. Four hops of a cut, a gap and a 64-byte store-and-forward take about 47 µs, so at P = 100 µs the margin is under 3 µs, and at P = 50 µs every urgent round is lost and an intact ring opens.
+     - high
+     - An urgent round ends at max(P/2, 60 µs), the next round waits for its end, and the specification says how to choose P for a longer ring.
+     - ``tb_ring_engine``, ``ring_false_open``, ``ring_reserve``
+   * - E3
+     - Whether the engine's own test frame replaces a waiting one or waits for room was open. Waiting lets an urgent round be lost behind an old test frame.
+     - high
+     - The engine's test frame replaces a waiting test frame in each queue and waits only for a test frame being sent.
+     - ``tb_egress``, ``ring_urgent_replace``
+   * - E4
+     - A broadcast already on the wire when the ring closes ends at a client after the released port forwards, and is flooded there a second time. A frame that starts while a returning manager port is Blocking is accepted when the port forwards before it ends.
+     - high
+     - A data frame is dropped when its reception overlaps a drop window, and as blocked when its port was not Forwarding at any moment of its reception.
+     - ``tb_cls`` (window overlap, blocked during a frame), ``ring_duplicates``
+   * - E5
+     - A ring that stays closed for 3.3 to 6.5 s at P = 100 µs compares a new link-down report against a closing round 32,768 rounds old and ignores it as stale. A ring open that long cannot close.
+     - high
+     - No report is stale once 16,384 rounds have started since the closing, and a round's being after the opening is a flag, not a sequence comparison.
+     - ``tb_ring_engine``
+   * - E6
+     - A manager disabled and enabled again restarts its sequences at zero, clients keep newer ones, and held ports are never released.
+     - high
+     - Test frames carry a restart flag until a round returns in both directions, and a client that sees it takes the manager's sequences.
+     - ``tb_ring_engine``
+   * - E7
+     - Frames being sent still hold their cells, so two queues of two, two receptions, two frames being sent and one generated frame need 9 of the 8 reserved cells.
+     - medium
+     - A frame being sent keeps its place in the ring-control queue, so each queue holds at most two frames in all.
+     - ``tb_egress``, ``ring_reserve``
+   * - E8
+     - Several outcomes were open: the first closed topology change at once or after S, a cut frame under 64 bytes, repeats of one report in one-way loss, a return and a report in one cycle, and the margin of the 130 µs spacing.
+     - low
+     - Each is stated in the specification, and the urgent spacing is 140 µs.
+     - ``tb_ring_engine``, ``ring_one_way``

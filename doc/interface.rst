@@ -417,7 +417,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegCtrl``
      - RW
      - 0x0000_0001
-     - [0] CPU receives broadcast, [1] CPU promiscuous, [2] ring manager role
+     - [0] CPU receives broadcast, [1] CPU promiscuous, [2] ring manager role, which keeps its value on a write while the ring engine is enabled
    * - 0x00C
      - ``RegStationLo``
      - RW
@@ -798,6 +798,10 @@ Finer points
 * ``RegRingStatus`` bits 4 and 5 show a manager's returned ports, and a client's held ports. A client's ring state reads open or closed from the flag of the newest topology change it has seen, closed after the enable.
 * In one-way loss, a link-up report's urgent round that returns in both directions ends one-way loss and sends no topology change. A close is given up if a manager port goes down in the cycle between blocking the secondary and the close step.
 * A held client port whose link fails stops being held, without an interrupt. A client sends link-down reports only if its other ring port is up when the port fails.
+* The restart flag stays set while only one direction can be sent. A test frame with the restart flag does not change a client's open or closed state.
+* The count of rounds since the ring last closed includes every round, open or closed, and starts again whenever a round closes the ring or a link-up round returns on a closed ring.
+* Another manager's test frames stop the manager from opening, but not from entering one-way loss.
+* The repeats of a link-down report go on while the other ring port is down, and the copies that fall due then are dropped.
 
 Rules settled by review and by the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
