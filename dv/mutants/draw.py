@@ -28,6 +28,9 @@ TESTS = [
     ("rtl/cls/lrs_cpu_tx.sv", "run-top-tb_single_cpu_tx_errors_s1"),
     ("rtl/cls/", "test-unit-cls-1"),
     ("rtl/regs/", "run-top-tb_single_regs_s1"),
+    ("rtl/ring/lrs_ring_tx.sv", "run-top-tb_ring_smoke_s1"),
+    ("rtl/ring/lrs_ring_window.sv", "run-top-tb_ring_smoke_s1"),
+    ("rtl/ring/", "test-unit-ring-1"),
     ("rtl/common/lrs_afifo.sv", "test-unit-afifo-1"),
     ("rtl/", "run-top-tb_single_random_single_s1"),
 ]
@@ -94,7 +97,7 @@ def main():
     control, data = candidates(root)
     drawn = [("control", c) for c in shuf(control, args.count // 2, args.seed)]
     drawn += [("data", d) for d in shuf(data, args.count - args.count // 2, args.seed)]
-    next_id = len(rows)
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows[1:]] + [0]) + 1
     for kind, place in drawn:
         rel, number = place.split(":")
         if (rel, number) in taken:

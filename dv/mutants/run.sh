@@ -7,7 +7,6 @@ table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
 survivors=0
-drawn_at=$(git log --format=%H --diff-filter=A -- "$table" | tail -n 1)
 declare -A resolved
 while IFS=$'\t' read -r id outcome reason; do
   [[ "$id" == \#* || -z "$id" ]] && continue
@@ -23,7 +22,8 @@ while IFS=$'\t' read -r id file line kind old new target; do
   mkdir -p "$copy"
   cp -r rtl dv tools model Makefile "$copy"/
   # Edits above the drawn line move it, so the line is found again as the same occurrence of the
-  # drawn text that it was in the file when the table was committed.
+  # drawn text that it was in the file when its row was committed.
+  drawn_at=$(git log --format=%H -S "$id"$'\t'"$file"$'\t'"$line"$'\t' --reverse -- "$table" | head -n 1)
   git show "$drawn_at:$file" > "$copy/drawn.sv" 2>/dev/null || : > "$copy/drawn.sv"
   if ! python3 - "$copy/$file" "$line" "$old" "$new" "$copy/drawn.sv" <<'PY'
 import sys
