@@ -646,7 +646,7 @@ Ring engine
 
 The ring engine runs the ring protocol on ports 0 and 1. ``RegCtrl`` bit 2 makes the switch the ring manager, and a clear bit makes it a client. ``RegRingCtrl`` bit 0 enables the engine. The manager has a primary and a secondary ring port, port 0 and port 1 unless ``RegRingCtrl`` bit 1 swaps them. In the text below P is ``RegRingInterval``, N is ``RegRingThreshold``, R is the repeat count and S the repeat spacing of ``RegRingRepeat``, and W is ``RegRingWindow``. All engine timers count the 1 µs tick of the time base, so a timer of T µs ends between T - 1 and T µs after it starts.
 
-While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) starts it from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0. Disabling it stops it at once. A frame that the engine has begun to write into the buffer is still sent, and nothing else that was pending is.
+While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) blocks ports 0 and 1 for one cycle and starts the engine from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0. Disabling it stops it at once. A frame that the engine has begun to write into the buffer is still sent, and nothing else that was pending is.
 
 Port states
 ~~~~~~~~~~~
@@ -798,7 +798,7 @@ Finer points
 * ``RegRingStatus`` bits 4 and 5 show a manager's returned ports, and a client's held ports. A client's ring state reads open or closed from the flag of the newest topology change it has seen, closed after the enable.
 * In one-way loss, a link-up report's urgent round that returns in both directions ends one-way loss and sends no topology change. A close is given up if a manager port goes down in the cycle between blocking the secondary and the close step.
 * A held client port whose link fails stops being held, without an interrupt. A client sends link-down reports only if its other ring port is up when the port fails.
-* The restart flag stays set while only one direction can be sent. A test frame with the restart flag does not change a client's open or closed state.
+* The restart flag stays set while only one direction can be sent. Taking the sequences of a test frame with the restart flag does not by itself change a client's open or closed state, which changes only when the frame acts as a newer topology change.
 * The count of rounds since the ring last closed includes every round, open or closed, and starts again whenever a round closes the ring or a link-up round returns on a closed ring.
 * Another manager's test frames stop the manager from opening, but not from entering one-way loss.
 * The repeats of a link-down report go on while the other ring port is down, and the copies that fall due then are dropped.

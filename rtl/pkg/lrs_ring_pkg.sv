@@ -129,7 +129,7 @@ package lrs_ring_pkg;
     logic state_change;
   } ring_irq_t;
 
-  // data frames whose receive SFD falls in [start, stop] are dropped, stop open while active
+  // a data frame whose reception overlaps the window is dropped, stop not yet known while active
   typedef struct packed {
     logic        valid;   // start holds a window
     logic        active;  // still open, stop not yet known

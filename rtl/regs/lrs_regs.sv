@@ -182,15 +182,26 @@ module lrs_regs
   logic [RxPageW-1:0] rx_current_page_q;
 
   // effective port state
-  // With the ring engine enabled, its port states replace the written ones on the ring ports.
+  // With the ring engine enabled, its port states replace the written ones on the ring ports. The
+  // engine's states lag an enable that also swaps its ports by one cycle, so both ring ports block
+  // in the first cycle of an enable.
   logic [NumPorts-1:0][1:0] sw_state;
+  logic ring_follow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_follow_q <= 1'b0;
+    end else begin
+      ring_follow_q <= ring_cfg_o.enable;
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       sw_state[p] = port_state_q[2*p+:2];
       state_o[p]  = (sw_state[p] == 2'd3) ? PORT_DISABLED : port_state_e'(sw_state[p]);
       if (p < NumRingPorts && ring_cfg_o.enable) begin
-        state_o[p] = ring_state_i[p];
+        state_o[p] = ring_follow_q ? ring_state_i[p] : PORT_BLOCKING;
       end
       if (p < NumMacPorts && (!link_up_i[p] || rmii_down_i[p])) begin
         state_o[p] = PORT_DISABLED;
@@ -740,11 +751,13 @@ module lrs_regs
               rst_ni)
   `LRS_ASSERT(
       RingPort0State,
-      ring_cfg_o.enable && link_up_i[0] && !rmii_down_i[0] |-> state_o[0] == ring_state_i[0],
+      ring_cfg_o.enable && ring_follow_q && link_up_i[0] && !rmii_down_i[0]
+      |-> state_o[0] == ring_state_i[0],
       clk_i, rst_ni)
   `LRS_ASSERT(
       RingPort1State,
-      ring_cfg_o.enable && link_up_i[1] && !rmii_down_i[1] |-> state_o[1] == ring_state_i[1],
+      ring_cfg_o.enable && ring_follow_q && link_up_i[1] && !rmii_down_i[1]
+      |-> state_o[1] == ring_state_i[1],
       clk_i, rst_ni)
 
 endmodule

@@ -667,7 +667,19 @@ module lrs_ring_mgr
   logic test_loaded;
 
   assign both_forward = (state_o == {PORT_FORWARDING, PORT_FORWARDING});
-  assign blocks_expected = enable_i && (mgr_q.ring != RING_OPEN || other);
+  // The port states follow a swap one cycle after the enable, and the register file blocks both
+  // ring ports in that cycle.
+  logic enabled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+    end else begin
+      enabled_q <= enable_i;
+    end
+  end
+
+  assign blocks_expected = enable_i && enabled_q && (mgr_q.ring != RING_OPEN || other);
   assign topo_waits = mgr_q.topo_pend != '0 || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO);
   assign topo_stays = enable_i && link_i != '0 && (mgr_q.topo_pend != '0
       || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO && !tx_ready_i));
