@@ -1,0 +1,885 @@
+// Transaction-level model of one ring engine, manager or client
+
+// what the engine is expected to do, stamped with the cycle of the call that caused it
+typedef enum int {
+  RING_PULSE_FLUSH,
+  RING_PULSE_WINDOW,
+  RING_PULSE_IRQ,
+  RING_PULSE_COUNT
+} ring_pulse_e;
+
+localparam int RingIrqState = 0;
+localparam int RingIrqLoss = 1;
+localparam int RingIrqOther = 2;
+
+typedef struct {
+  ring_pulse_e kind;
+  int          index;     // port, interrupt cause or counter
+  longint      due;
+  int          slack;     // extra lateness allowed, see repeats
+  bit          required;  // an optional pulse may be missing
+} ring_model_pulse_t;
+
+// A request matches when every field agrees and its mask holds every port of need_mask and none
+// outside may_mask. Ports that are down may be left out, because the generator skips them.
+typedef struct {
+  ring_tx_req_t req;
+  logic [1:0]   need_mask;
+  logic [1:0]   may_mask;
+  longint       due;
+  int           slack;
+  bit           required;
+  int           rank;       // sending order when several are due, lowest first
+} ring_model_frame_t;
+
+// frames of this kind and port byte (any port when -1) not yet sent that the engine may drop
+typedef struct {
+  ring_type_e kind;
+  int         port;
+} ring_model_cancel_t;
+
+typedef struct {
+  ring_state_e state;
+  bit          other_manager;
+  bit          one_way;
+  logic [1:0]  held;
+  ring_seq_t   test_seq;
+  ring_seq_t   topo_seq;
+  int          miss_shared;
+  int          miss_dir[2];
+  logic [31:0] rtt_last[2];
+  logic [31:0] rtt_min[2];
+  logic [31:0] rtt_max[2];
+} ring_model_status_t;
+
+class lrs_ring_engine_model;
+
+  string name;
+  ring_cfg_t cfg;
+  bit enabled;
+  logic [1:0] up;
+  longint now;
+  int ticks;
+
+  // expected outputs, taken by the testbench as they appear
+  ring_model_frame_t frames[$];
+  ring_model_pulse_t pulses[$];
+  ring_model_cancel_t cancels[$];
+  ring_model_pulse_t slack_updates[$];
+
+  // frames requested and not yet taken by the generator, by content
+  bit waiting[longint];
+
+  // A stop that meets a repeat timer within this many ticks may go either way, because the
+  // engine's timers may end one tick away from ours and its pipeline adds a cycle or two. A copy
+  // that has not been sent yet may be dropped by a stop.
+  int race_ticks = 2;
+
+  // Repeats fall due every S us from the previous copy's due time. The pulses of a repeat stay
+  // open (OpenSlack) until the copy is sent, because the engine may flush at either time.
+  localparam int OpenSlack = 1_000_000_000;
+  int slack;
+  bit soft_send;  // the next frame may be left out
+  bit topo_repeat;
+
+  // shared state
+  ring_model_status_t status;
+
+  // manager
+  int primary, secondary;
+  bit round_active, round_urgent, round_linkup, round_lost_any;
+  bit round_sent[2], round_back[2];
+  int round_start, round_end, next_round;
+  ring_seq_t round_seq;
+  int last_urgent;
+  bit urgent_seen;
+  bit urgent_wanted;  // a return or a link-up report asks for the next urgent round
+  bit linkup_wanted;
+  bit returned[2];
+  int returned_at[2];  // tick of the return
+  bit round_after_open;  // the round started while the ring was open
+  bit restart;  // no round has returned both ways since the enable
+  ring_seq_t last_close, closing_seq;
+  int rounds_since_close;
+  longint ends[$];  // ends that reported a failure during one-way loss
+  int other_clear;
+  bit loss_armed;
+  bit topo_pending;
+  int topo_left, topo_next;
+  longint topo_due;
+  bit topo_open;  // a copy whose send sets the slack is waiting
+  ring_tx_req_t topo_req;
+  bit close_step;  // closing finishes in the next cycle
+  bit at_enable;
+
+  // client
+  ring_seq_t noted_test[2], noted_topo[2];
+  int up_next[2];
+  bit down_active[2];
+  bit down_soft[2];  // stopped by a test frame acting as a change, later sends optional
+  int down_left[2], down_next[2];
+  ring_seq_t down_test[2], down_topo[2];
+
+  function new(string name = "ring engine model");
+    this.name = name;
+    cfg = '0;
+    enabled = 0;
+    up = '0;
+    reset_state();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Output helpers
+  // ---------------------------------------------------------------------------------------
+
+  function void pulse(ring_pulse_e kind, int index, bit required = 1, int delay = 0);
+    ring_model_pulse_t p;
+    p.kind = kind;
+    p.index = index;
+    p.due = now + delay;
+    p.slack = slack;
+    p.required = required;
+    pulses.push_back(p);
+  endfunction
+
+  function void count(ring_cnt_e counter, bit required = 1);
+    pulse(RING_PULSE_COUNT, int'(counter), required);
+  endfunction
+
+  function int rank_of(ring_type_e kind);
+    case (kind)
+      RING_LINK_DOWN: return 0;
+      RING_TOPO: return 1;
+      RING_TEST: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // A frame that falls due with none of its ports up is dropped, not sent later.
+  function void send(ring_type_e kind, logic [7:0] flags, ring_seq_t seq, ring_seq_t topo,
+                     logic [7:0] port, logic [1:0] ports, bit urgent);
+    ring_model_frame_t f;
+    f.req = '0;
+    f.req.kind = kind;
+    f.req.flags = flags;
+    f.req.seq = seq;
+    f.req.topo_seq = topo;
+    f.req.port = port;
+    f.req.mask = ports;
+    f.req.urgent = urgent;
+    f.req.notify = (kind == RING_TOPO);
+    f.need_mask = ports & up;
+    f.may_mask = ports;
+    f.due = now;
+    f.slack = slack;
+    // a frame due while an equal one still waits for the generator may be merged with it
+    f.required = !waiting.exists(key_of(f.req)) && !soft_send;
+    f.rank = rank_of(kind);
+    if (f.need_mask != 0) begin
+      if (f.required) waiting[key_of(f.req)] = 1;
+      frames.push_back(f);
+    end
+  endfunction
+
+  function longint key_of(ring_tx_req_t r);
+    return longint'({r.kind, r.flags, r.seq, r.topo_seq, r.port});
+  endfunction
+
+  function logic [7:0] sent_counter(ring_type_e kind);
+    case (kind)
+      RING_TEST: return RCNT_TEST_SENT;
+      RING_TOPO: return RCNT_TOPO_SENT;
+      RING_LINK_DOWN: return RCNT_DOWN_SENT;
+      default: return RCNT_UP_SENT;
+    endcase
+  endfunction
+
+  // Give the open pulses of the waiting repeat their final slack, or let them go.
+  function void close_slack(int final_slack, bit required);
+    ring_model_pulse_t u;
+    u.due = topo_due;
+    u.slack = final_slack;
+    u.required = required;
+    u.kind = RING_PULSE_FLUSH;
+    u.index = 0;
+    slack_updates.push_back(u);
+    u.kind = RING_PULSE_WINDOW;
+    slack_updates.push_back(u);
+    u.index = 1;
+    slack_updates.push_back(u);
+    topo_repeat = 0;
+  endfunction
+
+  function int waited(longint due);
+    return (now > due) ? int'(now - due) : 0;
+  endfunction
+
+  // the generator took a request that the testbench matched to one of ours
+  function void accepted(ring_tx_req_t req, longint at);
+    int p;
+    now = at;
+    count(ring_cnt_e'(sent_counter(req.kind)));
+    begin
+      ring_tx_req_t r;
+      r = '0;
+      r.kind = req.kind;
+      r.flags = req.flags;
+      r.seq = req.seq;
+      r.topo_seq = req.topo_seq;
+      r.port = req.port;
+      if (waiting.exists(key_of(r))) waiting.delete(key_of(r));
+    end
+    if (!enabled) return;
+    p = int'(req.port) & 1;
+    case (req.kind)
+      RING_TEST:
+      if (cfg.manager && round_active && req.seq == round_seq)
+        for (int d = 0; d < 2; d++) round_sent[d] = up[d] && req.mask[d];
+      RING_TOPO: begin
+        if (topo_open && topo_req.flags == req.flags && topo_req.seq == req.seq &&
+            topo_req.topo_seq == req.topo_seq) begin
+          if (topo_repeat) close_slack(waited(topo_due), 1);
+          topo_open = 0;
+        end
+        // an engine may flush again when a copy is sent
+        pulse(RING_PULSE_FLUSH, 0, 0);
+        pulse(RING_PULSE_WINDOW, 0, 0);
+        pulse(RING_PULSE_WINDOW, 1, 0);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Enable, configuration and links
+  // ---------------------------------------------------------------------------------------
+
+  function void reset_state();
+    status.state = RING_DISABLED;
+    status.other_manager = 0;
+    status.one_way = 0;
+    status.held = '0;
+    status.test_seq = '0;
+    status.topo_seq = '0;
+    status.miss_shared = 0;
+    status.miss_dir = '{0, 0};
+    status.rtt_last = '{0, 0};
+    status.rtt_min = '{32'hFFFF_FFFF, 32'hFFFF_FFFF};
+    status.rtt_max = '{0, 0};
+    ticks = 0;
+    waiting.delete();
+    round_active = 0;
+    round_urgent = 0;
+    round_linkup = 0;
+    round_lost_any = 0;
+    round_sent = '{0, 0};
+    round_back = '{0, 0};
+    round_seq = '0;
+    next_round = 1;
+    urgent_seen = 0;
+    last_urgent = 0;
+    urgent_wanted = 0;
+    linkup_wanted = 0;
+    returned = '{0, 0};
+    returned_at = '{0, 0};
+    round_after_open = 0;
+    restart = 1;
+    last_close = '0;
+    closing_seq = '0;
+    rounds_since_close = 0;
+    ends.delete();
+    other_clear = 0;
+    loss_armed = 1;
+    topo_pending = 0;
+    topo_left = 0;
+    topo_next = 0;
+    topo_due = 0;
+    topo_open = 0;
+    topo_repeat = 0;
+    slack = 0;
+    soft_send = 0;
+    topo_req = '0;
+    close_step = 0;
+    at_enable = 0;
+    noted_test = '{'0, '0};
+    noted_topo = '{'0, '0};
+    up_next = '{0, 0};
+    down_active = '{0, 0};
+    down_soft = '{0, 0};
+    down_left = '{0, 0};
+    down_next = '{0, 0};
+    down_test = '{'0, '0};
+    down_topo = '{'0, '0};
+  endfunction
+
+  // Configuration other than the enable must only change while disabled.
+  function void configure(ring_cfg_t new_cfg, longint at);
+    bit was;
+    now = at;
+    was = enabled;
+    cfg = new_cfg;
+    primary = cfg.swap ? 1 : 0;
+    secondary = 1 - primary;
+    if (cfg.enable && !was) begin
+      reset_state();
+      enabled = 1;
+      status.state = RING_CLOSED;
+      // A port counts as up at the enable, so one that is down then fails at once.
+      begin
+        logic [1:0] actual;
+        actual = up;
+        up = 2'b11;
+        at_enable = 1;
+        link(actual, at);
+        at_enable = 0;
+      end
+    end else if (!cfg.enable && was) begin
+      enabled = 0;
+      reset_state();
+    end
+  endfunction
+
+  function void link(logic [1:0] new_up, longint at);
+    logic [1:0] old_up;
+    now = at;
+    old_up = up;
+    up = new_up;
+    if (!enabled) return;
+    for (int p = 0; p < 2; p++) begin
+      if (old_up[p] && !new_up[p]) begin
+        if (cfg.manager) manager_port_down(p);
+        else client_port_down(p);
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (!old_up[p] && new_up[p]) begin
+        if (cfg.manager) manager_port_up(p);
+        else client_port_up(p);
+      end
+    end
+  endfunction
+
+  function void tick(longint at);
+    now = at;
+    if (!enabled) return;
+    ticks++;
+    if (cfg.manager) manager_tick();
+    else client_tick();
+  endfunction
+
+  function void receive(int port, ring_fields_t f, logic [31:0] rx_tstamp, longint at);
+    now = at;
+    if (!enabled) return;
+    if (cfg.manager) manager_receive(port, f, rx_tstamp);
+    else client_receive(port, f);
+  endfunction
+
+  // Called every cycle after the other calls, for steps that finish one cycle later.
+  function void cycle_end(longint at);
+    now = at;
+    if (!enabled) return;
+    if (close_step) begin
+      close_step = 0;
+      finish_close();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Expected port states, Disabled where the port is down and its state is forced outside
+  // ---------------------------------------------------------------------------------------
+
+  function port_state_e port_state(int p);
+    if (!enabled || !up[p]) return PORT_DISABLED;
+    if (cfg.manager) begin
+      if (returned[p]) return PORT_BLOCKING;
+      if (p == primary) return PORT_FORWARDING;
+      if (secondary_blocks()) return PORT_BLOCKING;
+      return PORT_FORWARDING;
+    end
+    return status.held[p] ? PORT_BLOCKING : PORT_FORWARDING;
+  endfunction
+
+  // status as the engine shows it, bits 4 and 5 being a manager's returned ports
+  function ring_model_status_t view();
+    ring_model_status_t v;
+    v = status;
+    if (cfg.manager && enabled) v.held = {returned[1], returned[0]};
+    return v;
+  endfunction
+
+  function bit secondary_blocks();
+    return status.state != RING_OPEN || status.other_manager || close_step;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Manager
+  // ---------------------------------------------------------------------------------------
+
+  function bit spacing_allows();
+    return !urgent_seen || (ticks - last_urgent >= UrgentSpacingUs);
+  endfunction
+
+  function void manager_tick();
+    if (round_active && round_urgent && ticks == round_end) end_round();
+    if (ticks == next_round) begin
+      if (round_active) end_round();
+      start_round();
+    end
+    if (topo_pending && ticks == topo_next) begin
+      send_topo_copy();
+    end
+    // Two ends that reported during one-way loss open the ring once no other manager is seen.
+    if (status.other_manager && ticks >= other_clear) begin
+      status.other_manager = 0;
+      if (status.state == RING_ONE_WAY && ends.size() >= 2) open_ring();
+      update_returned();
+    end
+  endfunction
+
+  // An urgent round lasts U = max(P/2, 60) us, and the next round starts P us after it or at
+  // its end, whichever is later. A direction counts as sent when the generator takes the frame.
+  function void start_round();
+    bit loss_urgent;
+    int wait_us;
+    loss_urgent = round_lost_any;
+    round_seq = round_seq + 1'b1;
+    status.test_seq = round_seq;
+    round_urgent = 0;
+    round_linkup = 0;
+    if ((loss_urgent || urgent_wanted || linkup_wanted) && spacing_allows()) begin
+      round_urgent  = 1;
+      round_linkup  = linkup_wanted;
+      urgent_wanted = 0;
+      linkup_wanted = 0;
+      urgent_seen   = 1;
+      last_urgent   = ticks;
+    end
+    round_active = 1;
+    round_start = ticks;
+    round_after_open = (status.state == RING_OPEN);
+    if (rounds_since_close < StaleAgeRounds) rounds_since_close++;
+    wait_us = int'(cfg.interval_us) / 2;
+    if (wait_us < UrgentWaitMinUs) wait_us = UrgentWaitMinUs;
+    round_end  = ticks + wait_us;
+    next_round = ticks + int'(cfg.interval_us);
+    if (round_urgent && round_end > next_round) next_round = round_end;
+    round_lost_any = 0;
+    round_sent = '{0, 0};
+    round_back = '{0, 0};
+    send(RING_TEST, {4'd0, restart, 1'b0, round_urgent, status.state != RING_CLOSED}, round_seq,
+         status.topo_seq, 8'd0, 2'b11, round_urgent);
+  endfunction
+
+  function int sat_add(int value);
+    return (value >= 15) ? 15 : value + 1;
+  endfunction
+
+  function bit any_count_at_n();
+    return status.miss_shared >= cfg.threshold || status.miss_dir[0] >= cfg.threshold ||
+        status.miss_dir[1] >= cfg.threshold;
+  endfunction
+
+  function void end_round();
+    bit lost[2];
+    bit lost_any;
+    round_active = 0;
+    lost_any = 0;
+    for (int d = 0; d < 2; d++) begin
+      lost[d] = round_sent[d] && !round_back[d];
+      if (lost[d]) begin
+        count(RCNT_TEST_LOST);
+        status.miss_shared = sat_add(status.miss_shared);
+        status.miss_dir[d] = sat_add(status.miss_dir[d]);
+        lost_any = 1;
+      end
+    end
+    round_lost_any = lost_any;
+
+    // test-loss cause, armed again once all three counts are below N
+    if (loss_armed && any_count_at_n()) begin
+      pulse(RING_PULSE_IRQ, RingIrqLoss);
+      loss_armed = 0;
+    end
+
+    // Opening on loss, or one-way loss. Another manager stops the opening but not one-way loss.
+    if (status.state == RING_CLOSED && round_urgent && lost_any) begin
+      if (status.miss_shared >= cfg.threshold) begin
+        if (!status.other_manager) open_ring();
+      end else begin
+        for (int d = 0; d < 2; d++) begin
+          if (status.state == RING_CLOSED && lost[d] && status.miss_dir[d] >= cfg.threshold) begin
+            status.state   = RING_ONE_WAY;
+            status.one_way = 1;
+            ends.delete();
+            count(RCNT_ONE_WAY);
+            pulse(RING_PULSE_IRQ, RingIrqLoss);
+            loss_armed = 0;
+          end
+        end
+      end
+    end else if (status.state == RING_ONE_WAY && !status.other_manager && round_urgent &&
+                 status.miss_shared >= cfg.threshold) begin
+      open_ring();
+    end
+
+    // an urgent round after a return that lost both frames frees the returned ports
+    if (round_urgent && (!round_sent[0] || lost[0]) && (!round_sent[1] || lost[1])) begin
+      for (int p = 0; p < 2; p++) begin
+        if (returned[p] && round_start > returned_at[p]) returned[p] = 0;
+      end
+    end
+
+    // release after a link-up report to an open manager
+    if (round_linkup && status.state == RING_OPEN && (!round_sent[0] || lost[0]) &&
+        (!round_sent[1] || lost[1])) begin
+      status.topo_seq = status.topo_seq + 1'b1;
+      start_topo(8'h05, status.topo_seq, round_seq, 1'b1);
+    end
+  endfunction
+
+  function void open_ring();
+    status.state   = RING_OPEN;
+    status.one_way = 0;
+    ends.delete();
+    round_after_open = 0;
+    status.topo_seq  = status.topo_seq + 1'b1;
+    pulse(RING_PULSE_IRQ, RingIrqState);
+    count(RCNT_OPENED);
+    start_topo(8'h01, status.topo_seq, status.topo_seq, 1'b1);
+    update_returned();
+  endfunction
+
+  // A topology change is sent R times, the first at once. Every copy flushes and opens both
+  // drop windows. A newer change takes over the remaining copies.
+  function void start_topo(logic [7:0] flags, ring_seq_t seq, ring_seq_t topo, bit urgent);
+    if (topo_pending) begin
+      stop_race(RING_TOPO, -1, topo_next, topo_req);
+    end
+    if (topo_open && topo_repeat) close_slack(0, 0);
+    topo_req = '0;
+    topo_req.kind = RING_TOPO;
+    topo_req.flags = flags;
+    topo_req.seq = seq;
+    topo_req.topo_seq = topo;
+    topo_req.urgent = urgent;
+    topo_pending = 1;
+    topo_left = int'(cfg.repeats);
+    topo_open = 0;
+    send_topo_copy();
+  endfunction
+
+  // The first copy flushes when the change is decided. A later copy may flush when its timer
+  // ends or when the generator takes it, so its pulses stay open until then. A copy that can go
+  // out on no port may leave out its flush.
+  // The first copy flushes when the change is decided. A later copy may flush when its timer
+  // ends or when the generator takes it, so its pulses stay open until then. A copy that falls
+  // due with no port up is dropped and still counts, and its flush may be left out.
+  function void send_topo_copy();
+    bit first;
+    first = (topo_left == int'(cfg.repeats));
+    if (topo_open && topo_repeat) close_slack(0, 0);
+    send(RING_TOPO, topo_req.flags, topo_req.seq, topo_req.topo_seq, 8'd0, 2'b11, topo_req.urgent);
+    if (!first && up != 0) slack = OpenSlack;
+    pulse(RING_PULSE_FLUSH, 0, first || up != 0);
+    pulse(RING_PULSE_WINDOW, 0, first || up != 0);
+    pulse(RING_PULSE_WINDOW, 1, first || up != 0);
+    slack = 0;
+    topo_repeat = !first && up != 0;
+    topo_due = now;
+    topo_open = (up != 0);
+    topo_left--;
+    topo_pending = (topo_left > 0);
+    topo_next = ticks + int'(cfg.spacing_us);
+  endfunction
+
+  // A repeat that a stop has just overtaken may still have been requested by the engine, and
+  // one due very soon may already be.
+  function void stop_race(ring_type_e kind, int port, int next_due, ring_tx_req_t req);
+    ring_model_cancel_t c;
+    c.kind = kind;
+    c.port = port;
+    cancels.push_back(c);
+    begin
+      longint stale[$];
+      foreach (waiting[k]) begin
+        ring_tx_req_t r;
+        r = '0;
+        {r.kind, r.flags, r.seq, r.topo_seq, r.port} = k[51:0];
+        if (r.kind == kind && (port < 0 || int'(r.port) == port)) stale.push_back(k);
+      end
+      foreach (stale[i]) waiting.delete(stale[i]);
+    end
+    if (next_due - ticks <= race_ticks) begin
+      ring_model_frame_t f;
+      f.req = req;
+      f.need_mask = '0;
+      f.may_mask = req.mask;
+      f.due = now;
+      f.slack = slack;
+      f.required = 0;
+      f.rank = rank_of(req.kind);
+      frames.push_back(f);
+    end
+  endfunction
+
+  function ring_tx_req_t up_req(int p);
+    ring_tx_req_t r;
+    r = '0;
+    r.kind = RING_LINK_UP;
+    r.seq = noted_test[p];
+    r.topo_seq = noted_topo[p];
+    r.port = 8'(p);
+    r.mask = 2'b11;
+    return r;
+  endfunction
+
+  function ring_tx_req_t down_req(int p);
+    ring_tx_req_t r;
+    r = '0;
+    r.kind = RING_LINK_DOWN;
+    r.seq = down_test[p];
+    r.topo_seq = down_topo[p];
+    r.port = 8'(p);
+    r.mask = 2'b11 ^ (2'b01 << p);
+    r.urgent = 1;
+    return r;
+  endfunction
+
+  function void finish_close();
+    status.state = RING_CLOSED;
+    status.one_way = 0;
+    last_close = closing_seq;
+    rounds_since_close = 0;
+    status.topo_seq = status.topo_seq + 1'b1;
+    pulse(RING_PULSE_IRQ, RingIrqState);
+    count(RCNT_CLOSED);
+    start_topo(8'h00, status.topo_seq, status.topo_seq, 1'b0);
+    update_returned();
+  endfunction
+
+  // The secondary's own mark does not count for itself, or it would clear at once.
+  function void update_returned();
+    if (secondary_blocks()) returned = '{0, 0};
+    else if (returned[secondary]) returned[primary] = 0;
+  endfunction
+
+  // A port that goes down between blocking the secondary and the close step calls the close off.
+  function void manager_port_down(int p);
+    returned[p] = 0;
+    if (close_step) close_step = 0;
+    if (status.state == RING_CLOSED && !status.other_manager) open_ring();
+    else if (status.state == RING_ONE_WAY) link_down_indication({cfg.station, 8'(p)});
+    update_returned();
+  endfunction
+
+  function void manager_port_up(int p);
+    returned[p] = 1;
+    returned_at[p] = ticks;
+    urgent_wanted = 1;
+    update_returned();
+  endfunction
+
+  // Indications from one end (origin and failed port) count once, the second end opens.
+  function void link_down_indication(logic [55:0] end_key);
+    bit known;
+    known = 0;
+    foreach (ends[i]) if (ends[i] == longint'(end_key)) known = 1;
+    if (!known) ends.push_back(longint'(end_key));
+    if (ends.size() >= 2 && !status.other_manager) open_ring();
+  endfunction
+
+  function void manager_receive(int port, ring_fields_t f, logic [31:0] rx_tstamp);
+    bit own;
+    own = (f.origin == cfg.station);
+    case (f.kind)
+      RING_TEST: begin
+        if (!own) begin
+          count(RCNT_OTHER_MANAGER);
+          if (!status.other_manager) pulse(RING_PULSE_IRQ, RingIrqOther);
+          status.other_manager = 1;
+          other_clear = ticks + int'(cfg.threshold) * int'(cfg.interval_us);
+          update_returned();
+        end else begin
+          int d;
+          d = 1 - port;
+          if (round_active && f.seq == round_seq && round_sent[d] && !round_back[d]) begin
+            own_return(d, rx_tstamp - f.tstamp);
+          end else begin
+            count(RCNT_TEST_LATE);
+          end
+        end
+      end
+      RING_TOPO: begin
+        count(RCNT_TOPO_RECEIVED);
+        pulse(RING_PULSE_FLUSH, 0);
+      end
+      RING_LINK_DOWN: begin
+        count(RCNT_DOWN_RECEIVED);
+        if (rounds_since_close < StaleAgeRounds && seq_newer(last_close, f.seq)) begin
+          count(RCNT_STALE_REPORT);
+        end else begin
+          if (status.state == RING_CLOSED && !status.other_manager) open_ring();
+          else if (status.state == RING_ONE_WAY) link_down_indication({f.origin, f.port});
+        end
+      end
+      RING_LINK_UP: begin
+        count(RCNT_UP_RECEIVED);
+        linkup_wanted = 1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void own_return(int d, logic [31:0] rtt);
+    round_back[d] = 1;
+    count(RCNT_TEST_RETURNED);
+    status.rtt_last[d] = rtt;
+    if (rtt < status.rtt_min[d]) status.rtt_min[d] = rtt;
+    if (rtt > status.rtt_max[d]) status.rtt_max[d] = rtt;
+    status.miss_shared = 0;
+    status.miss_dir[d] = 0;
+    if (!any_count_at_n()) loss_armed = 1;
+
+    if (round_back[0] && round_back[1]) begin
+      restart = 0;
+      if (status.state == RING_ONE_WAY) begin
+        status.state   = RING_CLOSED;
+        status.one_way = 0;
+        ends.delete();
+        update_returned();
+      end else if (status.state == RING_OPEN && round_after_open && up == 2'b11 &&
+                   !close_step) begin
+        // The secondary blocks in this cycle, the rest follows in the next one.
+        close_step  = 1;
+        closing_seq = round_seq;
+        update_returned();
+      end else if (status.state == RING_CLOSED && round_linkup) begin
+        rounds_since_close = 0;
+        status.topo_seq = status.topo_seq + 1'b1;
+        start_topo(8'h00, status.topo_seq, status.topo_seq, 1'b0);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Client
+  // ---------------------------------------------------------------------------------------
+
+  function void client_tick();
+    for (int p = 0; p < 2; p++) begin
+      if (status.held[p] && ticks == up_next[p]) send_link_up(p);
+      if (down_active[p] && ticks == down_next[p]) send_link_down(p);
+    end
+  endfunction
+
+  function void send_link_up(int p);
+    send(RING_LINK_UP, 8'd0, noted_test[p], noted_topo[p], 8'(p), 2'b11, 1'b0);
+    up_next[p] = ticks + int'(cfg.spacing_us);
+  endfunction
+
+  function void send_link_down(int p);
+    soft_send = down_soft[p];
+    send(RING_LINK_DOWN, 8'd0, down_test[p], down_topo[p], 8'(p), 2'b11 ^ (2'b01 << p), 1'b1);
+    soft_send = 0;
+    down_left[p]--;
+    down_active[p] = (down_left[p] > 0);
+    down_next[p]   = ticks + int'(cfg.spacing_us);
+  endfunction
+
+  // Reports go out only if the other port is up when the port fails. A port that is down at the
+  // enable flushes and reports only on those terms too.
+  function void client_port_down(int p);
+    int other;
+    other = 1 - p;
+    pulse(RING_PULSE_FLUSH, 0, !at_enable || up[other]);
+    status.held[p] = 0;
+    down_active[p] = 0;
+    if (up[other]) begin
+      down_active[p] = 1;
+      down_soft[p]   = 0;
+      down_left[p]   = int'(cfg.repeats);
+      down_test[p]   = status.test_seq;
+      down_topo[p]   = status.topo_seq;
+      send_link_down(p);
+    end
+    if (status.held[other])
+      send(RING_LINK_UP, 8'd0, noted_test[other], noted_topo[other], 8'(other), 2'b11, 1'b0);
+  endfunction
+
+  function void client_port_up(int p);
+    status.held[p] = 1;
+    noted_test[p]  = status.test_seq;
+    noted_topo[p]  = status.topo_seq;
+    pulse(RING_PULSE_IRQ, RingIrqState);
+    send_link_up(p);
+  endfunction
+
+  function void release_port(int p);
+    stop_race(RING_LINK_UP, p, up_next[p], up_req(p));
+    status.held[p] = 0;
+    pulse(RING_PULSE_IRQ, RingIrqState);
+  endfunction
+
+  // a topology change, or a test frame acting as one (as_test)
+  function void client_change(int port, bit open, bit release_flag, ring_seq_t seq,
+                              ring_seq_t ref_seq, bit as_test);
+    pulse(RING_PULSE_FLUSH, 0);
+    pulse(RING_PULSE_WINDOW, 1 - port);
+    // the client's ring state follows the newest change seen
+    if (seq_newer(seq, status.topo_seq)) begin
+      status.topo_seq = seq;
+      status.state = open ? RING_OPEN : RING_CLOSED;
+    end
+    for (int h = 0; h < 2; h++) begin
+      if (!status.held[h]) continue;
+      if (!open && seq_newer(seq, noted_topo[h])) release_port(h);
+      else if (release_flag && seq_newer(ref_seq, noted_test[h])) release_port(h);
+    end
+    for (int f = 0; f < 2; f++) begin
+      if (down_active[f] && open && seq_newer(seq, down_topo[f])) begin
+        // A test frame acting as an open change may or may not stop the reports.
+        if (as_test) begin
+          down_soft[f] = 1;
+        end else begin
+          stop_race(RING_LINK_DOWN, f, down_next[f], down_req(f));
+          down_active[f] = 0;
+        end
+      end
+    end
+  endfunction
+
+  function void client_receive(int port, ring_fields_t f);
+    if (f.origin == cfg.station) return;
+    case (f.kind)
+      RING_TEST: begin
+        bit acts;
+        acts = seq_newer(f.topo_seq, status.topo_seq);
+        if (seq_newer(f.seq, status.test_seq)) status.test_seq = f.seq;
+        if (acts) client_change(port, f.flags[FlagOpen], 1'b0, f.topo_seq, '0, 1'b1);
+        // A restarted manager's sequences are taken even when older, and noted again for the
+        // held ports.
+        if (f.flags[FlagRestart]) begin
+          status.test_seq = f.seq;
+          status.topo_seq = f.topo_seq;
+          for (int h = 0; h < 2; h++) begin
+            if (status.held[h]) begin
+              noted_test[h] = f.seq;
+              noted_topo[h] = f.topo_seq;
+            end
+          end
+        end
+      end
+      RING_TOPO: begin
+        count(RCNT_TOPO_RECEIVED);
+        client_change(port, f.flags[FlagOpen], f.flags[FlagRelease], f.seq, f.topo_seq, 1'b0);
+      end
+      RING_LINK_DOWN: begin
+        count(RCNT_DOWN_RECEIVED);
+        pulse(RING_PULSE_FLUSH, 0);
+      end
+      RING_LINK_UP: count(RCNT_UP_RECEIVED);
+      default: ;
+    endcase
+  endfunction
+
+endclass

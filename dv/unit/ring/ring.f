@@ -1,0 +1,8 @@
++incdir+rtl/common
++incdir+dv/model
++incdir+dv/unit/ring
+-f rtl/ring/ring.f
+dv/unit/ring/tb_ring_pkg.sv
+dv/unit/ring/tb_ring_node.sv
+dv/unit/ring/tb_ring_loop.sv
+dv/unit/ring/tb_ring_engine.sv

@@ -1,0 +1,801 @@
+// A manager and three clients joined by behavioural links, with the protocol's invariants
+module tb_ring_loop
+  import lrs_pkg::*;
+  import lrs_ring_pkg::*;
+  import tb_ring_pkg::*;
+#(
+    parameter int TickCycles = 4,
+    parameter int Early = 8,
+    parameter int Late = 16
+) (
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  longint cycle_i,
+    input  logic   tick_us_i,
+    input  logic   start_i,
+    output logic   done_o,
+    output int     errors_o,
+    output int     checks_o
+);
+
+  // verilator lint_off BLKSEQ
+
+  localparam int NumStations = 4;
+  localparam int NumLinks = 4;
+
+  // Station s port 1 is cabled to station s + 1 port 0 by link s. Station 0 is the manager with
+  // port 0 primary.
+  localparam int IntervalUs = 100;
+  localparam int Threshold = 3;
+  localparam int Repeats = 3;
+
+  // S = 2 P keeps every repeat and report at the same point of a round as the link event that
+  // started it, away from the round edges.
+  localparam int SpacingUs = 200;
+
+  // One 60-byte frame with preamble and gap takes 6.7 us at 100 Mbps.
+  localparam int GenCycles = 15;
+  localparam int FrameCycles = 7 * TickCycles;
+  localparam int PreambleCycles = 2;
+  localparam int WireCycles = 2;
+  localparam int ClassifyCycles = 4;
+
+  // After the last link event the ring must be settled within this time. Loss detection takes at
+  // most (N / 2 + 2) rounds and one urgent round of U = max(P/2, 60) us, a link-up report waits
+  // at most one round and the 140 us urgent spacing for its urgent round, and up to R - 1 lost
+  // copies of a topology change are made up by the repeats. We allow
+  // (N + 3) P + 2 x 140 + R S + 100 us for all of it.
+  localparam int SettleUs = (Threshold + 3) * IntervalUs + 2 * UrgentSpacingUs + Repeats * SpacingUs
+      + 100;
+
+  // The held flag and the state of a port may change a cycle or two apart.
+  localparam int Grace = 3;
+
+  typedef struct {
+    ring_fields_t fields;
+    bit           stamp;   // test frame of the engine, stamped by the sending MAC
+  } frame_t;
+
+  typedef struct {
+    longint       at;
+    int           port;
+    ring_fields_t fields;
+    logic [31:0]  tstamp;
+    int           link;
+  } arrival_t;
+
+  mac_addr_t stations[NumStations];
+  int errors, checks;
+  string scenario;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors < 40) $error("tb_ring_loop: cycle %0d: %s: %s", cycle_i, scenario, text);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    if (ok) checks++;
+    else fail(text);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Stations
+  // ---------------------------------------------------------------------------------------
+
+  ring_cfg_t cfg[NumStations];
+  logic [1:0] link_of[NumStations];
+  logic rx_valid[NumStations];
+  port_id_t rx_port[NumStations];
+  ring_fields_t rx[NumStations];
+  logic [31:0] rx_tstamp[NumStations];
+  logic gen_free[NumStations];
+  logic tx_valid[NumStations], tx_ready[NumStations];
+  ring_tx_req_t tx[NumStations];
+  port_state_e [1:0] state[NumStations];
+  logic flush[NumStations];
+  logic [1:0] window[NumStations];
+  ring_status_t status[NumStations];
+  ring_events_t events[NumStations];
+  ring_irq_t irq[NumStations];
+  ring_engine_checker checkers[NumStations];
+
+  for (genvar s = 0; s < NumStations; s++) begin : g_station
+    tb_ring_node #(
+        .Name (s == 0 ? "manager" : s == 1 ? "client1" : s == 2 ? "client2" : "client3"),
+        .Early(Early),
+        .Late (Late)
+    ) node (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .cycle_i       (cycle_i),
+        .cfg_i         (cfg[s]),
+        .tick_us_i     (tick_us_i),
+        .link_i        (link_of[s]),
+        .rx_valid_i    (rx_valid[s]),
+        .rx_port_i     (rx_port[s]),
+        .rx_i          (rx[s]),
+        .rx_tstamp_i   (rx_tstamp[s]),
+        .gen_free_i    (gen_free[s]),
+        .accept_delay_i(0),
+        .tx_valid_o    (tx_valid[s]),
+        .tx_ready_o    (tx_ready[s]),
+        .tx_o          (tx[s]),
+        .state_o       (state[s]),
+        .flush_o       (flush[s]),
+        .window_open_o (window[s]),
+        .status_o      (status[s]),
+        .events_o      (events[s]),
+        .irq_o         (irq[s])
+    );
+
+    initial begin
+      #1;
+      checkers[s] = node.chk;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Links, ring-control queues, generators and relays
+  // ---------------------------------------------------------------------------------------
+
+  bit link_up[NumLinks];
+  longint link_event_at;
+
+  // Loss faults per link and direction: direction 0 runs from station l to station l + 1.
+  bit cut_one_way[NumLinks][2];
+  int drop_topo[NumLinks][2];
+  int drop_reports[NumLinks][2];
+
+  frame_t queue[NumStations][2][$];
+  longint busy_until[NumStations][2];
+  bit sending_test[NumStations][2];
+  bit sending_other[NumStations][2];
+  frame_t gen_frame[NumStations];
+  logic [1:0] gen_mask[NumStations];
+  longint gen_ready_at[NumStations];
+  bit gen_busy[NumStations];
+  arrival_t arrivals[NumStations][$];
+  logic [31:0] true_rtt[2];
+  int relayed, relay_dropped, replaced;
+
+  function automatic int link_at(int s, int p);
+    return (p == 1) ? s : (s + NumStations - 1) % NumStations;
+  endfunction
+
+  function automatic int far_station(int s, int p);
+    return (p == 1) ? (s + 1) % NumStations : (s + NumStations - 1) % NumStations;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumStations; s++) begin
+      link_of[s][0] = link_up[link_at(s, 0)];
+      link_of[s][1] = link_up[link_at(s, 1)];
+    end
+  end
+
+  function automatic bit urgent_of(ring_fields_t f);
+    return f.kind == RING_LINK_DOWN || (f.kind == RING_TOPO && f.flags[FlagOpen]) ||
+        (f.kind == RING_TEST && f.flags[FlagUrgent]);
+  endfunction
+
+  // A ring-control queue has one place for a test frame and one for any other frame, and a frame
+  // being sent keeps its place. A test frame replaces a waiting one. An urgent frame replaces a
+  // waiting other frame that is not urgent. Returns 0 when the frame is refused.
+  function automatic bit enqueue(int s, int p, frame_t f);
+    bit is_test;
+    is_test = (f.fields.kind == RING_TEST);
+    if (sending_test[s][p] && cycle_i < busy_until[s][p] && is_test) return 0;
+    if (sending_other[s][p] && cycle_i < busy_until[s][p] && !is_test) return 0;
+    for (int i = 0; i < queue[s][p].size(); i++) begin
+      if ((queue[s][p][i].fields.kind == RING_TEST) == is_test) begin
+        if (!is_test && (urgent_of(queue[s][p][i].fields) || !urgent_of(f.fields))) return 0;
+        queue[s][p].delete(i);
+        replaced++;
+        break;
+      end
+    end
+    queue[s][p].push_back(f);
+    return 1;
+  endfunction
+
+  // The generator waits until its frame would be accepted.
+  function automatic bit has_room(int s, int p, frame_t f);
+    bit is_test;
+    is_test = (f.fields.kind == RING_TEST);
+    if (cycle_i < busy_until[s][p] && (is_test ? sending_test[s][p] : sending_other[s][p]))
+      return 0;
+    if (is_test) return 1;
+    for (int i = 0; i < queue[s][p].size(); i++)
+    if (queue[s][p][i].fields.kind != RING_TEST && (urgent_of(
+            queue[s][p][i].fields
+        ) || !urgent_of(
+            f.fields
+        )))
+      return 0;
+    return 1;
+  endfunction
+
+  // urgent frames first, then in arrival order
+  function automatic frame_t next_frame(int s, int p);
+    int pick;
+    pick = 0;
+    for (int i = 0; i < queue[s][p].size(); i++) begin
+      if (urgent_of(queue[s][p][i].fields)) begin
+        pick = i;
+        break;
+      end
+    end
+    next_frame = queue[s][p][pick];
+    queue[s][p].delete(pick);
+  endfunction
+
+  function automatic void add_arrival(int s, arrival_t a);
+    int i;
+    i = 0;
+    while (i < arrivals[s].size() && arrivals[s][i].at <= a.at) i++;
+    arrivals[s].insert(i, a);
+  endfunction
+
+  // the frame leaves station s on port p
+  function automatic void transmit(int s, int p, frame_t f);
+    arrival_t a;
+    int l, direction;
+    longint sfd;
+    l = link_at(s, p);
+    direction = (p == 1) ? 0 : 1;
+    sfd = cycle_i + PreambleCycles;
+    if (f.stamp) f.fields.tstamp = 32'(sfd);
+    busy_until[s][p] = cycle_i + FrameCycles;
+    sending_test[s][p] = (f.fields.kind == RING_TEST);
+    sending_other[s][p] = (f.fields.kind != RING_TEST);
+    if (cut_one_way[l][direction]) return;
+    if (f.fields.kind == RING_TOPO && drop_topo[l][direction] > 0) begin
+      drop_topo[l][direction]--;
+      return;
+    end
+    if ((f.fields.kind == RING_LINK_DOWN || f.fields.kind == RING_LINK_UP) &&
+        drop_reports[l][direction] > 0) begin
+      drop_reports[l][direction]--;
+      return;
+    end
+    a.port = 1 - p;
+    a.fields = f.fields;
+    a.tstamp = 32'(sfd + WireCycles);
+    a.at = sfd + WireCycles + FrameCycles + ClassifyCycles;
+    a.link = l;
+    add_arrival(far_station(s, p), a);
+  endfunction
+
+  function automatic void link_down(int l);
+    int s0, s1;
+    link_up[l] = 0;
+    s0 = l;
+    s1 = (l + 1) % NumStations;
+    queue[s0][1].delete();
+    queue[s1][0].delete();
+    for (int s = 0; s < NumStations; s++) begin
+      for (int i = arrivals[s].size() - 1; i >= 0; i--)
+      if (arrivals[s][i].link == l) arrivals[s].delete(i);
+    end
+  endfunction
+
+  function automatic void link_restore(int l);
+    link_up[l] = 1;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumStations; s++) begin
+        gen_busy[s] = 0;
+        for (int p = 0; p < 2; p++) begin
+          queue[s][p].delete();
+          busy_until[s][p] = 0;
+        end
+        arrivals[s].delete();
+      end
+    end else begin
+      for (int s = 0; s < NumStations; s++) begin
+        // generator: take a request, write it, then wait for room in every queue it goes to
+        if (tx_valid[s] && tx_ready[s]) begin
+          gen_frame[s].fields = '0;
+          gen_frame[s].fields.kind = tx[s].kind;
+          gen_frame[s].fields.flags = tx[s].flags;
+          gen_frame[s].fields.seq = tx[s].seq;
+          gen_frame[s].fields.topo_seq = tx[s].topo_seq;
+          gen_frame[s].fields.port = tx[s].port;
+          gen_frame[s].fields.origin = stations[s];
+          gen_frame[s].stamp = (tx[s].kind == RING_TEST);
+          gen_mask[s] = tx[s].mask;
+          gen_ready_at[s] = cycle_i + GenCycles;
+          gen_busy[s] = 1;
+        end else if (gen_busy[s] && cycle_i >= gen_ready_at[s]) begin
+          bit room;
+          room = 1;
+          for (int p = 0; p < 2; p++)
+          if (gen_mask[s][p] && link_of[s][p] && !has_room(s, p, gen_frame[s])) room = 0;
+          if (room) begin
+            for (int p = 0; p < 2; p++)
+            if (gen_mask[s][p] && link_of[s][p]) void'(enqueue(s, p, gen_frame[s]));
+            gen_busy[s] = 0;
+          end
+        end
+
+        // transmitters
+        for (int p = 0; p < 2; p++) begin
+          if (!link_of[s][p]) queue[s][p].delete();
+          else if (queue[s][p].size() > 0 && cycle_i >= busy_until[s][p])
+            transmit(s, p, next_frame(s, p));
+        end
+      end
+
+      // receivers: hand the frame to the engine, and relay it on a client
+      for (int s = 0; s < NumStations; s++) begin
+        rx_valid[s] <= 1'b0;
+        if (arrivals[s].size() > 0 && arrivals[s][0].at <= cycle_i) begin
+          arrival_t a;
+          a = arrivals[s].pop_front();
+          rx_valid[s] <= 1'b1;
+          rx_port[s] <= port_id_t'(a.port);
+          rx[s] <= a.fields;
+          rx_tstamp[s] <= a.tstamp;
+          if (s == 0 && a.fields.kind == RING_TEST && a.fields.origin == stations[0])
+            true_rtt[1-a.port] = a.tstamp - a.fields.tstamp;
+          if (!cfg[s].manager && a.fields.origin != stations[s] && link_of[s][1-a.port]) begin
+            frame_t f;
+            f.fields = a.fields;
+            f.stamp  = 0;
+            if (enqueue(s, 1 - a.port, f)) relayed++;
+            else relay_dropped++;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumStations; s++) gen_free[s] = !gen_busy[s];
+  end
+
+  // topology changes anywhere in the network
+  function automatic int topo_in_flight();
+    int n;
+    n = 0;
+    for (int s = 0; s < NumStations; s++) begin
+      if (gen_busy[s] && gen_frame[s].fields.kind == RING_TOPO) n++;
+      if (tx_valid[s] && tx[s].kind == RING_TOPO) n++;
+      for (int p = 0; p < 2; p++)
+      for (int i = 0; i < queue[s][p].size(); i++) if (queue[s][p][i].fields.kind == RING_TOPO) n++;
+      for (int i = 0; i < arrivals[s].size(); i++) if (arrivals[s][i].fields.kind == RING_TOPO) n++;
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------------------
+
+  function automatic port_state_e effective(int s, int p);
+    if (!link_of[s][p]) return PORT_DISABLED;
+    return state[s][p];
+  endfunction
+
+  int held_wrong[NumStations][2];
+  longint closed_since, topo_quiet_since;
+  bit invariants_on;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && invariants_on) begin
+      bit all_up, all_forwarding;
+
+      // no loop of forwarding ports
+      all_up = 1;
+      all_forwarding = 1;
+      for (int l = 0; l < NumLinks; l++) all_up &= link_up[l];
+      for (int s = 0; s < NumStations; s++)
+      for (int p = 0; p < 2; p++) all_forwarding &= (effective(s, p) == PORT_FORWARDING);
+      check(!(all_up && all_forwarding), "data loop");
+
+      // held ports block
+      for (int s = 1; s < NumStations; s++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (link_of[s][p] && status[s].held[p] && state[s][p] != PORT_BLOCKING)
+            held_wrong[s][p]++;
+          else held_wrong[s][p] = 0;
+          if (held_wrong[s][p] > Grace) begin
+            fail($sformatf("station %0d port %0d held but not Blocking", s, p));
+            held_wrong[s][p] = 0;
+          end
+        end
+      end
+
+      // a closed ring with no topology change in flight has exactly one blocking manager port
+      if (status[0].state != RING_CLOSED) closed_since = cycle_i;
+      if (topo_in_flight() != 0) topo_quiet_since = cycle_i;
+      if (cycle_i > closed_since + Late && cycle_i > topo_quiet_since + Late &&
+          cycle_i > link_event_at + Late && link_of[0] == 2'b11) begin
+        check(state[0][0] == PORT_FORWARDING && state[0][1] == PORT_BLOCKING, $sformatf(
+              "closed ring: manager ports %s %s", state[0][0].name(), state[0][1].name()));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------------------
+
+  longint last_round_at;
+  always @(posedge clk_i) begin
+    if (tx_valid[0] && tx_ready[0] && tx[0].kind == RING_TEST) last_round_at = cycle_i;
+  end
+
+  task automatic wait_us(longint n);
+    repeat (n * TickCycles) @(posedge clk_i);
+  endtask
+
+  // Link events fall 15 to 20 us into a manager round, so that reports and repeats reach the
+  // manager away from the edges of its rounds.
+  task automatic at_phase();
+    longint target;
+    @(posedge clk_i);
+    target = last_round_at + (15 + $urandom_range(5)) * TickCycles;
+    if (target <= cycle_i) target += IntervalUs * TickCycles;
+    while (cycle_i < target) @(posedge clk_i);
+    @(negedge clk_i);
+  endtask
+
+  task automatic cut(int l);
+    link_down(l);
+    link_event_at = cycle_i;
+  endtask
+
+  task automatic restore(int l);
+    link_restore(l);
+    link_event_at = cycle_i;
+  endtask
+
+  function automatic bit settled(output string why);
+    bit all_up;
+    all_up = 1;
+    for (int l = 0; l < NumLinks; l++) all_up &= link_up[l];
+    if (all_up) begin
+      if (status[0].state != RING_CLOSED) begin
+        why = $sformatf("manager %s with every link up", status[0].state.name());
+        return 0;
+      end
+      if (state[0][0] != PORT_FORWARDING || state[0][1] != PORT_BLOCKING) begin
+        why = "manager ports not primary Forwarding and secondary Blocking";
+        return 0;
+      end
+    end else begin
+      if (status[0].state != RING_OPEN) begin
+        why = $sformatf("manager %s with a link down", status[0].state.name());
+        return 0;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (link_of[0][p] && state[0][p] != PORT_FORWARDING) begin
+          why = $sformatf("open ring: manager port %0d %s", p, state[0][p].name());
+          return 0;
+        end
+      end
+    end
+    for (int s = 1; s < NumStations; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (link_of[s][p] && (status[s].held[p] || state[s][p] != PORT_FORWARDING)) begin
+          why = $sformatf(
+              "station %0d port %0d %s%s",
+              s,
+              p,
+              state[s][p].name(),
+              status[s].held[p] ? " held" : ""
+          );
+          return 0;
+        end
+      end
+    end
+    why = "";
+    return 1;
+  endfunction
+
+  // The ring must settle within the bound after the last link event and stay settled.
+  task automatic expect_settled(string what);
+    longint limit, took;
+    string why, last_why;
+    limit = link_event_at + longint'(SettleUs) * TickCycles;
+    last_why = "";
+    while (!settled(
+        why
+    ) && cycle_i < limit) begin
+      last_why = why;
+      @(posedge clk_i);
+    end
+    took = (cycle_i - link_event_at) / TickCycles;
+    check(settled(why), $sformatf(
+          "%s: not settled %0d us after the last link event: %s", what, SettleUs, why));
+    if (last_why == "") $display("tb_ring_loop: %s: settled after %0d us", what, took);
+    else
+      $display("tb_ring_loop: %s: settled after %0d us, waiting last for %s", what, took, last_why);
+    wait_us(Repeats * SpacingUs + 50);
+    check(settled(why), $sformatf("%s: left the settled state: %s", what, why));
+
+    // the manager's last round trips against the links' own timing, within 2 cycles
+    if (status[0].state == RING_CLOSED) begin
+      for (int d = 0; d < 2; d++) begin
+        longint diff;
+        diff = longint'(status[0].rtt_last[d]) - longint'(true_rtt[d]);
+        check(diff >= -2 && diff <= 2, $sformatf(
+              "%s: round trip of direction %0d is %0d cycles, the links took %0d",
+              what,
+              d,
+              status[0].rtt_last[d],
+              true_rtt[d]
+              ));
+      end
+    end
+  endtask
+
+  // A link-down report must open the ring within 200 us of the cut.
+  task automatic expect_opened_by_report(string what);
+    longint limit;
+    limit = link_event_at + 200 * TickCycles;
+    while ((status[0].state != RING_OPEN || (state[0][1] != PORT_FORWARDING && link_of[0][1])) &&
+           cycle_i < limit)
+      @(posedge clk_i);
+    check(status[0].state == RING_OPEN && (state[0][1] == PORT_FORWARDING || !link_of[0][1]),
+          $sformatf("%s: ring not open 200 us after the cut", what));
+  endtask
+
+  task automatic expect_manager(ring_state_e s, longint limit_us, string what);
+    longint limit;
+    limit = cycle_i + limit_us * TickCycles;
+    while (status[0].state != s && cycle_i < limit) @(posedge clk_i);
+    check(status[0].state == s, $sformatf(
+          "%s: manager %s, expected %s", what, status[0].state.name(), s.name()));
+  endtask
+
+  // a second link, not both of the manager's (that case has a scenario of its own)
+  function automatic int other_link(int l);
+    int m;
+    do m = $urandom_range(NumLinks - 1); while (m == l || (l + m == 3 && (l == 0 || l == 3)));
+    return m;
+  endfunction
+
+  task automatic run_scenarios();
+    int l, m;
+
+    scenario = "start";
+    for (int s = 0; s < NumStations; s++) begin
+      cfg[s] = '0;
+      cfg[s].enable = 1'b1;
+      cfg[s].manager = (s == 0);
+      cfg[s].interval_us = IntervalUs;
+      cfg[s].threshold = Threshold;
+      cfg[s].repeats = Repeats;
+      cfg[s].spacing_us = SpacingUs;
+      cfg[s].window_us = 16;
+      cfg[s].station = stations[s];
+    end
+    link_event_at = cycle_i;
+    invariants_on = 1;
+    expect_settled("start");
+
+    // single cuts, one of them at the manager
+    for (int i = 0; i < 3; i++) begin
+      l = (i == 0) ? 0 : $urandom_range(NumLinks - 1);
+      scenario = $sformatf("cut link %0d", l);
+      at_phase();
+      cut(l);
+      expect_opened_by_report(scenario);
+      expect_settled(scenario);
+      scenario = $sformatf("restore link %0d", l);
+      at_phase();
+      restore(l);
+      expect_settled(scenario);
+    end
+
+    // a flap during the flush, then down and up again
+    l = $urandom_range(NumLinks - 1);
+    scenario = $sformatf("flap link %0d", l);
+    at_phase();
+    cut(l);
+    wait_us(30);
+    restore(l);
+    wait_us(90);
+    cut(l);
+    wait_us(250);
+    restore(l);
+    expect_settled(scenario);
+
+    // two cuts at once, healed together and one at a time
+    l = $urandom_range(NumLinks - 1);
+    m = other_link(l);
+    scenario = $sformatf("cut links %0d and %0d", l, m);
+    at_phase();
+    cut(l);
+    cut(m);
+    expect_settled(scenario);
+    scenario = $sformatf("restore links %0d and %0d", l, m);
+    at_phase();
+    restore(l);
+    restore(m);
+    expect_settled(scenario);
+    l = $urandom_range(NumLinks - 1);
+    m = other_link(l);
+    scenario = $sformatf("cut links %0d and %0d, heal one at a time", l, m);
+    at_phase();
+    cut(l);
+    cut(m);
+    expect_settled(scenario);
+    at_phase();
+    restore(l);
+    expect_settled(scenario);
+    at_phase();
+    restore(m);
+    expect_settled(scenario);
+
+    // lost topology changes on the way to the far side of a cut
+    l = $urandom_range(1, NumLinks - 2);
+    scenario = $sformatf("cut link %0d, first copies of each change lost", l);
+    for (int k = 0; k < NumLinks; k++) begin
+      drop_topo[k][0] = Repeats - 1;
+      drop_topo[k][1] = Repeats - 1;
+    end
+    at_phase();
+    cut(l);
+    expect_settled(scenario);
+    at_phase();
+    restore(l);
+    expect_settled(scenario);
+    for (int k = 0; k < NumLinks; k++) drop_topo[k] = '{0, 0};
+
+    // lost link-down reports, so the manager finds the cut by test-frame loss
+    l = $urandom_range(1, NumLinks - 2);
+    scenario = $sformatf("cut link %0d, reports lost", l);
+    for (int k = 0; k < NumLinks; k++) drop_reports[k] = '{Repeats, Repeats};
+    at_phase();
+    cut(l);
+    expect_manager(RING_OPEN, 320, scenario);
+    expect_settled(scenario);
+    for (int k = 0; k < NumLinks; k++) drop_reports[k] = '{0, 0};
+    at_phase();
+    restore(l);
+    expect_settled(scenario);
+
+    // one-way loss, ended by the fault going away
+    l = $urandom_range(NumLinks - 1);
+    scenario = $sformatf("one-way loss on link %0d", l);
+    at_phase();
+    cut_one_way[l][0] = 1;
+    expect_manager(RING_ONE_WAY, 1000, scenario);
+    check(state[0][1] == PORT_BLOCKING, "secondary must block in one-way loss");
+    at_phase();
+    cut_one_way[l][0] = 0;
+    expect_manager(RING_CLOSED, 300, scenario);
+
+    // one-way loss, ended by the link going down at both ends
+    l = $urandom_range(NumLinks - 1);
+    scenario = $sformatf("one-way loss on link %0d, then cut", l);
+    at_phase();
+    cut_one_way[l][1] = 1;
+    expect_manager(RING_ONE_WAY, 1000, scenario);
+    at_phase();
+    cut(l);
+    expect_settled(scenario);
+    cut_one_way[l][1] = 0;
+    at_phase();
+    restore(l);
+    expect_settled(scenario);
+
+    // both manager links at once, so rounds start with no manager port up
+    scenario = "cut both manager links";
+    at_phase();
+    cut(0);
+    cut(3);
+    expect_settled(scenario);
+    scenario = "restore both manager links";
+    at_phase();
+    restore(0);
+    restore(3);
+    expect_settled(scenario);
+
+    // The manager is disabled and enabled again. The register file sets its ports meanwhile, so
+    // the invariants pause, and the clients must take the restarted sequences.
+    scenario = "manager restart";
+    at_phase();
+    invariants_on = 0;
+    cfg[0].enable = 1'b0;
+    wait_us(300);
+    cfg[0].enable = 1'b1;
+    link_event_at = cycle_i;
+    invariants_on = 1;
+    expect_settled(scenario);
+    at_phase();
+    cut($urandom_range(1, NumLinks - 2));
+    expect_settled("cut after the restart");
+    for (int k = 0; k < NumLinks; k++) if (!link_up[k]) restore(k);
+    expect_settled("restore after the restart");
+
+    random_events(25);
+  endtask
+
+  // Random link events, one-way faults and lost changes at any time. The engines' timers and
+  // these events can meet within a tick, where the model cannot say which comes first, so the
+  // model comparison stops here and only the invariants and the settling are checked.
+  task automatic random_events(int count);
+    scenario = "random events";
+    for (int s = 0; s < NumStations; s++) checkers[s].suspend(cycle_i);
+    for (int k = 0; k < count; k++) begin
+      int l, choice;
+      wait_us($urandom_range(30, 600));
+      @(negedge clk_i);
+      l = $urandom_range(NumLinks - 1);
+      choice = $urandom_range(99);
+      if (choice < 30) begin
+        cut(l);
+      end else if (choice < 55) begin
+        restore(l);
+      end else if (choice < 70) begin
+        cut(l);
+        wait_us($urandom_range(10, 80));
+        @(negedge clk_i);
+        restore(l);
+      end else if (choice < 80) begin
+        cut_one_way[l][$urandom_range(1)] = $urandom_range(1);
+      end else if (choice < 90) begin
+        drop_topo[l] = '{$urandom_range(Repeats - 1), $urandom_range(Repeats - 1)};
+      end else begin
+        drop_reports[l] = '{$urandom_range(Repeats), $urandom_range(Repeats)};
+      end
+    end
+    @(negedge clk_i);
+    for (int k = 0; k < NumLinks; k++) begin
+      cut_one_way[k] = '{0, 0};
+      drop_topo[k] = '{0, 0};
+      drop_reports[k] = '{0, 0};
+      if (!link_up[k]) restore(k);
+    end
+    expect_settled("after random events");
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    done_o = 1'b0;
+    invariants_on = 0;
+    closed_since = 0;
+    topo_quiet_since = 0;
+    link_event_at = 0;
+    last_round_at = 0;
+    for (int s = 0; s < NumStations; s++) begin
+      stations[s] = 48'h02_00_00_00_01_00 + 48'(s);
+      cfg[s] = '0;
+      rx_valid[s] = 1'b0;
+      rx_port[s] = '0;
+      rx[s] = '0;
+      rx_tstamp[s] = '0;
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      link_up[l] = 1;
+      cut_one_way[l] = '{0, 0};
+      drop_topo[l] = '{0, 0};
+      drop_reports[l] = '{0, 0};
+    end
+    wait (start_i === 1'b1);
+    run_scenarios();
+    invariants_on = 0;
+    for (int s = 0; s < NumStations; s++) cfg[s].enable = 1'b0;
+    repeat (4 * (Early + Late)) @(posedge clk_i);
+    for (int s = 0; s < NumStations; s++) begin
+      checkers[s].drain(cycle_i);
+      errors += checkers[s].errors;
+      checks += checkers[s].checks;
+      $display("tb_ring_loop: %s %0d checks, %0d errors, %0d requests taken", checkers[s].name,
+               checkers[s].checks, checkers[s].errors, checkers[s].requests_accepted);
+    end
+    $display("tb_ring_loop: %0d frames relayed, %0d relays dropped, %0d test frames replaced",
+             relayed, relay_dropped, replaced);
+    errors_o = errors;
+    checks_o = checks;
+    done_o   = 1'b1;
+  end
+
+endmodule
