@@ -40,6 +40,28 @@ class lrs_ring_model;
     end
   endfunction
 
+  // Ring port states the engines set, for a ring whose outcome the test has waited for. S0 is
+  // the manager, and its secondary blocks only while the ring is closed.
+  function void engine_ports(bit closed, int manager = 0);
+    for (int s = 0; s < NumSwitches; s++) begin
+      sw[s].ring_ports(PORT_FORWARDING, PORT_FORWARDING);
+      if (s == manager && closed)
+        sw[s].ring_port_state[1-sw[s].primary_port()] = PORT_BLOCKING;
+    end
+  endfunction
+
+  // Every topology change flushes ports 0 and 1 of every switch it reaches
+  function void flush_ring_ports();
+    for (int s = 0; s < NumSwitches; s++) sw[s].flush(5'b00011);
+  endfunction
+
+  // A cable that carries nothing, with the link indication of its two ends
+  function void set_cable(int k, bit up, bit links_up);
+    cable_up[k] = up;
+    sw[k].link_up[1] = links_up;
+    sw[(k+1)%NumSwitches].link_up[0] = links_up;
+  endfunction
+
   // Frames entering switch s on port src (from a station, or 4 for its CPU), followed hop by
   // hop. Each hop is taken in turn, which matches the design only when the FDB does not change
   // between the hops of concurrent frames, so random traffic learns its addresses first.

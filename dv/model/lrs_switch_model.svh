@@ -40,6 +40,18 @@ class lrs_switch_model;
   int unsigned thresh[NumPorts][NumQueues];
   int unsigned age_period;
 
+  // ring engine registers
+  bit [1:0] ring_ctrl;
+  int unsigned ring_interval;
+  int unsigned ring_threshold;
+  int unsigned ring_repeats;
+  int unsigned ring_spacing;
+  int unsigned ring_window;
+
+  // Ports 0 and 1 as the ring engine sets them while it is enabled. The model keeps no protocol
+  // state, so a test that moves the ring sets them with ring_ports() once it knows the outcome.
+  port_state_e ring_port_state[NumRingPorts];
+
   // pins
   bit link_up[NumMacPorts];
   bit rmii_in_reset[NumMacPorts];
@@ -83,6 +95,13 @@ class lrs_switch_model;
     port_state_reg = PortStateReset[9:0];
     foreach (thresh[p, q]) thresh[p][q] = ThreshReset;
     age_period = FdbAgePeriodReset;
+    ring_ctrl = RingCtrlReset[1:0];
+    ring_interval = RingIntervalReset;
+    ring_threshold = RingThresholdReset;
+    ring_repeats = RingRepeatReset[RingRepeatCount+:RingRepeatCountW];
+    ring_spacing = RingRepeatReset[RingRepeatSpacing+:RingRepeatSpacingW];
+    ring_window = RingWindowReset;
+    ring_port_state = '{PORT_FORWARDING, PORT_FORWARDING};
     foreach (fdb[s, w]) fdb[s][w] = '{valid: 0, is_static: 0, port: 0, epoch: 0, mac: '0};
     foreach (epoch[p]) epoch[p] = 0;
     cpu_rx.reset();
@@ -119,7 +138,20 @@ class lrs_switch_model;
       AddrCntCpuRxOverflow, AddrCntCpuRxDrop, AddrRxCtrl, AddrRxStart, AddrRxStop, AddrRxCurrent,
       AddrIrqStatus, AddrIrqMask:
         write_refused = cpu_rx.write(addr, data);
+      RegRingCtrl: begin
+        if (ring_ctrl[RingCtrlEnable]) ring_ctrl[RingCtrlEnable] = data[RingCtrlEnable];
+        else begin
+          ring_ctrl = data[1:0];
+          if (ring_ctrl[RingCtrlEnable]) ring_engine_start();
+        end
+      end
+      RegRingInterval, RegRingThreshold, RegRingRepeat, RegRingWindow: begin
+        if (ring_ctrl[RingCtrlEnable]) write_refused = 1;
+        else write_ring_protocol(addr, data);
+      end
       default: begin
+        // status, sequence, miss and round-trip registers are read only, the counters clear
+        if (addr >= RegRingStatus && addr < RegRingCntBase) write_refused = 1;
         if (addr >= RegThreshBase && addr < RegThreshBase + ThreshPortStride * NumPorts) begin
           int port = (addr - RegThreshBase) / ThreshPortStride;
           int queue = ((addr - RegThreshBase) % ThreshPortStride) / 4;
@@ -129,8 +161,64 @@ class lrs_switch_model;
     endcase
   endfunction
 
+  // stored clamped, as the register file keeps them
+  function void write_ring_protocol(reg_addr_t addr, logic [31:0] data);
+    int unsigned value;
+    case (addr)
+      RegRingInterval: begin
+        value = data[IntervalW-1:0];
+        ring_interval = (value < IntervalMinUs) ? IntervalMinUs :
+                        (value > IntervalMaxUs) ? IntervalMaxUs : value;
+      end
+      RegRingThreshold: begin
+        value = data[3:0];
+        ring_threshold = (value < ThresholdMin) ? ThresholdMin :
+                         (value > ThresholdMax) ? ThresholdMax : value;
+      end
+      RegRingRepeat: begin
+        value = data[RingRepeatCount+:RingRepeatCountW];
+        ring_repeats = (value < RepeatsMin) ? RepeatsMin : value;
+        value = data[RingRepeatSpacing+:RingRepeatSpacingW];
+        ring_spacing = (value < SpacingMinUs) ? SpacingMinUs : value;
+      end
+      default: ring_window = data[15:0];
+    endcase
+  endfunction
+
+  // register values as a read returns them
+  function logic [31:0] ring_reg(reg_addr_t addr);
+    case (addr)
+      RegRingCtrl: return 32'(ring_ctrl);
+      RegRingInterval: return ring_interval;
+      RegRingThreshold: return ring_threshold;
+      RegRingRepeat: return {16'(ring_spacing), 16'(ring_repeats)};
+      RegRingWindow: return ring_window;
+      default: return '0;
+    endcase
+  endfunction
+
+  function bit ring_engine_on();
+    return ring_ctrl[RingCtrlEnable];
+  endfunction
+
+  function int primary_port();
+    return ring_ctrl[RingCtrlSwap] ? 1 : 0;
+  endfunction
+
+  // A started engine has a closed ring: the manager blocks its secondary, a client holds nothing
+  function void ring_engine_start();
+    ring_port_state = '{PORT_FORWARDING, PORT_FORWARDING};
+    if (ctrl[CtrlRingManager]) ring_port_state[1-primary_port()] = PORT_BLOCKING;
+  endfunction
+
+  function void ring_ports(port_state_e port0, port_state_e port1);
+    ring_port_state[0] = port0;
+    ring_port_state[1] = port1;
+  endfunction
+
   function port_state_e state(int port);
     if (port < NumMacPorts && (!link_up[port] || rmii_in_reset[port])) return PORT_DISABLED;
+    if (port < NumRingPorts && ring_engine_on()) return ring_port_state[port];
     case (port_state_reg[2*port+:2])
       2'd1: return PORT_BLOCKING;
       2'd2: return PORT_FORWARDING;

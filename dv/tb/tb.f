@@ -4,3 +4,4 @@ dv/tb/lrs_bfm_pkg.sv
 dv/tb/tb_single.sv
 dv/tb/tb_ring.sv
 +incdir+dv/tests
++incdir+dv/tb

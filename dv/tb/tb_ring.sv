@@ -47,10 +47,52 @@ module tb_ring;
                                       cycles);
   end
 
+  // APB master shared by a test and the ring checkers' polls, one access at a time
+  class lrs_shared_apb extends lrs_apb_master;
+    semaphore lock;
+
+    function new(string name, virtual lrs_apb_if vif);
+      super.new(name, vif);
+      lock = new(1);
+    endfunction
+
+    task access(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                output logic [31:0] rdata, output bit slverr);
+      lock.get(1);
+      super.access(write, addr, wdata, strb, rdata, slverr);
+      lock.put(1);
+    endtask
+
+    task write(logic [11:0] addr, logic [31:0] data, output bit slverr,
+               input logic [3:0] strb = 4'hF);
+      lock.get(1);
+      super.write(addr, data, slverr, strb);
+      lock.put(1);
+    endtask
+
+    task read(logic [11:0] addr, output logic [31:0] data, output bit slverr);
+      lock.get(1);
+      super.read(addr, data, slverr);
+      lock.put(1);
+    endtask
+
+    task write_ok(logic [11:0] addr, logic [31:0] data);
+      lock.get(1);
+      super.write_ok(addr, data);
+      lock.put(1);
+    endtask
+
+    task read_ok(logic [11:0] addr, output logic [31:0] data);
+      lock.get(1);
+      super.read_ok(addr, data);
+      lock.put(1);
+    endtask
+  endclass
+
   // switches
 
   lrs_rmii_phy    phy[NumSwitches][4];
-  lrs_apb_master  apb[NumSwitches];
+  lrs_shared_apb  apb[NumSwitches];
   lrs_axis_master axis_tx[NumSwitches];
   lrs_axis_collector axis_rx[NumSwitches];
 

@@ -78,6 +78,10 @@ class lrs_switch_env;
   // counters a test accounts for itself
   bit skip_counter[int];
 
+  // Lock shared with every other user of this APB master. It stays null where the harness has
+  // only one process on the bus.
+  semaphore bus;
+
   function new(string name, lrs_model_pkg::lrs_switch_model model,
                lrs_model_pkg::lrs_scoreboard sb, lrs_apb_master apb, lrs_station station[4],
                lrs_station cpu, lrs_rmii_phy phy[4], lrs_axis_master axis_tx,
@@ -114,19 +118,31 @@ class lrs_switch_env;
 
   // registers
 
+  task bus_get();
+    if (bus != null) bus.get(1);
+  endtask
+
+  task bus_put();
+    if (bus != null) bus.put(1);
+  endtask
+
   task write(logic [11:0] addr, logic [31:0] data);
+    bus_get();
     apb.write_ok(addr, data);
+    bus_put();
     model.write_reg(addr, data);
   endtask
 
   task read(logic [11:0] addr, output logic [31:0] data);
+    bus_get();
     apb.read_ok(addr, data);
+    bus_put();
   endtask
 
   task read_expect(logic [11:0] addr, logic [31:0] expected, string what,
                    logic [31:0] mask = 32'hFFFF_FFFF);
     logic [31:0] data;
-    apb.read_ok(addr, data);
+    read(addr, data);
     if ((data & mask) !== (expected & mask))
       tb_error($sformatf("%s%s at 0x%03h reads 0x%08h, expected 0x%08h (mask 0x%08h)", name, what,
                          addr, data, expected, mask));
@@ -196,6 +212,7 @@ class lrs_switch_env;
   task fdb_command(lrs_pkg::fdb_cmd_e cmd, lrs_pkg::mac_addr_t mac, int port, bit is_static,
                    output logic [31:0] result, output logic [31:0] entry);
     int polls = 0;
+    bus_get();
     apb.write_ok(RegFdbMacLo, mac[31:0]);
     apb.write_ok(RegFdbMacHi, {16'd0, mac[47:32]});
     apb.write_ok(RegFdbEntry, {28'd0, is_static, 3'(port)});
@@ -206,6 +223,7 @@ class lrs_switch_env;
     end while (result[31] === 1'b1 && polls < 200);
     if (result[31] !== 1'b0) tb_error($sformatf("%sFDB command still busy after %0d polls", name, polls));
     apb.read_ok(RegFdbEntry, entry);
+    bus_put();
   endtask
 
   // Runs a command on the design and the model and compares the result and entry
@@ -239,7 +257,7 @@ class lrs_switch_env;
     logic [31:0] data;
     if (skip_counter.exists(addr)) return;
     if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
-    apb.read_ok(addr, data);
+    read(addr, data);
     if (data !== expected[31:0])
       tb_error($sformatf("%scounter %s (0x%03h) is %0d, model says %0d", name, what, addr, data,
                          expected));
@@ -271,6 +289,7 @@ class lrs_switch_env;
 
   // Write-clears every counter on the design and in the model
   task clear_counters();
+    bus_get();
     apb.write_ok(RegCntLearnFull, 0);
     apb.write_ok(RegCntNoCell, 0);
     apb.write_ok(RegCntCpuTxErr, 0);
@@ -280,6 +299,7 @@ class lrs_switch_env;
       for (int k = 0; k < 3; k++) apb.write_ok(lrs_model_pkg::port_cnt_addr(p, 4 * k), 0);
     for (int p = 0; p < 4; p++)
       for (int k = 0; k < lrs_pkg::NumMacCnt; k++) apb.write_ok(lrs_model_pkg::mac_cnt_addr(p, k), 0);
+    bus_put();
     model.clear_counters();
   endtask
 

@@ -1,0 +1,522 @@
+// Pin-level ring checkers for tb_ring: frame log, invariants and MAC counts seen at the PHYs
+
+typedef class lrs_ring_watch;
+
+// One frame sent by a switch port, as its PHY saw it
+class lrs_wire_record;
+  int       sw;
+  int       port;
+  realtime  sfd;
+  realtime  stop;
+  lrs_frame frame;
+  bit       lost;   // its cable direction was broken at the SFD
+  bit       cut;    // cut on the wire by a cable cut
+  bit       corrupted;  // bits flipped by the cable
+  bit       good;
+  bit       aborted;
+  bit       ring;   // ring-control frame
+  int       kind;
+  int       flags;
+  int       seq;
+  int       topo_seq;
+  mac_t     origin;
+  mac_t     da;
+  mac_t     sa;
+  longint   id;
+
+  function string describe();
+    if (ring)
+      return $sformatf("S%0d.port%0d ring type %0d flags %02h seq %0d topo %0d at %.3f us", sw,
+                       port, kind, flags, seq, topo_seq, sfd / 1000.0);
+    return $sformatf("S%0d.port%0d data id %0d da %012h sa %012h at %.3f us", sw, port, id, da,
+                     sa, sfd / 1000.0);
+  endfunction
+endclass
+
+class lrs_wire_tap extends lrs_frame_sink;
+  lrs_ring_watch watch;
+  int sw;
+  int port;
+  bit at_end;
+
+  function new(lrs_ring_watch watch, int sw, int port, bit at_end);
+    this.watch = watch;
+    this.sw = sw;
+    this.port = port;
+    this.at_end = at_end;
+  endfunction
+
+  virtual function void put(lrs_frame frame);
+    if (at_end) watch.frame_end(sw, port, frame);
+    else watch.frame_start(sw, port, frame);
+  endfunction
+endclass
+
+class lrs_ring_watch;
+  localparam int NumSwitches = 4;
+  localparam realtime FlushMargin = 5_000.0;   // flush to the first SFD that must see it
+  localparam realtime OpenGrace = 10_000.0;    // opening decision to its topology change SFD
+  localparam realtime PollPeriod = 25_000.0;
+
+  lrs_rmii_phy   phy[NumSwitches][4];
+  lrs_cable      cable[NumSwitches];
+  lrs_switch_env env[NumSwitches];
+  mac_t          switch_mac[NumSwitches];
+  mac_t          station_mac[NumSwitches][4];
+  int            manager = 0;
+  int            primary = 0;
+  bit            ring_mode;   // ring engines enabled in this test
+  bit            polling;
+
+  lrs_wire_record records[$];
+  lrs_wire_record ring_log[$];
+  lrs_wire_record inflight[NumSwitches][2][$];
+  int             errors;
+  realtime        last_data_at;
+
+  // manager secondary: blocking from block_from until an opening
+  bit             blocking;
+  realtime        block_from;
+  realtime        open_times[$];
+  lrs_wire_record leak_suspects[$];
+  int             leaks_checked;
+
+  // flushes seen at the pins, and the frames whose forwarding they constrain
+  realtime        flush_times[NumSwitches][$];
+  realtime        learn_seen[NumSwitches][2][mac_t][$];
+  lrs_wire_record stale_suspects[$];
+  realtime        stale_flush[$];
+  int             stale_checked;
+  int             entry_checked;
+  realtime        link_events[NumSwitches][2][$];
+  int             polls;
+
+  function new(lrs_rmii_phy phys[NumSwitches][4], lrs_cable cables[NumSwitches],
+               lrs_switch_env envs[NumSwitches]);
+    phy = phys;
+    cable = cables;
+    env = envs;
+    for (int s = 0; s < NumSwitches; s++) begin
+      for (int p = 0; p < 4; p++) begin
+        lrs_wire_tap tap_end = new(this, s, p, 1);
+        phy[s][p].sinks.push_back(tap_end);
+        if (p < 2) begin
+          lrs_wire_tap tap_start = new(this, s, p, 0);
+          phy[s][p].stream_taps.push_back(tap_start);
+        end
+      end
+    end
+  endfunction
+
+  function void error(string text);
+    errors++;
+    tb_error($sformatf("ring check: %s", text));
+  endfunction
+
+  function int secondary();
+    return 1 - primary;
+  endfunction
+
+  function bit local_mac(int sw, mac_t mac);
+    if (mac == switch_mac[sw] || mac == switch_mac[sw] + 48'h10) return 1;
+    for (int p = 2; p < 4; p++) if (mac == station_mac[sw][p]) return 1;
+    return 0;
+  endfunction
+
+  function int home_of(mac_t mac);
+    for (int s = 0; s < NumSwitches; s++) if (local_mac(s, mac)) return s;
+    return -1;
+  endfunction
+
+  // far end of a ring port and the cable between them
+  function void far_end(int sw, int port, output int far_sw, output int far_port, output int k,
+                        output int direction);
+    if (port == 1) begin
+      far_sw = (sw + 1) % NumSwitches;
+      far_port = 0;
+      k = sw;
+      direction = 0;
+    end else begin
+      far_sw = (sw + NumSwitches - 1) % NumSwitches;
+      far_port = 1;
+      k = far_sw;
+      direction = 1;
+    end
+  endfunction
+
+  // Receive SFD and end at the far switch. The far PHY starts the frame at its first clock
+  // edge after the cable delay and sends the preamble again, so both times trail the sender's
+  // by the delay and 32 reference clocks. One more clock is added as an upper bound.
+  function realtime arrival(lrs_wire_record rec, bit at_end);
+    int far_sw, far_port, k, direction;
+    far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
+    return (at_end ? rec.stop : rec.sfd) + cable[k].delay + 33.0 * 20.0 * 1.0001;
+  endfunction
+
+  // frame taps
+
+  function void frame_start(int sw, int port, lrs_frame frame);
+    lrs_wire_record rec = new();
+    int far_sw, far_port, k, direction;
+    far_end(sw, port, far_sw, far_port, k, direction);
+    rec.sw = sw;
+    rec.port = port;
+    rec.frame = frame;
+    rec.sfd = frame.sfd_time;
+    // the far PHY drops what arrives while its link is down
+    rec.lost = cable[k].broken[direction] || !phy[far_sw][far_port].link;
+    // the cable has just queued its copy, with any bit flips, at the far PHY
+    for (int i = 0; i < phy[far_sw][far_port].pending.size(); i++)
+      if (phy[far_sw][far_port].pending[i].feed == frame)
+        rec.corrupted = phy[far_sw][far_port].pending[i].corrupted;
+    inflight[sw][port].push_back(rec);
+  endfunction
+
+  function void frame_end(int sw, int port, lrs_frame frame);
+    lrs_wire_record rec;
+    if (port < 2) begin
+      for (int i = 0; i < inflight[sw][port].size(); i++)
+        if (inflight[sw][port][i].frame == frame) begin
+          rec = inflight[sw][port][i];
+          inflight[sw][port].delete(i);
+          break;
+        end
+      if (rec == null) begin
+        error($sformatf("S%0d.port%0d: frame end without its SFD", sw, port));
+        return;
+      end
+    end else begin
+      rec = new();
+      rec.sw = sw;
+      rec.port = port;
+      rec.frame = frame;
+      rec.sfd = frame.sfd_time;
+    end
+    rec.stop = $realtime;
+    decode(rec);
+    if (!rec.ring) last_data_at = rec.stop;
+    records.push_back(rec);
+    if (port < 2) ring_port_frame(rec);
+    if (ring_mode && sw == manager && port != secondary() && rec.good && !rec.ring && blocking &&
+        rec.sfd > block_from)
+      judge_entry(rec);
+  endfunction
+
+  function void decode(lrs_wire_record rec);
+    byte_q_t data = rec.frame.data;
+    rec.good = rec.frame.fcs_ok();
+    rec.aborted = rec.frame.aborted();
+    rec.da = rec.frame.da();
+    rec.sa = rec.frame.sa();
+    rec.id = rec.frame.has_uid ? longint'(rec.frame.uid) : -1;
+    if (data.size() >= 21 && rec.da == env[rec.sw].model.ring_group &&
+        get_be(data, 12, 2) == 64'(env[rec.sw].model.ring_etype)) begin
+      rec.ring = 1;
+      rec.kind = int'(data[OffsetType] & 8'h0F);
+      rec.flags = int'(data[OffsetFlags]);
+      rec.seq = int'(get_be(data, OffsetSeq, 2));
+      rec.topo_seq = int'(get_be(data, OffsetTopoSeq, 2));
+      rec.origin = rec.sa;
+    end
+  endfunction
+
+  function void ring_port_frame(lrs_wire_record rec);
+    int far_sw, far_port, k, direction;
+    far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
+    if (rec.ring) begin
+      ring_log.push_back(rec);
+      if (rec.good) ring_frame(rec, far_sw);
+      return;
+    end
+    if (!rec.good) return;
+
+    // learning evidence at the far switch
+    if (!rec.lost) learn_seen[far_sw][far_port][rec.sa].push_back(arrival(rec, 1));
+
+    if (!ring_mode) return;
+    if (rec.sw == manager && rec.port == secondary() && blocking && rec.sfd > block_from)
+      leak_suspects.push_back(rec);
+    stale_port(rec);
+  endfunction
+
+  // topology changes: the manager's own ones move its secondary, every one flushes
+  function void ring_frame(lrs_wire_record rec, int far_sw);
+    if (rec.kind != RING_TOPO) return;
+    if (!rec.lost && far_sw != manager) flush_times[far_sw].push_back(arrival(rec, 1));
+    if (rec.sw != manager || rec.origin != switch_mac[manager]) return;
+    if (flush_times[manager].size() == 0 || flush_times[manager][$] < rec.sfd - 1_000.0)
+      flush_times[manager].push_back(rec.sfd);
+    if (rec.flags[FlagOpen]) begin
+      if (open_times.size() == 0 || open_times[$] < rec.sfd - 100_000.0)
+        open_times.push_back(rec.sfd);
+      if (blocking)
+        $display("ring: manager opened, topology change %0d at %.3f us", rec.seq, rec.sfd / 1000.0);
+      blocking = 0;
+    end else if (!blocking) begin
+      blocking = 1;
+      block_from = rec.sfd;
+      $display("ring: manager closed, topology change %0d at %.3f us", rec.seq, rec.sfd / 1000.0);
+    end
+  endfunction
+
+  // The engine set-up starts the manager closed, with its secondary blocking from the enable on
+  function void engine_started(realtime at, int primary_port);
+    ring_mode = 1;
+    primary = primary_port;
+    blocking = 1;
+    block_from = at;
+  endfunction
+
+  function void link_event(int sw, int port, realtime at = $realtime);
+    if (port < 2) begin
+      link_events[sw][port].push_back(at);
+      if (sw != manager) flush_times[sw].push_back(at);
+    end
+  endfunction
+
+  // Frames on the wire of cable k, or queued at its far PHYs, are cut with it
+  function void cable_cut(int k, int direction = 2);
+    for (int d = 0; d < 2; d++) begin
+      lrs_rmii_phy far = cable[k].side[1-d];
+      if (direction != 2 && direction != d) continue;
+      for (int i = 0; i < far.pending.size(); i++)
+        if (far.pending[i].source == cable[k].name) mark_cut(far.pending[i].feed);
+      if (far.current != null && far.current.source == cable[k].name) mark_cut(far.current.feed);
+    end
+  endfunction
+
+  function void mark_cut(lrs_frame frame);
+    foreach (records[i]) if (records[i].frame == frame) records[i].cut = 1;
+    for (int s = 0; s < NumSwitches; s++)
+      for (int p = 0; p < 2; p++)
+        for (int i = 0; i < inflight[s][p].size(); i++)
+          if (inflight[s][p][i].frame == frame) inflight[s][p][i].cut = 1;
+  endfunction
+
+  // After a flush every FDB entry of ports 0 and 1 is dead, so a unicast frame looked up later
+  // leaves on one ring port only if its destination was learned there since the flush, and is
+  // otherwise flooded. A frame that left a ring port more than FlushMargin after the flush (16
+  // cycles for the FDB, the rest for a frame already handed to the MAC) on that port alone,
+  // to a remote station not seen as a source on that port since, went to a stale port. Limits:
+  // a flood copy that every other port tail-dropped looks like a stale frame, a learn from a
+  // frame that the drop window discarded is taken as a learn, and the flush time of a client is
+  // taken at the end of the topology change it received, not at its own decision.
+  function void stale_port(lrs_wire_record rec);
+    realtime flush_at = -1.0;
+    int home;
+    if (rec.id < 0 || rec.da[40]) return;
+    home = home_of(rec.da);
+    if (home < 0 || home == rec.sw) return;
+    for (int i = 0; i < flush_times[rec.sw].size(); i++)
+      if (flush_times[rec.sw][i] + FlushMargin < rec.sfd) flush_at = flush_times[rec.sw][i];
+    if (flush_at < 0.0) return;
+    if (learn_seen[rec.sw][rec.port].exists(rec.da))
+      for (int i = 0; i < learn_seen[rec.sw][rec.port][rec.da].size(); i++)
+        if (learn_seen[rec.sw][rec.port][rec.da][i] > flush_at &&
+            learn_seen[rec.sw][rec.port][rec.da][i] < rec.sfd)
+          return;
+    stale_suspects.push_back(rec);
+    stale_flush.push_back(flush_at);
+  endfunction
+
+  // Judged once every copy of a suspect has left: flooded copies clear it
+  function void judge_stale();
+    foreach (stale_suspects[i]) begin
+      lrs_wire_record rec = stale_suspects[i];
+      bit flooded = 0;
+      foreach (records[j])
+        if (records[j].sw == rec.sw && records[j].port != rec.port && records[j].id == rec.id &&
+            records[j].sfd > rec.sfd - 2_000_000.0)
+          flooded = 1;
+      stale_checked++;
+      if (!flooded) begin
+        error($sformatf("stale port: %s went to %012h on that port alone, %.3f us after a flush at %.3f us",
+                        rec.describe(), rec.da, (rec.sfd - stale_flush[i]) / 1000.0,
+                        stale_flush[i] / 1000.0));
+        trace(rec.id);
+      end
+    end
+    stale_suspects.delete();
+    stale_flush.delete();
+  endfunction
+
+  // A data frame on the blocking secondary is excused only by an opening that follows within
+  // OpenGrace, the longest the urgent topology change can take to abort it after the decision.
+  function void judge_leaks(bit final_pass);
+    lrs_wire_record keep[$];
+    foreach (leak_suspects[i]) begin
+      lrs_wire_record rec = leak_suspects[i];
+      bit excused = 0;
+      foreach (open_times[j])
+        if (open_times[j] >= rec.sfd - 1_000.0 && open_times[j] <= rec.sfd + OpenGrace) excused = 1;
+      if (!excused && !final_pass && $realtime < rec.sfd + OpenGrace + 200_000.0) begin
+        keep.push_back(rec);
+        continue;
+      end
+      leaks_checked++;
+      if (!excused)
+        error($sformatf("data frame left the blocking secondary: %s (blocking since %.3f us)",
+                        rec.describe(), block_from / 1000.0));
+    end
+    leak_suspects = keep;
+  endfunction
+
+  // A data frame that leaves the manager on a port other than the secondary while it blocks
+  // must have come in on another port. Frames of the manager's own stations and CPU, and
+  // frames for its CPU, are not judged.
+  function void judge_entry(lrs_wire_record rec);
+    realtime via_primary = -1.0;
+    realtime via_secondary = -1.0;
+    if (!ring_mode || rec.id < 0 || local_mac(manager, rec.sa)) return;
+    foreach (records[i]) begin
+      lrs_wire_record in_rec = records[i];
+      int far_sw, far_port, k, direction;
+      if (in_rec.port >= 2 || in_rec.id != rec.id || in_rec.lost || !in_rec.good) continue;
+      far_end(in_rec.sw, in_rec.port, far_sw, far_port, k, direction);
+      if (far_sw != manager) continue;
+      if (far_port == primary && arrival(in_rec, 1) <= rec.sfd) via_primary = arrival(in_rec, 1);
+      if (far_port == secondary()) via_secondary = arrival(in_rec, 0);
+    end
+    entry_checked++;
+    if (via_primary < 0.0 && via_secondary > block_from + 1_000.0 && blocking)
+      error($sformatf("data frame entered through the blocking secondary: %s", rec.describe()));
+  endfunction
+
+  // Register view of invariant (a): whenever the manager reads closed or one-way loss, its
+  // primary forwards and its secondary blocks. The state is read before and after the port
+  // status, and a poll near a link change of the manager's ring ports is not judged.
+  task poll_manager();
+    logic [31:0] state_first, status, state_second;
+    realtime started = $realtime;
+    bit recent = 0;
+    env[manager].read(RegRingStatus, state_first);
+    env[manager].read(RegPortStatus, status);
+    env[manager].read(RegRingStatus, state_second);
+    polls++;
+    for (int p = 0; p < 2; p++)
+      for (int i = 0; i < link_events[manager][p].size(); i++)
+        if (link_events[manager][p][i] > started - 20_000.0) recent = 1;
+    if (recent || state_first[1:0] != state_second[1:0] || state_first[2] != state_second[2]) return;
+    if (!(state_first[1:0] inside {RING_CLOSED, RING_ONE_WAY}) && !state_first[2]) return;
+    if (status[2*primary+:2] != lrs_pkg::PORT_FORWARDING || status[2*secondary()+:2] != lrs_pkg::PORT_BLOCKING)
+      error($sformatf("manager reads ring status 0x%08h but port status 0x%08h (primary %0d must forward, secondary block)",
+                      state_first, status, primary));
+  endtask
+
+  task run_poller();
+    polling = 1;
+    while (polling) begin
+      #(PollPeriod);
+      if (!polling) break;
+      poll_manager();
+      judge_leaks(0);
+    end
+  endtask
+
+  // first ring-control frame of the manager's making sent by one switch since a time
+  function lrs_wire_record find_ring(int sw, int kind, int flag_mask, int flag_value,
+                                     realtime since, int port = -1);
+    int first = ring_log.size();
+    // the log is in order of frame ends, so the search starts shortly before the time
+    while (first > 0 && ring_log[first-1].sfd > since - 200_000.0) first--;
+    for (int i = first; i < ring_log.size(); i++) begin
+      lrs_wire_record rec = ring_log[i];
+      if (rec.sw == sw && rec.kind == kind && (rec.flags & flag_mask) == flag_value &&
+          rec.sfd > since && (port < 0 || rec.port == port) && rec.good &&
+          rec.origin == switch_mac[manager])
+        return rec;
+    end
+    return null;
+  endfunction
+
+  // MAC counters from the pins. Every frame a switch sent is in the log, and a ring port
+  // receives what its neighbour sent unless the cable lost or cut it. A station port receives
+  // what its station sent. Returns per port and counter the expected value, and marks the
+  // counters that the pins cannot decide: transmit counts of a port that aborted or cut a frame
+  // (the specification does not say whether such a frame is counted as sent) and the receive
+  // error counters of a port that got a frame cut by a cable.
+  function void pin_counts(ref longint unsigned count[NumSwitches][4][lrs_pkg::NumMacCnt],
+                           ref bit unknown[NumSwitches][4][lrs_pkg::NumMacCnt],
+                           input lrs_station stations[NumSwitches][2], input int sent_before[NumSwitches][2]);
+    foreach (count[s, p, k]) begin
+      count[s][p][k] = 0;
+      unknown[s][p][k] = 0;
+    end
+    foreach (records[i]) begin
+      lrs_wire_record rec = records[i];
+      int far_sw, far_port, k, direction;
+      if (rec.good) begin
+        count[rec.sw][rec.port][lrs_pkg::MAC_CNT_TX_FRAMES]++;
+        count[rec.sw][rec.port][lrs_pkg::MAC_CNT_TX_BYTES] += rec.frame.size() - 4;
+      end else begin
+        unknown[rec.sw][rec.port][lrs_pkg::MAC_CNT_TX_FRAMES] = 1;
+        unknown[rec.sw][rec.port][lrs_pkg::MAC_CNT_TX_BYTES] = 1;
+      end
+      if (rec.port >= 2 || rec.lost) continue;
+      far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
+      if (rec.cut) begin
+        for (int c = 0; c < lrs_pkg::NumMacCnt; c++)
+          if (c != lrs_pkg::MAC_CNT_TX_FRAMES && c != lrs_pkg::MAC_CNT_TX_BYTES) unknown[far_sw][far_port][c] = 1;
+        continue;
+      end
+      begin
+        lrs_model_pkg::rx_fault_t fault;
+        lrs_model_pkg::rx_class_e cls;
+        fault = lrs_model_pkg::NoFault;
+        fault.bad_fcs = !rec.good || rec.corrupted;
+        fault.abort_fcs = rec.aborted;
+        fault.trailing_bits = 2 * rec.frame.tail_dibits.size();
+        cls = lrs_model_pkg::rx_classify(rec.frame.size(), rec.frame.is_tagged(), fault);
+        if (cls == lrs_model_pkg::RX_GOOD) begin
+          count[far_sw][far_port][lrs_pkg::MAC_CNT_RX_FRAMES]++;
+          count[far_sw][far_port][lrs_pkg::MAC_CNT_RX_BYTES] += rec.frame.size() - 4;
+        end else count[far_sw][far_port][lrs_model_pkg::rx_class_counter(cls)]++;
+      end
+    end
+    for (int s = 0; s < NumSwitches; s++)
+      for (int l = 0; l < 2; l++)
+        for (int i = sent_before[s][l]; i < stations[s][l].sent.size(); i++) begin
+          lrs_frame frame = stations[s][l].sent[i];
+          count[s][l+2][lrs_pkg::MAC_CNT_RX_FRAMES]++;
+          count[s][l+2][lrs_pkg::MAC_CNT_RX_BYTES] += frame.size() - 4;
+        end
+  endfunction
+
+  // Captures of ring PHYs may hold data frames that the switch aborted for an urgent frame
+  function void allow_aborted();
+    for (int s = 0; s < NumSwitches; s++)
+      for (int p = 0; p < 2; p++) begin
+        int aborted = 0;
+        foreach (records[i])
+          if (records[i].sw == s && records[i].port == p && records[i].aborted) aborted++;
+        phy[s][p].pcap.bad_fcs_allowed += aborted;
+      end
+  endfunction
+
+  // every transmission of one data frame, for the log of a failure
+  function void trace(longint id);
+    foreach (records[i])
+      if (records[i].id == id)
+        $display("  frame %0d: %s, ends %.3f us%s%s%s%s", id, records[i].describe(),
+                 records[i].stop / 1000.0, records[i].good ? "" : " bad FCS",
+                 records[i].aborted ? " aborted" : "", records[i].lost ? " lost on the cable" : "",
+                 records[i].cut ? " cut" : "");
+  endfunction
+
+  // ring-control frames sent in a time span, for the log of a failure
+  function void dump_ring(realtime from, realtime to);
+    foreach (ring_log[i])
+      if (ring_log[i].sfd >= from && ring_log[i].sfd <= to)
+        $display("  %s origin %012h%s%s%s", ring_log[i].describe(), ring_log[i].origin,
+                 ring_log[i].good ? "" : " bad FCS", ring_log[i].lost ? " lost on the cable" : "",
+                 ring_log[i].cut ? " cut" : "");
+  endfunction
+
+  function void report();
+    int aborted = 0;
+    foreach (records[i]) if (records[i].aborted) aborted++;
+    $display("ring checks: %0d frames logged, %0d ring-control, %0d aborted at the sender, %0d register polls, %0d secondary leaks judged, %0d entries judged, %0d stale-port suspects judged, %0d errors",
+             records.size(), ring_log.size(), aborted, polls, leaks_checked, entry_checked,
+             stale_checked, errors);
+  endfunction
+endclass
