@@ -7,3 +7,5 @@ rtl/common/lrs_ram_sp.sv
 dv/unit/egress/tb_egress_pkg.sv
 dv/unit/egress/tb_egress_env.sv
 dv/unit/egress/tb_egress.sv
+dv/formal/lrs_egress_ring_props.sv
+dv/formal/lrs_egress_ring_bind.sv

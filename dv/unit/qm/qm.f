@@ -8,3 +8,5 @@ rtl/buf/lrs_ingress.sv
 rtl/buf/lrs_qm_owner.sv
 rtl/buf/lrs_qm.sv
 dv/unit/qm/tb_qm.sv
+dv/formal/lrs_qm_cell_props.sv
+dv/formal/lrs_qm_cell_bind.sv

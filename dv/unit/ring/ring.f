@@ -6,3 +6,5 @@ dv/unit/ring/tb_ring_pkg.sv
 dv/unit/ring/tb_ring_node.sv
 dv/unit/ring/tb_ring_loop.sv
 dv/unit/ring/tb_ring_engine.sv
+dv/formal/lrs_ring_mgr_props.sv
+dv/formal/lrs_ring_mgr_bind.sv

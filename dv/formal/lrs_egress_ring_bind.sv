@@ -1,0 +1,26 @@
+// Ring-control queue checker on every egress port
+bind lrs_egress_queues lrs_egress_ring_props u_ring_props (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .enq_i               (enq_i),
+    .enq_commit_i        (enq_commit_i),
+    .deq_i               (deq_i),
+    .deq_queue_i         (deq_queue_i),
+    .deq_send_i          (deq_send_i),
+    .ring_done_i         (ring_done_i),
+    .victim_take_i       (victim_take_i),
+    .victim_head_o       (victim_head_o),
+    .head_o              (head_o),
+    .busy_o              (busy_o),
+    .ring_test_q         (ring_test_q),
+    .ring_other_q        (ring_other_q),
+    .ring_test_valid_q   (ring_test_valid_q),
+    .ring_other_valid_q  (ring_other_valid_q),
+    .ring_test_sending_q (ring_test_sending_q),
+    .ring_other_sending_q(ring_other_sending_q),
+    .ring_test_first_q   (ring_test_first_q),
+    .test_victim_q       (test_victim_q),
+    .test_victim_head_q  (test_victim_head_q),
+    .other_victim_q      (other_victim_q),
+    .other_victim_head_q (other_victim_head_q)
+);

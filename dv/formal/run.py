@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Run the formal jobs in parallel and print one verdict line per property."""
+import argparse
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+
+# job name, sby file, task, form, properties
+JOBS = [
+    ("fdb_epochs", "fdb_epochs.sby", None, "proof",
+     ["flush_stale_dead", "dead_ends_after_pass", "dead_wants_scrub"]),
+    ("egress_ring", "egress_ring.sby", None, "proof",
+     ["ring_one_test", "ring_two_frames", "ring_urgent_first", "ring_accept_rules",
+      "ring_leave_once", "ring_not_lost", "ring_not_copied"]),
+    ("qm_cells", "qm_cells.sby", "bounded", "bounded",
+     ["cell_granted_free", "cell_count_kept"]),
+    ("qm_cells_reuse", "qm_cells.sby", "reuse", "cover", ["cell_reused"]),
+    ("ring_mgr", "ring_mgr.sby", None, "proof", ["ring_one_blocks"]),
+]
+
+# The reduced package of the queue manager proof: name, full value, reduced value
+SMALL_PACKAGE = [("NumCells", "512", "4"), ("CellW", "9", "2"), ("ReserveCells", "8", "2")]
+
+
+def small_package(out):
+    text = (ROOT / "rtl/pkg/lrs_pkg.sv").read_text()
+    for name, full, small in SMALL_PACKAGE:
+        line = f"localparam int unsigned {name} = {full};"
+        if text.count(line) != 1:
+            sys.exit(f"formal: rtl/pkg/lrs_pkg.sv no longer has '{line}'")
+        text = text.replace(line, f"localparam int unsigned {name} = {small};")
+    (out / "small").mkdir(parents=True, exist_ok=True)
+    (out / "small/lrs_pkg.sv").write_text(text)
+
+
+def engine_and_depth(config):
+    engine = re.search(r"^\[engines\]\n(?:\w+: )?(.+)$", config, re.M)
+    depth = re.search(r"^(?:\w+: )?depth (\d+)$", config, re.M)
+    return engine.group(1) if engine else "?", depth.group(1) if depth else None
+
+
+def task_config(config, task):
+    """Keep the lines of one task, drop those of the others."""
+    if task is None:
+        return config
+    lines = []
+    for line in config.splitlines():
+        match = re.match(r"^(\w+): (.*)$", line)
+        if match and not line.startswith("["):
+            if match.group(1) != task:
+                continue
+            line = match.group(2)
+        lines.append(line)
+    return "\n".join(lines) + "\n"
+
+
+def run_job(job, out, limit):
+    name, sby, task, form, props = job
+    config = (HERE / sby).read_text().replace("@FV@", str(out.relative_to(ROOT)))
+    config = re.sub(r"^\[tasks\]\n(\w+\n)+\n", "", config, flags=re.M)
+    config = task_config(config, task)
+    engine, depth = engine_and_depth(config)
+    sby_file = out / f"{name}.sby"
+    sby_file.write_text(config)
+    workdir = out / name
+    start = time.monotonic()
+    with open(out / f"{name}.log", "w") as log:
+        try:
+            subprocess.run(["sby", "-f", "-d", str(workdir), str(sby_file)], cwd=ROOT, stdout=log,
+                           stderr=subprocess.STDOUT, timeout=limit)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            timed_out = True
+    seconds = time.monotonic() - start
+    status = ""
+    status_file = workdir / "status"
+    if status_file.is_file() and status_file.read_text().split():
+        status = status_file.read_text().split()[0]
+    logtext = (workdir / "logfile.txt").read_text() if (workdir / "logfile.txt").is_file() else ""
+    design = workdir / "model/design.il"
+    present = design.read_text() if design.is_file() else ""
+    failed = set(re.findall(r"failed assertion \S*?(\w+) at ", logtext))
+    lines = []
+    for prop in props:
+        how = f"{form}, {engine}"
+        if depth:
+            how += f", induction depth {depth}" if form == "proof" else f", depth {depth}"
+        if present and not re.search(rf"\b{prop}\b", present):
+            verdict = "MISSING"
+        elif timed_out:
+            verdict = f"UNDECIDED (time limit {limit} s)"
+        elif status == "PASS":
+            verdict = "PASS"
+        elif status == "FAIL":
+            verdict = "FAIL" if prop in failed else "UNDECIDED (run stopped at a failure)"
+        else:
+            verdict = f"UNDECIDED ({status or 'no status'})"
+        lines.append((verdict == "PASS", f"formal {name} {prop}: {verdict} ({how}, {seconds:.0f} s)"))
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--limit", type=int, default=270, help="seconds per job")
+    parser.add_argument("--jobs", nargs="*", help="job names, all by default")
+    args = parser.parse_args()
+
+    out = (ROOT / args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    small_package(out)
+    jobs = [j for j in JOBS if not args.jobs or j[0] in args.jobs]
+    with ThreadPoolExecutor(max_workers=len(jobs)) as pool:
+        results = list(pool.map(lambda j: run_job(j, out, args.limit), jobs))
+    passed = True
+    for lines in results:
+        for ok, line in lines:
+            print(line)
+            passed &= ok
+    print(f"formal: {'PASS' if passed else 'FAIL'}")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
