@@ -19,6 +19,8 @@ qm=(--top lrs_qm --sources pkg/lrs_pkg.sv common/lrs_fifo.sv buf/lrs_buf_arb.sv 
 regs=(--top lrs_regs --sources pkg/lrs_pkg.sv pkg/lrs_ring_pkg.sv pkg/lrs_regs_pkg.sv regs/lrs_regs.sv)
 fdb=(--top lrs_fdb --sources pkg/lrs_pkg.sv fdb/lrs_fdb_epochs.sv fdb/lrs_fdb_walker.sv fdb/lrs_fdb.sv)
 queues=(--top lrs_egress_queues --sources pkg/lrs_pkg.sv egress/lrs_egress_queues.sv)
+client=(--top lrs_ring_client --sources pkg/lrs_pkg.sv pkg/lrs_ring_pkg.sv ring/lrs_ring_timer.sv
+  ring/lrs_ring_client.sv)
 
 # status of one sby work directory
 verdict() {
@@ -50,6 +52,7 @@ mkdir -p "$build"
 prove M09 M09.sby "${qm[@]}" --free wb_prev_valid_q
 prove M16 M16.sby "${regs[@]}"
 prove M24 M24.sby "${fdb[@]}"
+prove M33 M33.sby "${client[@]}"
 
 # M30 for a port with the ring queue and one without
 rm -rf "$build/M30"
