@@ -12,6 +12,7 @@ SYNTH_DIR ?= $(BUILD)/synth
 
 include tools/tools.mk
 include model/model.mk
+include dv/formal/formal.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -147,12 +148,13 @@ $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 
 # one Verilator build per harness
 TB_SOURCES := $(DPI_SRC) $(shell cat $(RTL_F) dv/tb/tb.f dv/model/model.f 2>/dev/null | grep -v '^[+-]') \
-	$(wildcard dv/tests/*.svh dv/model/*.svh rtl/common/*.svh)
+	$(wildcard dv/tests/*.svh dv/model/*.svh dv/tb/*.svh rtl/common/*.svh) dv/tb/vl_testbench.mk
 
 $(BUILD)/vl/tb_%/sim: $(TB_SOURCES)
 	@mkdir -p $(dir $@)
 	@echo "verilator build tb_$*"
 	@$(VERILATOR) $(VL_FLAGS) --timescale 1ns/1ps --top-module tb_$* $(TB_FILES) $(DPI_SRC) -LDFLAGS -lz \
+	  -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/tb/vl_testbench.mk \
 	  -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
 
 # one-line faults on copies of the RTL, and the proofs of the equivalent ones

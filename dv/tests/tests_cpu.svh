@@ -229,11 +229,13 @@ task automatic irq_clear_race();
   bit sending = 1;
   logic [31:0] data;
 
+  // A read returns the value of its setup-phase cycle, one cycle before the access completes, so
+  // each read is stamped with that cycle.
   env.write(lrs_model_pkg::AddrIrqMask, 32'h0000_0001);
   axis_rx.ready_percent = 100;
   apb.read_ok(lrs_model_pkg::AddrRxCurrent, data);
   current.push_back(data);
-  current_at.push_back(cycles);
+  current_at.push_back(cycles - 1);
 
   fork begin
   fork
@@ -259,10 +261,10 @@ task automatic irq_clear_race();
       clear_at.push_back(cycles);
       apb.read_ok(lrs_model_pkg::AddrIrqStatus, data);
       status.push_back(data);
-      status_at.push_back(cycles);
+      status_at.push_back(cycles - 1);
       apb.read_ok(lrs_model_pkg::AddrRxCurrent, data);
       current.push_back(data);
-      current_at.push_back(cycles);
+      current_at.push_back(cycles - 1);
     end
   join_any
   disable fork;

@@ -762,7 +762,8 @@ endfunction
 // A short enable as manager on the lone switch. The engine sends the test frames of its first
 // round on both ring ports within 2 us, and the round would end only after P = 100 us, so the
 // engine is disabled again well before that and nothing is lost, opened or flushed. The test
-// frames are checked here and added to the model's transmit counters of ports 0 and 1.
+// frames are checked here (flags 0x08, the restart flag of a manager whose rounds have not yet
+// returned) and added to the model's transmit counters of ports 0 and 1.
 task automatic ring_enable_window(bit swap, ref int seen_before[2]);
   logic [31:0] data;
   lrs_frame test_frames[$];
@@ -825,7 +826,7 @@ task automatic ring_enable_window(bit swap, ref int seen_before[2]);
         break;
       end
     if (frame.data.size() != 64 || frame_mac(frame, 6) != StationAddr ||
-        {frame.data[12], frame.data[13]} != DefaultEtype || frame.data[15] != 8'h00 ||
+        {frame.data[12], frame.data[13]} != DefaultEtype || frame.data[15] != 8'h08 ||
         {frame.data[16], frame.data[17]} != 16'd1 || {frame.data[18], frame.data[19]} != 16'd0 ||
         frame.data[20] != 8'd0)
       tb_error($sformatf("port %0d test frame of round 1: %0d bytes, origin %012h, EtherType %02h%02h, flags %02h, sequence %02h%02h, topology %02h%02h, port %0d",

@@ -375,6 +375,8 @@ module tb_qm;
           len: item.rec.len,
           queue: QUEUE_DATA0,
           ring_test: 1'b0,
+          urgent: 1'b0,
+          notify: 1'b0,
           tstamp: 1'b0,
           mask: item.mask,
           epochs: '0
