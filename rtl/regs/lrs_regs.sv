@@ -210,6 +210,27 @@ module lrs_regs
   end
 
   // read multiplexer
+  // Each region has its own mux tree on the low address bits, and the region is decoded from the
+  // high bits beside it. The late address then only passes one narrow tree and an AND-OR, rather
+  // than a priority chain over every register.
+  localparam int unsigned MiscSelW = 5;
+  localparam int unsigned MiscWords = 2 ** MiscSelW;
+  localparam int unsigned RxWords = 16;
+  localparam int unsigned PortSlots = 8;
+  localparam int unsigned PortCntSlots = 4;
+  localparam int unsigned ThreshSlots = 8;
+  localparam int unsigned MacCntSlots = 16;
+
+  typedef enum logic [2:0] {
+    GROUP_MISC,
+    GROUP_PORT_CNT,
+    GROUP_THRESH,
+    GROUP_MAC_CNT,
+    GROUP_RX,
+    GROUP_ENGINE
+  } group_e;
+  localparam int unsigned NumGroups = 6;
+
   logic [31:0] rdata, wdata;
   logic mapped, read_only, write_only, locked;
   logic [NumPorts-1:0][1:0] state_bits;
@@ -220,122 +241,209 @@ module lrs_regs
     end
   end
 
+  // general registers, 0x000 to 0x07F
+  logic misc_hit;
+  logic [MiscSelW-1:0] misc_sel;
+  logic [MiscWords-1:0][31:0] misc_word;
+  logic [MiscWords-1:0] misc_mapped, misc_read_only, misc_write_only;
+
+  assign misc_hit = addr[ApbAddrW-1:MiscSelW+2] == '0;
+  assign misc_sel = addr[2+:MiscSelW];
+
+  always_comb begin
+    misc_word = '0;
+    misc_mapped = '0;
+    misc_read_only = '0;
+    misc_write_only = '0;
+
+    misc_word[RegId[2+:MiscSelW]] = IdValue;
+    misc_word[RegVersion[2+:MiscSelW]] = VersionValue;
+    misc_word[RegCtrl[2+:MiscSelW]] = 32'(ctrl_q);
+    misc_word[RegStationLo[2+:MiscSelW]] = station_q[31:0];
+    misc_word[RegStationHi[2+:MiscSelW]] = 32'(station_q[47:32]);
+    misc_word[RegMcastLo[2+:MiscSelW]] = mcast_q[31:0];
+    misc_word[RegMcastHi[2+:MiscSelW]] = mcast_q[63:32];
+    misc_word[RegPcpMap[2+:MiscSelW]] = 32'(pcp_map_q);
+    misc_word[RegRingEtype[2+:MiscSelW]] = 32'(ring_etype_q);
+    misc_word[RegRingGroupLo[2+:MiscSelW]] = ring_group_q[31:0];
+    misc_word[RegRingGroupHi[2+:MiscSelW]] = 32'(ring_group_q[47:32]);
+    misc_word[RegPortState[2+:MiscSelW]] = 32'(port_state_q);
+    misc_word[RegPortStatus[2+:MiscSelW]][StateW-1:0] = state_bits;
+    misc_word[RegPortStatus[2+:MiscSelW]][PortStatusLink+:NumMacPorts] = link_up_i;
+    misc_word[RegPortStatus[2+:MiscSelW]][PortStatusDown+:NumMacPorts] = rmii_down_i;
+    misc_word[RegDefaultPrio[2+:MiscSelW]] = 32'(default_prio_q);
+    misc_word[RegFdbMacLo[2+:MiscSelW]] = fdb_mac_q[31:0];
+    misc_word[RegFdbMacHi[2+:MiscSelW]] = 32'(fdb_mac_q[47:32]);
+    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryPort+:PortIdW] = entry_port_q;
+    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryStatic] = entry_static_q;
+    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryEpoch+:EpochW] = entry_epoch_q;
+    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryAge] = entry_age_q;
+    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryValid] = entry_valid_q;
+    misc_word[RegFdbCmd[2+:MiscSelW]][FdbCmdBusy] = fdb_busy_q;
+    misc_word[RegFdbCmd[2+:MiscSelW]][1:0] = fdb_res_q;
+    misc_word[RegFdbAgePeriod[2+:MiscSelW]] = 32'(age_period_q);
+    misc_word[RegCntLearnFull[2+:MiscSelW]] = global_cnt_q[CntLearnFull];
+    misc_word[RegCntNoCell[2+:MiscSelW]] = global_cnt_q[CntNoCell];
+    misc_word[RegCntCpuTxErr[2+:MiscSelW]] = global_cnt_q[CntCpuTxErr];
+    misc_word[RegCntCpuRxOverflow[2+:MiscSelW]] = global_cnt_q[CntCpuRxOverflow];
+    misc_word[RegCntCpuRxDrop[2+:MiscSelW]] = global_cnt_q[CntCpuRxDrop];
+    misc_word[RegFreeCells[2+:MiscSelW]] = 32'(free_cells_i);
+
+    misc_mapped[RegId[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegVersion[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegCtrl[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegStationLo[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegStationHi[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegMcastLo[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegMcastHi[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegPcpMap[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegRingEtype[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegRingGroupLo[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegRingGroupHi[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegPortState[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegPortStatus[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegDefaultPrio[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegFdbMacLo[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegFdbMacHi[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegFdbEntry[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegFdbCmd[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegFdbFlush[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegFdbAgePeriod[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegCntLearnFull[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegCntNoCell[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegCntCpuTxErr[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegCntCpuRxOverflow[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegCntCpuRxDrop[2+:MiscSelW]] = 1'b1;
+    misc_mapped[RegFreeCells[2+:MiscSelW]] = 1'b1;
+
+    misc_read_only[RegId[2+:MiscSelW]] = 1'b1;
+    misc_read_only[RegVersion[2+:MiscSelW]] = 1'b1;
+    misc_read_only[RegPortStatus[2+:MiscSelW]] = 1'b1;
+    misc_read_only[RegFreeCells[2+:MiscSelW]] = 1'b1;
+
+    misc_write_only[RegFdbFlush[2+:MiscSelW]] = 1'b1;
+  end
+
+  // receive ring and interrupts, behind the port 4 counters
+  logic rx_only;
+  logic [RxWords-1:0][31:0] rx_word;
+  logic [RxWords-1:0] rx_mapped, rx_read_only, rx_locked;
+
+  assign rx_only = rx_hit && !port_cnt_hit;
+
+  always_comb begin
+    rx_word = '0;
+    rx_mapped = '0;
+    rx_read_only = '0;
+    rx_locked = '0;
+
+    rx_word[RxSelCtrl][RxCtrlRun] = rx_run_q;
+    rx_word[RxSelStart][RxPage+:RxPageW] = rx_start_q;
+    rx_word[RxSelStop][RxCount+:RxCountW] = rx_stop_q;
+    rx_word[RxSelCurrent][RxPage+:RxPageW] = rx_current_we_q ? rx_current_page_q :
+        rx_current_page_i;
+    rx_word[RxSelBoundary][RxPage+:RxPageW] = rx_boundary_page_i;
+    rx_word[RxSelUsed][RxCount+:RxCountW] = rx_used_pages_i;
+    rx_word[RxSelIrqStatus][NumIrq-1:0] = irq_status_q;
+    rx_word[RxSelIrqMask][NumIrq-1:0] = irq_mask_q;
+
+    rx_mapped[RxSelCtrl] = 1'b1;
+    rx_mapped[RxSelStart] = 1'b1;
+    rx_mapped[RxSelStop] = 1'b1;
+    rx_mapped[RxSelCurrent] = 1'b1;
+    rx_mapped[RxSelBoundary] = 1'b1;
+    rx_mapped[RxSelUsed] = 1'b1;
+    rx_mapped[RxSelIrqStatus] = 1'b1;
+    rx_mapped[RxSelIrqMask] = 1'b1;
+
+    rx_read_only[RxSelBoundary] = 1'b1;
+    rx_read_only[RxSelUsed] = 1'b1;
+
+    rx_locked[RxSelStart] = rx_run_q;
+    rx_locked[RxSelStop] = rx_run_q;
+    rx_locked[RxSelCurrent] = rx_run_q;
+  end
+
+  // counter and threshold arrays, padded to whole address fields
+  logic [  PortSlots-1:0][PortCntSlots-1:0][31:0] port_word;
+  logic [  PortSlots-1:0][ ThreshSlots-1:0][31:0] thresh_word;
+  logic [NumMacPorts-1:0][ MacCntSlots-1:0][31:0] mac_word;
+
+  always_comb begin
+    port_word   = '0;
+    thresh_word = '0;
+    mac_word    = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned c = 0; c < NumPortCnt; c++) begin
+        port_word[p][c] = port_cnt_q[p][c];
+      end
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        thresh_word[p][q] = 32'(thresh_q[p][q]);
+      end
+    end
+    for (int unsigned p = 0; p < NumMacPorts; p++) begin
+      for (int unsigned c = 0; c < NumMacCnt; c++) begin
+        mac_word[p][c] = mac_cnt_i[p][c];
+      end
+    end
+  end
+
+  // region select
+  logic [NumGroups-1:0] group_hit;
+  logic [NumGroups-1:0][31:0] group_rdata;
+  logic [NumGroups-1:0] group_mapped, group_read_only, group_write_only, group_locked;
+
+  always_comb begin
+    group_hit = '0;
+    group_rdata = '0;
+    group_mapped = '1;
+    group_read_only = '0;
+    group_write_only = '0;
+    group_locked = '0;
+
+    group_hit[GROUP_MISC] = misc_hit;
+    group_rdata[GROUP_MISC] = misc_word[misc_sel];
+    group_mapped[GROUP_MISC] = misc_mapped[misc_sel];
+    group_read_only[GROUP_MISC] = misc_read_only[misc_sel];
+    group_write_only[GROUP_MISC] = misc_write_only[misc_sel];
+
+    group_hit[GROUP_PORT_CNT] = port_cnt_hit;
+    group_rdata[GROUP_PORT_CNT] = port_word[cnt_port][cnt_sel];
+
+    // The ring-control queue is bounded by frames, so its threshold is fixed.
+    group_hit[GROUP_THRESH] = thresh_hit;
+    group_rdata[GROUP_THRESH] = thresh_word[thresh_port][thresh_queue];
+    group_read_only[GROUP_THRESH] = (32'(thresh_queue) == 32'(QUEUE_RING));
+
+    group_hit[GROUP_MAC_CNT] = mac_cnt_hit;
+    group_rdata[GROUP_MAC_CNT] = mac_word[mac_port][mac_sel];
+
+    group_hit[GROUP_RX] = rx_only;
+    group_rdata[GROUP_RX] = rx_word[rx_sel];
+    group_mapped[GROUP_RX] = rx_mapped[rx_sel];
+    group_read_only[GROUP_RX] = rx_read_only[rx_sel];
+    group_locked[GROUP_RX] = rx_locked[rx_sel];
+
+    group_hit[GROUP_ENGINE] = engine_hit;
+    group_rdata[GROUP_ENGINE] = engine_rdata;
+    group_mapped[GROUP_ENGINE] = engine_mapped;
+    group_read_only[GROUP_ENGINE] = engine_read_only;
+    group_locked[GROUP_ENGINE] = engine_locked;
+  end
+
+  // An address outside every region reads zero and is not mapped.
   always_comb begin
     rdata = '0;
-    mapped = 1'b1;
+    mapped = 1'b0;
     read_only = 1'b0;
     write_only = 1'b0;
     locked = 1'b0;
-
-    if (port_cnt_hit) begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        for (int unsigned c = 0; c < NumPortCnt; c++) begin
-          if (32'(cnt_port) == p && 32'(cnt_sel) == c) begin
-            rdata = port_cnt_q[p][c];
-          end
-        end
-      end
-    end else if (thresh_hit) begin
-      // The ring-control queue is bounded by frames, so its threshold is fixed.
-      read_only = (32'(thresh_queue) == 32'(QUEUE_RING));
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        for (int unsigned q = 0; q < NumQueues; q++) begin
-          if (32'(thresh_port) == p && 32'(thresh_queue) == q) begin
-            rdata = 32'(thresh_q[p][q]);
-          end
-        end
-      end
-    end else if (mac_cnt_hit) begin
-      for (int unsigned c = 0; c < NumMacCnt; c++) begin
-        if (32'(mac_sel) == c) begin
-          rdata = mac_cnt_i[mac_port][c];
-        end
-      end
-    end else if (rx_hit) begin
-      unique case (rx_sel)
-        RxSelCtrl: rdata[RxCtrlRun] = rx_run_q;
-        RxSelStart: begin
-          rdata[RxPage+:RxPageW] = rx_start_q;
-          locked = rx_run_q;
-        end
-        RxSelStop: begin
-          rdata[RxCount+:RxCountW] = rx_stop_q;
-          locked = rx_run_q;
-        end
-        RxSelCurrent: begin
-          rdata[RxPage+:RxPageW] = rx_current_we_q ? rx_current_page_q : rx_current_page_i;
-          locked = rx_run_q;
-        end
-        RxSelBoundary: begin
-          rdata[RxPage+:RxPageW] = rx_boundary_page_i;
-          read_only = 1'b1;
-        end
-        RxSelUsed: begin
-          rdata[RxCount+:RxCountW] = rx_used_pages_i;
-          read_only = 1'b1;
-        end
-        RxSelIrqStatus: rdata[NumIrq-1:0] = irq_status_q;
-        RxSelIrqMask: rdata[NumIrq-1:0] = irq_mask_q;
-        default: mapped = 1'b0;
-      endcase
-    end else if (engine_hit) begin
-      rdata = engine_rdata;
-      mapped = engine_mapped;
-      read_only = engine_read_only;
-      locked = engine_locked;
-    end else begin
-      unique case (addr)
-        RegId: begin
-          rdata = IdValue;
-          read_only = 1'b1;
-        end
-        RegVersion: begin
-          rdata = VersionValue;
-          read_only = 1'b1;
-        end
-        RegCtrl: rdata = 32'(ctrl_q);
-        RegStationLo: rdata = station_q[31:0];
-        RegStationHi: rdata = 32'(station_q[47:32]);
-        RegMcastLo: rdata = mcast_q[31:0];
-        RegMcastHi: rdata = mcast_q[63:32];
-        RegPcpMap: rdata = 32'(pcp_map_q);
-        RegRingEtype: rdata = 32'(ring_etype_q);
-        RegRingGroupLo: rdata = ring_group_q[31:0];
-        RegRingGroupHi: rdata = 32'(ring_group_q[47:32]);
-        RegPortState: rdata = 32'(port_state_q);
-        RegPortStatus: begin
-          rdata[StateW-1:0] = state_bits;
-          rdata[PortStatusLink+:NumMacPorts] = link_up_i;
-          rdata[PortStatusDown+:NumMacPorts] = rmii_down_i;
-          read_only = 1'b1;
-        end
-        RegDefaultPrio: rdata = 32'(default_prio_q);
-        RegFdbMacLo: rdata = fdb_mac_q[31:0];
-        RegFdbMacHi: rdata = 32'(fdb_mac_q[47:32]);
-        RegFdbEntry: begin
-          rdata[FdbEntryPort+:PortIdW] = entry_port_q;
-          rdata[FdbEntryStatic] = entry_static_q;
-          rdata[FdbEntryEpoch+:EpochW] = entry_epoch_q;
-          rdata[FdbEntryAge] = entry_age_q;
-          rdata[FdbEntryValid] = entry_valid_q;
-        end
-        RegFdbCmd: begin
-          rdata[FdbCmdBusy] = fdb_busy_q;
-          rdata[1:0] = fdb_res_q;
-        end
-        RegFdbFlush: write_only = 1'b1;
-        RegFdbAgePeriod: rdata = 32'(age_period_q);
-        RegCntLearnFull: rdata = global_cnt_q[CntLearnFull];
-        RegCntNoCell: rdata = global_cnt_q[CntNoCell];
-        RegCntCpuTxErr: rdata = global_cnt_q[CntCpuTxErr];
-        RegCntCpuRxOverflow: rdata = global_cnt_q[CntCpuRxOverflow];
-        RegCntCpuRxDrop: rdata = global_cnt_q[CntCpuRxDrop];
-        RegFreeCells: begin
-          rdata = 32'(free_cells_i);
-          read_only = 1'b1;
-        end
-        default: mapped = 1'b0;
-      endcase
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      rdata = rdata | ({32{group_hit[g]}} & group_rdata[g]);
+      mapped = mapped | (group_hit[g] & group_mapped[g]);
+      read_only = read_only | (group_hit[g] & group_read_only[g]);
+      write_only = write_only | (group_hit[g] & group_write_only[g]);
+      locked = locked | (group_hit[g] & group_locked[g]);
     end
   end
 
@@ -751,13 +859,11 @@ module lrs_regs
               rst_ni)
   `LRS_ASSERT(
       RingPort0State,
-      ring_cfg_o.enable && ring_follow_q && link_up_i[0] && !rmii_down_i[0]
-      |-> state_o[0] == ring_state_i[0],
+      ring_cfg_o.enable && ring_follow_q && link_up_i[0] && !rmii_down_i[0] |-> state_o[0] == ring_state_i[0],
       clk_i, rst_ni)
   `LRS_ASSERT(
       RingPort1State,
-      ring_cfg_o.enable && ring_follow_q && link_up_i[1] && !rmii_down_i[1]
-      |-> state_o[1] == ring_state_i[1],
+      ring_cfg_o.enable && ring_follow_q && link_up_i[1] && !rmii_down_i[1] |-> state_o[1] == ring_state_i[1],
       clk_i, rst_ni)
 
 endmodule

@@ -58,14 +58,10 @@ module lrs_regs_ring
 
   sel_t sel;
   logic rtt_hit, cnt_hit;
-  logic [RttShift-3:0] rtt_offset;
-  logic rtt_dir;
   logic [$clog2(NumRingCnt)-1:0] cnt_sel;
 
   assign sel = addr_i[2+:SelW];
   assign rtt_hit = sel >= SelRtt && sel < SelCnt;
-  assign rtt_dir = addr_i[RttShift];
-  assign rtt_offset = addr_i[2+:RttShift-2];
   assign cnt_hit = sel >= SelCnt;
   assign cnt_sel = addr_i[2+:$clog2(NumRingCnt)];
 
@@ -79,67 +75,71 @@ module lrs_regs_ring
   logic [NumRingCnt-1:0][31:0] cnt_q;
 
   // read multiplexer
-  always_comb begin
-    rdata_o = '0;
-    mapped_o = 1'b1;
-    read_only_o = 1'b0;
-    locked_o = 1'b0;
+  // Every word of the region is a slot of one array indexed by the word address, so the read is a
+  // balanced tree on the address bits.
+  localparam int unsigned NumWords = 2 ** SelW;
+  localparam int unsigned RttOffsetW = RttShift - 2;
 
-    if (cnt_hit) begin
-      rdata_o = cnt_q[cnt_sel];
-    end else if (rtt_hit) begin
-      read_only_o = 1'b1;
-      unique case (32'(rtt_offset) << 2)
-        RingRttLast: rdata_o = status_i.rtt_last[rtt_dir];
-        RingRttMin: rdata_o = status_i.rtt_min[rtt_dir];
-        RingRttMax: rdata_o = status_i.rtt_max[rtt_dir];
-        default: mapped_o = 1'b0;
-      endcase
-    end else begin
-      unique case (sel)
-        SelCtrl: begin
-          rdata_o[RingCtrlEnable] = enable_q;
-          rdata_o[RingCtrlSwap]   = swap_q;
-        end
-        SelInterval: begin
-          rdata_o  = 32'(interval_q);
-          locked_o = enable_q;
-        end
-        SelThreshold: begin
-          rdata_o  = 32'(threshold_q);
-          locked_o = enable_q;
-        end
-        SelRepeat: begin
-          rdata_o[RingRepeatCount+:RingRepeatCountW] = repeats_q;
-          rdata_o[RingRepeatSpacing+:RingRepeatSpacingW] = spacing_q;
-          locked_o = enable_q;
-        end
-        SelWindow: begin
-          rdata_o  = 32'(window_q);
-          locked_o = enable_q;
-        end
-        SelStatus: begin
-          rdata_o[RingStatusState+:RingStatusStateW] = status_i.state;
-          rdata_o[RingStatusOtherManager] = status_i.other_manager;
-          rdata_o[RingStatusOneWay] = status_i.one_way;
-          rdata_o[RingStatusHeld+:RingStatusHeldW] = status_i.held;
-          read_only_o = 1'b1;
-        end
-        SelSeq: begin
-          rdata_o[RingSeqTest+:RingSeqTestW] = status_i.test_seq;
-          rdata_o[RingSeqTopo+:RingSeqTopoW] = status_i.topo_seq;
-          read_only_o = 1'b1;
-        end
-        SelMiss: begin
-          rdata_o[RingMissShared+:RingMissSharedW] = status_i.miss_shared;
-          rdata_o[RingMissDir0+:RingMissDir0W] = status_i.miss_dir[0];
-          rdata_o[RingMissDir1+:RingMissDir1W] = status_i.miss_dir[1];
-          read_only_o = 1'b1;
-        end
-        default: mapped_o = 1'b0;
-      endcase
+  logic [NumWords-1:0][31:0] word;
+  logic [NumWords-1:0] word_mapped, word_read_only, word_locked;
+
+  always_comb begin
+    word = '0;
+    word_mapped = '0;
+    word_read_only = '0;
+    word_locked = '0;
+
+    word[SelCtrl][RingCtrlEnable] = enable_q;
+    word[SelCtrl][RingCtrlSwap] = swap_q;
+    word[SelInterval] = 32'(interval_q);
+    word[SelThreshold] = 32'(threshold_q);
+    word[SelRepeat][RingRepeatCount+:RingRepeatCountW] = repeats_q;
+    word[SelRepeat][RingRepeatSpacing+:RingRepeatSpacingW] = spacing_q;
+    word[SelWindow] = 32'(window_q);
+    word[SelStatus][RingStatusState+:RingStatusStateW] = status_i.state;
+    word[SelStatus][RingStatusOtherManager] = status_i.other_manager;
+    word[SelStatus][RingStatusOneWay] = status_i.one_way;
+    word[SelStatus][RingStatusHeld+:RingStatusHeldW] = status_i.held;
+    word[SelSeq][RingSeqTest+:RingSeqTestW] = status_i.test_seq;
+    word[SelSeq][RingSeqTopo+:RingSeqTopoW] = status_i.topo_seq;
+    word[SelMiss][RingMissShared+:RingMissSharedW] = status_i.miss_shared;
+    word[SelMiss][RingMissDir0+:RingMissDir0W] = status_i.miss_dir[0];
+    word[SelMiss][RingMissDir1+:RingMissDir1W] = status_i.miss_dir[1];
+
+    for (int unsigned k = 0; k <= 32'(SelMiss); k++) begin
+      word_mapped[k] = 1'b1;
+    end
+    word_read_only[SelStatus] = 1'b1;
+    word_read_only[SelSeq] = 1'b1;
+    word_read_only[SelMiss] = 1'b1;
+    word_locked[SelInterval] = enable_q;
+    word_locked[SelThreshold] = enable_q;
+    word_locked[SelRepeat] = enable_q;
+    word_locked[SelWindow] = enable_q;
+
+    // round-trip times, one block per direction, with an unmapped last slot
+    for (int unsigned d = 0; d < NumDirections; d++) begin
+      for (int unsigned o = 0; o < 2 ** RttOffsetW; o++) begin
+        word_read_only[32'(SelRtt)+(d<<RttOffsetW)+o] = 1'b1;
+      end
+      word[32'(SelRtt)+(d<<RttOffsetW)+(RingRttLast>>2)] = status_i.rtt_last[d];
+      word[32'(SelRtt)+(d<<RttOffsetW)+(RingRttMin>>2)] = status_i.rtt_min[d];
+      word[32'(SelRtt)+(d<<RttOffsetW)+(RingRttMax>>2)] = status_i.rtt_max[d];
+      word_mapped[32'(SelRtt)+(d<<RttOffsetW)+(RingRttLast>>2)] = 1'b1;
+      word_mapped[32'(SelRtt)+(d<<RttOffsetW)+(RingRttMin>>2)] = 1'b1;
+      word_mapped[32'(SelRtt)+(d<<RttOffsetW)+(RingRttMax>>2)] = 1'b1;
+    end
+
+    for (int unsigned k = 0; k < NumRingCnt; k++) begin
+      word[32'(SelCnt)+k] = cnt_q[k];
+      word_mapped[32'(SelCnt)+k] = 1'b1;
     end
   end
+
+  assign rdata_o = word[sel];
+  assign mapped_o = word_mapped[sel];
+  assign read_only_o = word_read_only[sel];
+  assign locked_o = word_locked[sel];
 
   // clamped write values
   logic [IntervalW-1:0] interval_d;
