@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before its units were written, by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete case. The fix is part of the specification, and the last column names the test or run that covers it. A row whose feature is not built yet says so.
+The plan was reviewed twice before its units were written, by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete case. The fix is part of the specification, and the last column names the test or run that covers it. 
 
 First review
 ------------
@@ -19,47 +19,47 @@ First review
      - A ring link drops and returns while the manager is flushing. The returning port is held, the topology change for the opening arrives with a newer sequence and releases it, and the closed ring then has no blocking port.
      - high
      - A held port is released only by a topology change marked closed whose sequence is newer than the one noted at link-up.
-     - not yet covered (ring engine not built)
+     - ``ring_flap_flush``, ``tb_ring_engine`` client release rules
    * - R2
      - Two ring links fail and one is repaired, or every repeat of a closing topology change is lost. No test frame returns, and a held port stays blocked for good.
      - high
      - Test frames carry the manager state and the last topology-change sequence. While the ring is open, a link-up report triggers a test round, after which ports held since before it are released.
-     - not yet covered (ring engine not built)
+     - ``ring_two_cuts``, ``ring_lost_changes``, ``ring_lost_link_up``
    * - R3
      - A link-down report waits behind a 1522-byte frame on each of three hops and the heal takes about 390 µs against 200 µs.
      - high
      - Link-down reports and opening topology changes abort the data frame in progress, which is sent again from its head cell. Clients flush when they relay a link-down report.
-     - not yet covered (ring engine and abort not built)
+     - ``ring_link_down_heal``, ``ring_abort_resend``, ``tb_egress`` cut and resend
    * - R4
      - With P = 100 µs, N = 3 and 1522-byte frames on every hop, test frames return late, so an intact ring is opened, and after a real cut late returns delay detection.
      - high
      - The interval is chosen from the largest data frame on the ring, the targets are measured under the stated traffic, and urgent test pairs after a miss (S1 below) bound the round trip.
-     - not yet covered (ring engine not built)
+     - ``ring_cut_timing``, ``ring_false_open``, ``ring_false_open_fast``
    * - R5
      - After a flush, frames from station X still queued upstream arrive on the old port and learn X there again.
      - high
      - Every topology-change frame flushes and purges the ring ports' queues. Queue entries carry the egress port's epoch and are discarded at dequeue after a flush. A learn writes the epoch it read.
-     - FDB: ``tb_fdb`` learn racing a flush. Purge at dequeue: ``flush_queued``. Ring case not yet covered.
+     - FDB: ``tb_fdb`` learn racing a flush. Purge at dequeue: ``flush_queued``. Purge at enqueue: ``tb_cls``. Ring: ``ring_relearn``.
    * - R6
      - A broadcast copy still travelling towards the blocked port arrives after the ring opens, or a queued copy crosses a released link after the topology change, and a station receives the frame twice.
      - high
      - Purge on every topology change, urgent abort, and the port that sent a topology change drops data started before its neighbour purged.
-     - No-duplicate scoreboard in ``ring_random``. Cut, flap and repair cases not yet covered.
+     - No-duplicate scoreboard in ``ring_random`` and in every ring test, ``ring_duplicates``, ``ring_open_window``, ``ring_window_without_relay``
    * - R7
      - Two switches are set up as managers, each consumes the other's test frames and both open their secondary ports on a closed ring.
      - high
      - Role and protocol registers change only while the ring engine is disabled. A manager that sees another manager's test frame raises an interrupt and keeps its secondary blocking.
-     - not yet covered (ring engine not built)
+     - ``ring_two_managers``
    * - R8
      - Bit errors in one direction only are never detected, because any returning test frame clears the shared miss count.
      - medium
      - A miss count per direction besides the shared count, with the one-way rule of S3 below.
-     - not yet covered (ring engine not built)
+     - ``ring_one_way``, ``tb_ring_engine`` per-direction counts
    * - R9
      - A flapping link or repeated software flushes wrap a port's epoch onto entries the scrub has not reached yet, and stale entries come back.
      - medium
      - A flush that would wrap the epoch puts the port in an all-dead state with learning refused, ended as S5 below states.
-     - ``tb_fdb`` back-to-back flushes
+     - ``tb_fdb`` back-to-back flushes, formal ``dead_wants_scrub``
    * - R10
      - A scrub that clears one way per visit leaves three dead entries in a set, and aging then takes up to eight periods.
      - medium
@@ -69,7 +69,7 @@ First review
      - P = 50 µs, full buffer, ring links busy with 1522-byte frames: six relayed test frames and two receptions take all eight reserved cells and the topology change is dropped.
      - medium
      - A ring-control queue holds at most two frames, one of them a test frame. The engine waits for queue space. Repeats are spaced by a maximum frame time. The reserve budget is 7 of 8 cells.
-     - Queue limits: ``tb_egress`` and ``ring_queue_limit``. Reserve under a full buffer: ``tb_qm``. Ring case not yet covered.
+     - Queue limits: ``tb_egress`` and ``ring_queue_limit``. Reserve under a full buffer: ``tb_qm``. Ring case: ``ring_reserve``.
    * - R12
      - One lookup-and-learn request reads two sets when the source and destination hash apart.
      - low
@@ -92,32 +92,32 @@ Second review
      - P = 100 µs, N = 3, intact and idle ring. A burst starts and a 1522-byte frame leaves just ahead of the test frame on each of four hops in both directions. The round trip grows to about 520 µs, four misses are counted, and the manager opens a healthy ring, so broadcasts loop.
      - high
      - After a missed interval the next test pair is urgent and aborts data on every hop. Urgent pairs are spaced by at least 130 µs, and the ring opens on test loss only if an urgent frame is lost too.
-     - not yet covered (ring engine not built)
+     - ``ring_false_open``, ``tb_ring_engine`` urgent rounds
    * - S2
      - P = 20 ms. A client's RMII domain facing its neighbour is reset just after a test frame passed. The manager opens on the link-down report, and then the old test frame arrives on its secondary and closes the ring again while the client's port is still down. The cut-off switches wait about 40 ms.
      - high
      - While the ring is open, only a test frame whose sequence was issued after the opening can close it.
-     - not yet covered (ring engine not built)
+     - ``ring_late_test``
    * - S3
      - One direction of a ring link stops carrying frames while both PHYs stay up. The per-direction count opens the ring and a broadcast circulates in the working direction, then the ring closes and opens again for as long as the fault lasts.
      - high
      - On one-way loss the secondary stays blocking and an interrupt is raised until the faulty link is disabled at both ends. The ring closes only when both directions return.
-     - not yet covered (ring engine not built)
+     - ``ring_one_way``, ``ring_one_way_second_break``
    * - S4
      - The manager's primary RMII domain is reset alone on a closed ring. The manager opens, and when the reset ends the primary comes back forwarding while its neighbour never saw a link change, so every port forwards for up to 20 ms.
      - high
      - A returning manager ring port comes up blocking and forwards only once the secondary blocks, or once a test round sent after its return has failed.
-     - not yet covered (ring engine not built)
+     - ``ring_manager_port_reset``, ``ring_secondary_reset``
    * - S5
      - 2-bit epoch, port 0 at epoch 3 while the scrub is at set 300. Station X in set 10 is live. A fourth flush enters the all-dead state, the pass ends at set 511 and the state ends, and X is live again on the flushed port.
      - high
      - The all-dead state ends only after a complete scrub pass that started after the port's latest flush. A further flush during the state restarts the requirement.
-     - ``tb_fdb`` epoch wrap
+     - ``tb_fdb`` epoch wrap, formal ``dead_ends_after_pass``
    * - S6
      - A lookup returns port 0 at epoch 5 and a flush two cycles later makes it 6. The frame is enqueued recording 6 and goes to the stale port. Separately, a frame aborted by an urgent frame after a flush is resent without a check.
      - high
      - The queue entry records the epoch returned by the lookup. An aborted frame is checked again before it is resent.
-     - First case: ``tb_cls`` (epochs taken from the lookup), ``tb_egress`` (epoch recorded at enqueue is the lookup's) and ``flush_queued``. Resend: not yet covered (abort not built)
+     - First case: ``tb_cls`` (epochs taken from the lookup), ``tb_egress`` (epoch recorded at enqueue is the lookup's) and ``flush_queued``. Resend: ``tb_egress`` and ``ring_abort_resend``
 
 Review of the RTL
 -----------------

@@ -725,9 +725,9 @@ The transmitting MAC writes its SFD time into bytes 24 to 27 of test frames only
 Urgent frames
 ~~~~~~~~~~~~~
 
-A ring-control frame is urgent when it is a link-down report, a topology change marked open, or a test frame of an urgent round, whether the engine made it or a client relays it. A ring-control queue sends its urgent frames before its other frames, and frames of equal urgency in arrival order. When an urgent frame is queued on a ring port while a data frame is being handed to that port's MAC, the data frame is cut short at once. The MAC ends it with the complement of its FCS, so the receiver drops it and counts it as aborted (or as a runt when it was cut before 64 bytes), and the urgent frame follows after the inter-frame gap. The aborted frame is then sent again from its first byte, once the ring-control queue is empty, if the port is still Forwarding and has not been flushed since the frame's lookup. Otherwise it is discarded and counted in the port's discard counter. A data frame whose last byte has already been handed to the MAC is not cut. The wait of an urgent frame on each hop is therefore bounded by the MAC transmit FIFO, one FCS, one inter-frame gap, and at most one ring-control frame already being sent.
+A ring-control frame is urgent when it is a link-down report, a topology change marked open, or a test frame of an urgent round, whether the engine made it or a client relays it. A ring-control queue sends its urgent frames before its other frames, and frames of equal urgency in arrival order. When an urgent frame is queued on a ring port while a data frame is being handed to that port's MAC, the data frame is cut short at once. The MAC ends it with the complement of its FCS, so the receiver drops it and counts it as aborted (or as a runt when it was cut before 64 bytes), and the urgent frame follows after the inter-frame gap. The sending MAC counts a cut frame in none of its transmit counters, and the frame is counted once it has been sent whole. The aborted frame is then sent again from its first byte, once the ring-control queue is empty, if the port is still Forwarding and has not been flushed since the frame's lookup. Otherwise it is discarded and counted in the port's discard counter. A data frame whose last byte has already been handed to the MAC is not cut. The wait of an urgent frame on each hop is therefore bounded by the MAC transmit FIFO, one FCS, one inter-frame gap, and at most one ring-control frame already being sent.
 
-A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent is dropped and counted as a tail drop. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames wait only for a test frame being sent, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round.
+A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent is dropped and counted as a tail drop. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames wait only for a test frame being sent, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round. A replaced frame takes a few cycles to be released, and a frame that would replace another in the same place during those cycles is refused and counted as a tail drop instead. Ring-control frames reach one port at least one 64-byte frame time apart, so this can only happen to a frame of the engine's own that meets a relayed one.
 
 Test rounds
 ~~~~~~~~~~~

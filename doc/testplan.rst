@@ -18,13 +18,13 @@ Unit testbenches
    * - ``tb_qm``
      - Writers, arbiter and queue manager with a behavioural consumer: data integrity, reserve for ring-control cells under a full buffer, truncation, reference counts with releases in one cycle, free count back to 512, reset in mid-traffic
    * - ``tb_egress``
-     - Strict priority and per-queue order, tail drop against thresholds, ring-control queue limits, discard by port state and by epoch, no underrun at line rate
+     - Strict priority and per-queue order, tail drop against thresholds, the ring-control queue's two places with replacement and urgency, urgent cut of a data frame and its resend or discard, discard by port state and by epoch, no underrun at line rate
    * - ``tb_cls``
-     - Forwarding masks for every row of the destination table, multicast bins from an independent CRC, ring-control relay and consumption, blocked sources, epochs taken from the lookup
+     - Forwarding masks for every row of the destination table, multicast bins from an independent CRC, ring-control relay and consumption, relay urgency, blocked sources and frames blocked at any moment of their reception, drop windows by overlap, epochs taken from the lookup, destinations purged at enqueue across 20 flushes
    * - ``tb_afifo``
      - Asynchronous FIFO with metastability modelled, resets of either side in mid-traffic
    * - ``tb_header``
-     - Every offset, field and reset value of the C register header against the RTL register package, through DPI-C
+     - Every constant of the C register header, taken from the header itself, against the RTL register package, through DPI-C, and the committed header against a fresh one from the generator
 
 Top-level tests
 ---------------
@@ -49,25 +49,25 @@ Top-level tests
    * - Random traffic
      - ``random_single``, ``ring_random`` (four switches, every station, no loss, corruption or duplicate)
    * - Registers
-     - ``regs``
+     - ``regs`` (ring registers, clamps and locks included), ``reg_timing`` (read data from the setup phase)
    * - CPU port
      - ``cpu_ring`` (wrap at every page, exact fill, overflow and recovery, start and stop rules), ``cpu_irq`` (causes, mask, write-one-to-clear, a cause in the cycle of its clear), ``cpu_backpressure``, ``cpu_ring_traffic`` (four switches)
 
-Planned tests
--------------
+Ring tests
+----------
 
-These cover the ring engine and the abort of data frames by urgent ring-control frames, which are not built yet.
+The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Planned test
-   * - Cable cut detected by test-frame loss within 320 µs (P = 100 µs, N = 3)
+     - Test
+   * - Cable cut found by test-frame loss within 320 µs (P = 100 µs, N = 3), link indication delayed past 1 ms, full-size traffic on every ring link
      - ``ring_cut_timing``
-   * - Link-down report heals within 200 µs with full-size frames on every ring link
+   * - Link-down report heals the ring within 200 µs with full-size frames on every ring link
      - ``ring_link_down_heal``
-   * - Round trip within ±2 core cycles of the testbench's measurement
+   * - Round trip within ±2 core cycles of the testbench's SFD-to-SFD measurement, several cable delays
      - ``ring_rtt``
    * - A single lost test frame below the threshold
      - ``ring_single_loss``
@@ -83,22 +83,26 @@ These cover the ring engine and the abort of data frames by urgent ring-control 
      - ``ring_two_managers``
    * - Bit errors in one direction only (R8, S3)
      - ``ring_one_way``
-   * - Full-size traffic at P = 100 µs on an intact ring must not open it (S1, R4)
-     - ``ring_false_open``
+   * - Full-size traffic on an intact ring at P = 100 µs must not open it (S1, R4), and the fast profile at P = 50 µs
+     - ``ring_false_open``, ``ring_false_open_fast``
    * - An old test frame arriving after the ring opened (S2)
      - ``ring_late_test``
-   * - RMII reset of the manager's primary on a closed ring (S4)
-     - ``ring_manager_port_reset``
-   * - A data frame aborted by an urgent frame after a flush is not resent (S6)
+   * - RMII reset of the manager's primary, and of its secondary, on a closed ring (S4)
+     - ``ring_manager_port_reset``, ``ring_secondary_reset``
+   * - A data frame aborted by an urgent frame, resent once intact, or discarded after a flush (S6)
      - ``ring_abort_resend``
+   * - Every repeat of a closing topology change lost (R2)
+     - ``ring_lost_changes``
+   * - Flooded traffic across cuts, flaps and repairs (R6)
+     - ``ring_duplicates``
 
-Each counterexample of the ring protocol model becomes a ring test once the ring engine exists:
+Each counterexample of the ring protocol model is a ring test:
 
 .. list-table::
    :header-rows: 1
 
    * - Model counterexample
-     - Planned test
+     - Test
    * - An old copy reaches the secondary between the decision to open and the topology change leaving
      - ``ring_open_window``
    * - A late test frame in a relay queue shuts out the urgent one
@@ -117,3 +121,7 @@ Each counterexample of the ring protocol model becomes a ring test once the ring
      - ``ring_lost_link_up``
    * - One-way loss never ends after a second break
      - ``ring_one_way_second_break``
+
+``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event.
+
+The formal target (``dv/formal``) proves the FDB flush bound, the ring-control queue's places and order, and the manager's single blocking port, and checks the queue manager's cells to a bounded depth. Its checkers are also bound into ``tb_fdb``, ``tb_egress``, ``tb_qm`` and ``tb_ring_engine``.

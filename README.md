@@ -3,16 +3,18 @@
 Lepel-RSW is a five-port 100 Mbps managed ring switch for vehicle control networks, written in SystemVerilog for IHP SG13G2. Four ports are RMII MACs (two close the vehicle ring, two feed local devices) and the fifth is an AXI4-Stream port to the vehicle CPU. Management is APB4. Frames are stored once in a 64 KiB shared cell buffer and forwarded by a 2,048-entry learning table.
 
 ```
-            +--------------------------------------------------------------------+
- RMII 0..3  |  lrs_mac x4 --+                                  +-- lrs_mac x4    |  RMII 0..3
- <--------->|               +--> lrs_ingress x5 --> lrs_buf <--+                 |<--------->
-            |  lrs_cpu_tx --+        |             (16384x32)  +-- lrs_egress x5 |
- s_axis --->|                        v                         |        |        |
-            |               lrs_classifier --> lrs_qm ---------+    lrs_cpu_rx   |---> m_axis
- APB4 <---->|  lrs_regs          |     (free list, chains,         (4096x32)     |
- irq_o <----|                 lrs_fdb     references)                            |
-            |              (4 x 512 x 64)                                        |
-            +--------------------------------------------------------------------+
+            +---------------------------------------------------------------------+
+ RMII 0..3  |  lrs_mac x4 --+                                  +-- lrs_mac x4     |  RMII 0..3
+ <--------->|               +--> lrs_ingress x6 --> lrs_buf <--+                  |<--------->
+            |  lrs_cpu_tx --+        |             (16384x32)  +-- lrs_egress x5  |
+ s_axis --->|  lrs_ring_tx -+        v                         |        |         |
+            |       ^       lrs_classifier --> lrs_qm ---------+    lrs_cpu_rx    |---> m_axis
+            |       |         |    |     (free list, chains,        (4096x32)     |
+            |    lrs_ring <---+    |      references)                             |
+            | (manager, client,    v                                              |
+ APB4 <---->|  drop windows)    lrs_fdb (4 x 512 x 64)                            |
+ irq_o <----|  lrs_regs     port states of 0 and 1, flushes                       |
+            +---------------------------------------------------------------------+
 ```
 
 The design is described in [doc/architecture.rst](doc/architecture.rst), the pins and registers in [doc/interface.rst](doc/interface.rst), the review findings in [doc/design_review.rst](doc/design_review.rst) and the tests in [doc/testplan.rst](doc/testplan.rst).
@@ -24,19 +26,21 @@ The design is described in [doc/architecture.rst](doc/architecture.rst), the pin
 - Forwarding database of 2,048 entries in four SRAM ways: learning at the end of each frame, full-set refusal, static entries, software add, delete and read, aging with a programmable period, flush by port through epochs with a background scrub.
 - Four data queues per port with strict priority and per-queue tail-drop thresholds, plus a ring-control queue on the ring ports. Frames for ports that are not forwarding, or that were flushed since their lookup, are discarded at dequeue.
 - VLAN PCP to queue mapping, port default priority, ring-control frame recognition and relay on clients, 64-bin multicast hash filter for the CPU port, promiscuous mode.
+- Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum).
+- Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, which is sent again from its head cell if its port still forwards and has not been flushed. Drop windows discard data frames that a neighbour started before it purged.
 - CPU transmit on `s_axis` (looked up, or directed by `tuser`). CPU receive through a 16 KiB paged receive ring streamed on `m_axis`, header first, with overflow dropping and counting whole frames so that a slow CPU never holds the shared buffer.
-- Interrupt status (write one to clear) and mask, with `irq_o`, for frames stored, CPU transmit errors, ring overflow, counter saturation and link changes.
-- APB4 register file with PSLVERR on unmapped addresses, and a generated C register header, [sw/lrs_regs.h](sw/lrs_regs.h), checked against the RTL register package by the `header` unit test.
+- Interrupt status (write one to clear) and mask, with `irq_o`, for frames stored, CPU transmit errors, ring overflow, counter saturation, ring state changes, test-frame loss, another manager and link changes.
+- APB4 register file with read data taken in the setup phase and PSLVERR on unmapped addresses, and a generated C register header, [sw/lrs_regs.h](sw/lrs_regs.h), whose every constant is checked against the RTL register package by the `header` unit test, and which `make test` regenerates and compares.
 
 ## Build and test
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j2 lint elab test mutants
+make -j"$(nproc)" lint elab test formal mutants
 ```
 
-`lint` runs Verilator `-Wall` and slang on the shipped build. `elab` checks the whole design for latches, combinational loops and undriven or multiply driven nets. `test` runs the unit testbenches and every top-level test of [dv/tests/tests.list](dv/tests/tests.list) in both simulators, and decodes every PHY capture with tshark. `mutants` applies the one-line faults of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv) to copies of the RTL and runs each against its test, and proves the equivalent survivors. `make synth` synthesizes and times the full design. The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst). `.ci/run` installs tshark, zlib and scapy before it calls the test command. scapy 2.8.0 comes from PyPI and is used only by `dv/scripts/make_cases.py`, which generated the directed frames in `dv/tests/cases/`.
+`lint` runs Verilator `-Wall` and slang on the shipped build. `elab` checks the whole design for latches, combinational loops and undriven or multiply driven nets. `test` runs the unit testbenches and every top-level test of [dv/tests/tests.list](dv/tests/tests.list) in both simulators, and decodes every PHY capture with tshark. `formal` proves the FDB flush, the ring-control queue rules, the queue manager's cells (bounded) and the manager's single blocking port with SymbiYosys, as listed in [dv/formal/README.rst](dv/formal/README.rst). `mutants` applies the one-line faults of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv) to copies of the RTL and runs each against its test, and proves the equivalent survivors. `make synth` synthesizes and times the full design. The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst). `.ci/run` installs tshark, zlib and scapy before it calls the test command. scapy 2.8.0 comes from PyPI and is used only by `dv/scripts/make_cases.py`, which generated the directed frames in `dv/tests/cases/`.
 
 ## Results
 
