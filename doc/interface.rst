@@ -669,7 +669,7 @@ A ring port is Disabled while its link is down or its RMII domain is in reset. O
      - either
      - Blocking while held, otherwise Forwarding
 
-A manager ring port that leaves Disabled comes up Blocking and is marked returned. The mark clears, and the port follows the table again, as soon as the secondary port is Blocking, or when an urgent round that started after the return ends with neither of its frames back. The first round that the 140 µs spacing below allows after a return is urgent.
+A manager ring port that leaves Disabled comes up Blocking and is marked returned. The mark of a returned primary clears, and the port follows the table again, as soon as the secondary port is Blocking. The mark of a returned secondary clears once the ring state blocks it anyway (closed or one-way loss), so a secondary that returns on an open ring stays Blocking until the ring closes. Either mark also clears when an urgent round that started after the return ends with neither of its frames back. The first round that the 140 µs spacing below allows after a return is urgent.
 
 Frames the engine sends
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -794,6 +794,7 @@ Finer points
 * A ring port counts as up at the enable, so a port that is down then is taken as failing. A manager with a port down opens at once. A client flushes and reports it if its other port is up.
 * A frame that falls due while none of its ports is up is dropped, not sent later. Repeats run every S µs from the moment the previous copy fell due, whenever the generator took it. A newer topology change replaces the unsent copies of an older one.
 * A manager flushes ports 0 and 1 on every topology change it receives, its own returning ones included, and opens no drop window on receiving one. One of its own ports going down flushes only when that opens the ring.
+* A test frame that acts as a topology change also stops link-down reports as a topology change marked open would, and it is not counted as a received topology change.
 * A stale link-down report is counted both as received and as stale. A second return of one direction in a round counts as late. A direction counts as sent only if its port was up when the generator took the round's frame.
 * ``RegRingStatus`` bits 4 and 5 show a manager's returned ports, and a client's held ports. A client's ring state reads open or closed from the flag of the newest topology change it has seen, closed after the enable.
 * In one-way loss, a link-up report's urgent round that returns in both directions ends one-way loss and sends no topology change. A close is given up if a manager port goes down in the cycle between blocking the secondary and the close step.
