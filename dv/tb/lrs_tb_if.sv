@@ -46,7 +46,9 @@ interface lrs_rmii_if;
 
   // With a random start the switch's registers hold any value until a clock edge has passed in
   // reset, so the reset checks start one edge after reset is seen low.
+  // A random start could leave the flag set before the first edge in reset, so it starts clear.
   logic reset_held;
+  initial reset_held = 1'b0;
   always @(posedge ref_clk) reset_held <= (rst_n === 1'b0);
 
   tx_known_a :
@@ -81,7 +83,9 @@ interface lrs_apb_if (
 
   // With a random start the switch's registers hold any value until a clock edge has passed in
   // reset, so the reset checks start one edge after reset is seen low.
+  // A random start could leave the flag set before the first edge in reset, so it starts clear.
   logic reset_held;
+  initial reset_held = 1'b0;
   always @(posedge clk) reset_held <= (rst_n === 1'b0);
 
   read_known_a :
@@ -111,7 +115,9 @@ interface lrs_axis_if (
 
   // With a random start the switch's registers hold any value until a clock edge has passed in
   // reset, so the reset checks start one edge after reset is seen low.
+  // A random start could leave the flag set before the first edge in reset, so it starts clear.
   logic reset_held;
+  initial reset_held = 1'b0;
   always @(posedge clk) reset_held <= (rst_n === 1'b0);
 
   valid_known_a :

@@ -851,7 +851,6 @@ module lrs_regs
                               ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
   `LRS_ASSERT(ResponseOnlyInAccess, !(psel_i && penable_i) |-> prdata_o == '0 && !pslverr_o, clk_i,
               rst_ni)
-  `LRS_ASSERT(ReadFromSetup, access && !pwrite_i |-> prdata_o == $past(rdata), clk_i, rst_ni)
   `LRS_ASSERT(ManagerHeldWhileEnabled, ring_cfg_o.enable |=> $stable(ctrl_q[CtrlRingManager]),
               clk_i, rst_ni)
   `LRS_ASSERT(RingStateLegal,

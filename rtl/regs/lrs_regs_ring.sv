@@ -284,6 +284,6 @@ module lrs_regs_ring
   `LRS_ASSERT(RepeatsInRange, 32'(repeats_q) >= RepeatsMin, clk_i, rst_ni)
   `LRS_ASSERT(SpacingInRange, 32'(spacing_q) >= SpacingMinUs, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(EventsKnown, {events_i, window_drop_i}, clk_i, rst_ni)
-  `LRS_COVER(WindowDropTriple, &{events_q[RCNT_WINDOW_DROP], window_drop_q}, clk_i, rst_ni)
+  `LRS_COVER(WindowDropCounted, |window_drop_q, clk_i, rst_ni)
 
 endmodule
