@@ -164,3 +164,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# line and branch coverage in Verilator, run outside the CI command for now
+include dv/coverage/coverage.mk
