@@ -28,14 +28,24 @@ def table_row(mutant):
     fail(f"{mutant} is not in {TABLE}")
 
 
-# Same rule as dv/mutants/run.sh: the drawn text is looked for within 40 lines of its line.
-def apply_mutant(path, number, old, new):
+# Same rule as dv/mutants/run.sh: the line is found again as the same occurrence of the drawn text
+# that it was in the file when the row was committed.
+def apply_mutant(path, mutant, rel, number, old, new):
+    key = "\t".join([mutant, rel, str(number)]) + "\t"
+    commits = subprocess.run(["git", "log", "--format=%H", "-S", key, "--reverse", "--", str(TABLE)],
+                             cwd=ROOT, capture_output=True, text=True).stdout.split()
+    if not commits:
+        fail(f"{mutant}: no commit adds its row")
+    drawn = subprocess.run(["git", "show", f"{commits[0]}:{rel}"], cwd=ROOT, capture_output=True,
+                           text=True).stdout.split("\n")
+    if number > len(drawn) or drawn[number - 1].strip() != old:
+        fail(f"{rel}:{number} did not hold the drawn text when its row was committed")
+    occurrence = sum(1 for k in range(number - 1) if drawn[k].strip() == old)
     lines = path.read_text().split("\n")
-    near = sorted(range(len(lines)), key=lambda k: abs(k + 1 - number))
-    hits = [k for k in near if abs(k + 1 - number) <= 40 and lines[k].strip() == old]
-    if not hits:
-        fail(f"{path} no longer holds the drawn text near line {number}")
-    k = hits[0]
+    hits = [k for k in range(len(lines)) if lines[k].strip() == old]
+    if len(hits) <= occurrence:
+        fail(f"{path} no longer holds the drawn text")
+    k = hits[occurrence]
     indent = lines[k][: len(lines[k]) - len(lines[k].lstrip())]
     lines[k] = indent + new
     path.write_text("\n".join(lines))
@@ -155,7 +165,7 @@ def main():
 
     for side in ("gold", "gate"):
         shutil.copytree(ROOT / "rtl", out / side / "rtl")
-    apply_mutant(out / "gate" / path, int(line), old, new)
+    apply_mutant(out / "gate" / path, args.mutant, path, int(line), old, new)
     if (out / "gold" / path).read_text() == (out / "gate" / path).read_text():
         fail("the mutant copy is identical to the original")
 
