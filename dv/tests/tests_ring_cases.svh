@@ -840,7 +840,7 @@ endtask
 task automatic test_ring_reserve();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
-  bit filling;
+  static bit filling;  // read by a join_none process
   bit [4:0] fill_mask;
   realtime full_at, cut_at, drained_at, at;
   int unsigned opened_before_cut, no_cell_before, no_cell_after, blocked;
@@ -951,7 +951,8 @@ endtask
 task automatic test_ring_relearn();
   mac_t x = station_mac(2, 2);
   mac_t d = station_mac(0, 2);
-  bit streaming;
+  // static: a join_none process may take its own copy of an automatic it only reads
+  static bit streaming;
   bit usable[NumSwitches];
   bit cut[NumSwitches];
   realtime at;
@@ -1274,6 +1275,9 @@ endtask
 // RMII reset of one of S0's ring ports on a closed ring, under traffic. S0 opens. The port comes
 // back Blocking and must not forward while the secondary does, which would close a loop through
 // an unbroken ring, until the ring has closed again.
+localparam lrs_pkg::mac_cnt_e CaseRxCounters[4] = '{lrs_pkg::MAC_CNT_RX_FRAMES, lrs_pkg::MAC_CNT_RX_BYTES,
+                                                     lrs_pkg::MAC_CNT_ABORTED, lrs_pkg::MAC_CNT_RUNT};
+
 task automatic case_manager_port_reset(int port);
   bit usable[NumSwitches];
   bit cut[NumSwitches];
@@ -1290,6 +1294,10 @@ task automatic case_manager_port_reset(int port);
   watch.link_event(0, port);
   reset_rmii(0, port);
   watch.link_event(0, port);
+  // A frame cut by the reset is counted as aborted only if a word of it reached the core, which
+  // the pins do not show, so the port's receive counters are not compared.
+  foreach (CaseRxCounters[k])
+    env[0].skip_counter[lrs_model_pkg::mac_cnt_addr(port, CaseRxCounters[k])] = 1;
   case_wait_cnt(0, RCNT_OPENED, 1, 10.0, $sformatf("after the reset of S0 port %0d", port), at);
   wait_us(3.0);
   case_expect_ports(0, port == 0 ? CaseBlocking : CaseForwarding,
@@ -1624,7 +1632,7 @@ endtask
 task automatic test_ring_window_without_relay();
   mac_t stranger = 48'h02_00_00_00_01_09;
   lrs_frame big;
-  bit streaming;
+  static bit streaming;  // read by a join_none process
   int unsigned drops, tail_drops;
   realtime start;
 
@@ -1677,7 +1685,7 @@ endtask
 task automatic test_ring_open_window();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
-  bit running;
+  static bit running;  // read by a join_none process
   realtime at;
   int unsigned drops, discards;
 
@@ -1770,9 +1778,10 @@ endtask
 task automatic test_ring_close_port_down();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
-  realtime dropped_at, at;
+  static realtime dropped_at;  // written by a forked process
+  realtime at;
   logic [31:0] status;
-  bit dropped;
+  static bit dropped;  // written by a forked process
 
   case_watch_start();
   sb.change_begin();

@@ -64,13 +64,18 @@ The ring figures are the testbench's own measurements at the pins: the cut is th
 
 ## Known issues
 
+- Four ring test runs fail in Verilator and pass in the team simulator, whose random timing differs. They are marked `known-issue` in [dv/tests/tests.list](dv/tests/tests.list), so they run in CI without failing it, and each may be a design fault until it is explained:
+  - `ring_abort_resend` seed 1: no data frame happened to be in progress when the link-down report or the opening topology change was queued, so the discard of a cut frame after a flush was not exercised and the test fails by its own rule.
+  - `ring_abort_resend` seed 2: the checker saw a frame cut on the wire by the cable's link loss (S1 port 1, S2 port 0) and later sent again. The specification states what happens to a frame in transmission only for an RMII reset, not for a link that drops.
+  - `ring_duplicates` seed 2: the checker saw a data frame on each of S0's ring ports cut by a topology change after a flush and then sent again, against the rule that a cut frame is sent again only if its port has not been flushed since its lookup. Not yet analysed, so it is counted as a possible fault of the resend check.
+  - `ring_false_open_fast` seed 2: at P = 50 µs under full-size unicast traffic the manager entered one-way loss once on an intact ring. This is the false-open limit of the fast profile that the specification's rule for choosing P warns of, shown by the test that was written for it.
 - The Murphi model in `model/` describes the ring protocol before the review of the ring engine's plan. It does not have urgent frames going ahead of other ring-control frames, the restart flag, the 60 µs minimum of an urgent round or the drop by reception overlap, and it was not run again this time. It runs outside CI with `make model`, which needs the Debian package rumur, and [model/README.rst](model/README.rst) lists what it leaves out.
 - A ring link that fails silently (frames lost, links up) and is repaired without its links ever dropping leaves an open ring looped until the next test round returns and the manager blocks its secondary, up to one interval plus the round trip. The specification has no rule that prevents it, and `ring_one_way_second_break` stops its port watcher over such a repair.
-- At P = 50 µs the fast profile has little margin. `ring_false_open_fast` passes, but under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.3 µs against the 60 µs wait, and 53 test frames of normal rounds were lost in 1.5 ms.
+- At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.3 µs against the 60 µs wait, and 53 test frames of normal rounds were lost in 1.5 ms.
 - A closed manager answers every repeat of a link-up report with a new closing topology change, sent R times, so `ring_lost_changes` sees five closing changes where three would do.
 - A client port held for more than 32,768 rounds compares its noted test sequence across a wrap and can misjudge a release round.
 - A frame that would replace another in a ring-control queue during the few cycles in which the previously replaced frame is being released is refused as a tail drop. The specification states it, and only an engine frame that meets a relayed one can meet it.
 - Verilator builds the top-level harnesses' test code without optimisation (`dv/tb/vl_testbench.mk`), because every test task is inlined into one coroutine that the C++ compiler otherwise takes many minutes to optimise. The `tb_ring` build still takes about four minutes.
 - The queue manager's formal properties are bounded to depth 20 at four cells, and only the manager side of the ring engine has a formal property. Liveness is not proved.
 - Mutant M32 (reset value of the MAC's Gray time sample) and M20 are waived with their reasons in `dv/mutants/resolved.tsv`.
-- Line and branch coverage has not reached its target (see below), and place and route has not been run.
+- `make coverage` (Verilator line and branch coverage of every unit and top-level run, with its exclusions) is not in the CI command yet and has not been run to the end on this tree. A development run over 74 of 82 passing runs gave 96.6% of lines and 93.8% of branches against 90%, as [dv/coverage/README.rst](dv/coverage/README.rst) describes. Place and route has not been run.
