@@ -64,11 +64,12 @@ The ring figures are the testbench's own measurements at the pins: the cut is th
 
 ## Known issues
 
-- Four ring test runs fail in Verilator and pass in the team simulator, whose random timing differs. They are marked `known-issue` in [dv/tests/tests.list](dv/tests/tests.list), so they run in CI without failing it, and each may be a design fault until it is explained:
+- Five ring test runs fail in Verilator and pass in the team simulator, whose random timing differs. They are marked `known-issue` in [dv/tests/tests.list](dv/tests/tests.list), so they run in CI without failing it, and each may be a design fault until it is explained:
   - `ring_abort_resend` seed 1: no data frame happened to be in progress when the link-down report or the opening topology change was queued, so the discard of a cut frame after a flush was not exercised and the test fails by its own rule.
   - `ring_abort_resend` seed 2: the checker saw a frame cut on the wire by the cable's link loss (S1 port 1, S2 port 0) and later sent again. The specification states what happens to a frame in transmission only for an RMII reset, not for a link that drops.
   - `ring_duplicates` seed 2: the checker saw a data frame on each of S0's ring ports cut by a topology change after a flush and then sent again, against the rule that a cut frame is sent again only if its port has not been flushed since its lookup. Not yet analysed, so it is counted as a possible fault of the resend check.
-  - `ring_false_open_fast` seed 2: at P = 50 µs under full-size unicast traffic the manager entered one-way loss once on an intact ring. This is the false-open limit of the fast profile that the specification's rule for choosing P warns of, shown by the test that was written for it.
+  - `ring_lost_link_up` seed 1: with every link-down report spoiled by bit errors, the manager still opened once (by test-frame loss, which the test does not allow for), and S1 sent one link-up report after the flap where the test expects at least two. Not yet analysed.
+  - `ring_false_open_fast` seed 2: at P = 50 µs under full-size unicast traffic the manager entered one-way loss once on an intact ring. The test was written to show the fast profile's false-open limit, and it does. Why an urgent test frame of one direction missed its 60 µs wait three times is not analysed yet.
 - The Murphi model in `model/` describes the ring protocol before the review of the ring engine's plan. It does not have urgent frames going ahead of other ring-control frames, the restart flag, the 60 µs minimum of an urgent round or the drop by reception overlap, and it was not run again this time. It runs outside CI with `make model`, which needs the Debian package rumur, and [model/README.rst](model/README.rst) lists what it leaves out.
 - A ring link that fails silently (frames lost, links up) and is repaired without its links ever dropping leaves an open ring looped until the next test round returns and the manager blocks its secondary, up to one interval plus the round trip. The specification has no rule that prevents it, and `ring_one_way_second_break` stops its port watcher over such a repair.
 - At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.3 µs against the 60 µs wait, and 53 test frames of normal rounds were lost in 1.5 ms.
