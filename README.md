@@ -46,9 +46,9 @@ make -j"$(nproc)" lint elab test formal mutants
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 232.7 µs | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
-| Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 33.6 µs | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
-| Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.64 core cycles worst | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
+| Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 232.7 µs (232.6 to 232.7 over both seeds in both simulators) | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
+| Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 33.6 µs (33.6 to 33.9 over both seeds in both simulators) | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
+| Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.64 core cycles worst (0.84 worst over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,794 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
 | Worst setup slack, core clock 64 MHz, slow corner | +1.48 ns (+1.28 ns by the layout estimate) | ≥ 0 | `make synth` |
