@@ -269,9 +269,17 @@ module lrs_egress
   assign ring_done = tx_valid_o && tx_ready_i && tx_word_o.last && job_valid_q && !job_data_q;
 
   // release
+  // The reader's own release goes first, then a replaced frame, then a discard.
+  logic  job_release;
+  logic  rel_load;
+  cell_t rel_load_head;
+
   assign done_ready = !rel_pending_q;
   assign rel_req_o = rel_pending_q;
   assign rel_head_o = rel_head_q;
+  assign job_release = done_valid && done_ready;
+  assign rel_load = job_release || victim_take || sched_discard;
+  assign rel_load_head = job_release ? done_head : victim_take ? victim_head : pick.head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,30 +289,17 @@ module lrs_egress
       if (rel_gnt_i) begin
         rel_pending_q <= 1'b0;
       end
-      if (done_valid && done_ready) begin
+      if (rel_load) begin
         rel_pending_q <= 1'b1;
-        rel_head_q <= done_head;
-      end else if (victim_take) begin
-        rel_pending_q <= 1'b1;
-        rel_head_q <= victim_head;
-      end else if (sched_discard) begin
-        rel_pending_q <= 1'b1;
-        rel_head_q <= pick.head;
+        rel_head_q <= rel_load_head;
       end
     end
   end
 
   // checks
-  logic  rel_load;
-  logic  held_discard;
-  logic  job_release;
-  cell_t rel_load_head;
+  logic held_discard;
 
-  assign rel_load = (done_valid && done_ready) || victim_take || sched_discard;
   assign held_discard = sched_discard && (pick_source == PICK_HELD);
-  assign job_release = done_valid && done_ready;
-  assign rel_load_head = (done_valid && done_ready) ? done_head
-      : victim_take ? victim_head : pick.head;
 
   `LRS_ASSERT(RelReqStable, rel_req_o && !rel_gnt_i |=> rel_req_o && $stable(rel_head_o), clk_i,
               rst_ni)
