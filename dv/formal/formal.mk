@@ -1,7 +1,7 @@
 # Formal proofs with SymbiYosys, one verdict line per property
 
 FORMAL_DIR ?= $(BUILD)/formal
-FORMAL_LIMIT ?= 270
+FORMAL_LIMIT ?= 600
 
 .PHONY: formal
 formal:

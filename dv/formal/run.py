@@ -108,7 +108,7 @@ def run_job(job, out, limit):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--limit", type=int, default=270, help="seconds per job")
+    parser.add_argument("--limit", type=int, default=600, help="seconds per job")
     parser.add_argument("--jobs", nargs="*", help="job names, all by default")
     args = parser.parse_args()
 

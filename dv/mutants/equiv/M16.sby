@@ -4,7 +4,8 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+# bitwuzla proves this miter in seconds where yices took 40 s on an idle machine
+smtbmc bitwuzla
 
 [script]
 read_rtlil gold.il

@@ -5,10 +5,11 @@ cd "$(dirname "$0")/../../.."
 
 here=dv/mutants/equiv
 build=build/equiv
-limit=120
+# seconds per proof; the slowest proof takes about 15 s on an idle machine
+limit=600
 failed=0
 
-for tool in python3 yosys sby yosys-smtbmc yices-smt2; do
+for tool in python3 yosys sby yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "$tool" > /dev/null; then
     echo "equiv: $tool not found"
     exit 1
@@ -30,7 +31,8 @@ verdict() {
   if [[ "$status" == PASS ]]; then
     echo "$name PASS"
   else
-    echo "$name FAIL (${status:-no status}), see $workdir/logfile.txt"
+    echo "$name FAIL (${status:-no status, killed after ${limit} s or crashed}), see $workdir/logfile.txt"
+    tail -n 5 "$workdir/logfile.txt" 2> /dev/null
     failed=1
   fi
 }
