@@ -283,12 +283,14 @@ task automatic case_next_round(int port, output case_sent frame);
   frame = case_last(0, port, CaseTest, 0);
 endtask
 
-// The link of a ring port went down while a frame that started at the given time was being sent
-function automatic bit case_link_lost(int sw, int port, realtime start);
+// First link change of a ring port at or after a time, or -1
+function automatic realtime case_link_change(int sw, int port, realtime since);
+  realtime first = -1.0;
   foreach (watch.link_events[sw][port][i])
-    if (watch.link_events[sw][port][i] >= start && watch.link_events[sw][port][i] <= start + 125_000.0)
-      return 1;
-  return 0;
+    if (watch.link_events[sw][port][i] >= since &&
+        (first < 0.0 || watch.link_events[sw][port][i] < first))
+      first = watch.link_events[sw][port][i];
+  return first;
 endfunction
 
 // Data frames cut short by an urgent frame. An abort by a link-down report or an opening
@@ -304,19 +306,25 @@ task automatic case_check_aborts(output int aborts, output int by_test, output i
     for (int p = 0; p < 2; p++) begin
       case_sent frames[$] = case_log[s][p].frames;
       foreach (frames[i]) begin
-        case_sent next;
+        // Initialized here, because a Verilator build keeps a loop-local handle from one pass to
+        // the next otherwise
+        case_sent next = null;
         int copies = 0;
+        realtime link_at;
         if (!frames[i].aborted || frames[i].uid < 0 || frames[i].at > judged_before) continue;
         aborts++;
         for (int j = i + 1; j < frames.size(); j++) begin
           if (next == null && frames[j].ring) next = frames[j];
           if (frames[j].uid == frames[i].uid && frames[j].good) copies++;
         end
-        // a port whose link drops ends the frame in progress the same way
-        if (case_link_lost(s, p, frames[i].at)) begin
+        // A link that drops cuts no frame, but the urgent frame that cut this one is discarded
+        // unsent when the port goes down behind it. A frame cut before its port went down, and
+        // not sent again before that, is never sent.
+        link_at = case_link_change(s, p, frames[i].at);
+        if (link_at >= 0.0 && (next == null || next.at > link_at)) begin
           if (copies != 0)
-            tb_error($sformatf("S%0d port %0d: frame %0d cut by a link loss, then sent again", s, p,
-                               frames[i].uid));
+            tb_error($sformatf("S%0d port %0d: frame %0d started at %0.2f us and was cut, its link went down at %0.2f us, and it was sent again",
+                               s, p, frames[i].uid, frames[i].at / 1000.0, link_at / 1000.0));
           continue;
         end
         if (next == null) begin
@@ -355,9 +363,11 @@ endtask
 // the type byte has arrived, so the switch drops the frame for its FCS.
 task automatic case_spoil(int sw, int port, int kind, int flags_mask, int flags_value,
                           realtime stop_at, int limit = 1000);
+  // The PHY is taken outside the fork, because Verilator shares a local declared inside a
+  // join_none block between every call of the task.
+  lrs_rmii_phy target = phy[sw][port];
   fork
     begin
-      lrs_rmii_phy target = phy[sw][port];
       while ($realtime < stop_at && case_spoiled[sw][port] < limit) begin
         lrs_frame current;
         @(posedge target.vif.ref_clk);
@@ -1197,6 +1207,32 @@ task automatic case_false_open(int interval_us, int run_us);
     $display("false open at P = %0d us: round trip of direction %0d from %0.1f to %0.1f us",
              interval_us, d, min / 64.0, max / 64.0);
   end
+
+  // Urgent test frames that a client did not pass on, each with the test frame that the client
+  // sent on that port around its arrival, where a late frame of the round before shows up
+  for (int d = 0; d < 2; d++)
+    foreach (case_log[0][d].frames[i]) begin
+      case_sent from = case_log[0][d].frames[i];
+      if (!case_match(from, CaseTest, 0, 0.0, 8'h02, 8'h02)) continue;
+      for (int hop = 1; hop < NumSwitches; hop++) begin
+        int sw = (d == 0) ? NumSwitches - hop : hop;
+        case_sent next = case_test_frame(sw, d, from.seq);
+        case_sent earlier = null;
+        if (next != null) begin
+          from = next;
+          continue;
+        end
+        foreach (case_log[sw][d].frames[j])
+          if (case_match(case_log[sw][d].frames[j], CaseTest, 0, 0.0, 0, 0)
+              && case_log[sw][d].frames[j].at < from.at + 12_000.0)
+            earlier = case_log[sw][d].frames[j];
+        $display("false open at P = %0d us: urgent test %0d of direction %0d sent to S%0d at %0.3f us was not passed on by its port %0d%s",
+                 interval_us, from.seq, d, sw, from.at / 1000.0, d,
+                 earlier == null ? "" : $sformatf(", which sent test %0d at %0.3f us", earlier.seq,
+                                                  earlier.at / 1000.0));
+        break;
+      end
+    end
 endtask
 
 task automatic test_ring_false_open();
@@ -1330,16 +1366,44 @@ task automatic test_ring_secondary_reset();
   case_manager_port_reset(1);
 endtask
 
+// Waits until a switch is sending a full-size data frame on a ring port and has sent between 200
+// and 300 bytes of it, and returns the frame's id and SFD time, or an id of -1 after the timeout
+task automatic case_wait_long_frame(int sw, int port, real timeout_us, output longint uid,
+                                    output realtime sfd);
+  lrs_rmii_phy target = phy[sw][port];
+  realtime limit = $realtime + timeout_us * 1000.0;
+  uid = -1;
+  sfd = -1.0;
+  while ($realtime < limit) begin
+    lrs_frame current;
+    @(posedge target.vif.ref_clk);
+    current = target.tx_frame;
+    if (!target.tx_active || !target.sfd_seen || current == null) continue;
+    if (current.data.size() < 200 || current.data.size() > 300) continue;
+    if (get_be(current.data, 14, 2) != 64'(PayloadMagic) || get_be(current.data, 20, 2) < 1000)
+      continue;
+    uid = longint'(get_be(current.data, 16, 4));
+    sfd = current.sfd_time;
+    return;
+  end
+endtask
+
 // Full-size unicast on every hop. One spoiled test frame makes the next round urgent, and its
-// frames cut data frames, which are sent again once and arrive intact. Then cable 1 fails, and
-// the data frames cut by link-down reports and the opening change follow a flush, so they are
-// never sent again.
+// frames cut data frames, which are sent again once and arrive intact. Then cable 1 fails while
+// S2 is sending a full-size frame toward S3, so S2's link-down report is queued behind its flush
+// and cuts that frame. It and the other data frames cut by link-down reports and the opening
+// change follow a flush, so they are never sent again.
 task automatic test_ring_abort_resend();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
   case_sent last;
   realtime at;
   int aborts, by_test, by_flush;
+  longint target_uid;
+  realtime target_sfd;
+  case_sent target;
+  case_sent after;
+  int resent;
 
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
   case_watch_start();
@@ -1355,6 +1419,8 @@ task automatic test_ring_abort_resend();
   $display("ring_abort_resend: %0d data frames cut by urgent test frames and sent again", by_test);
 
   sb.change_begin();
+  case_wait_long_frame(2, 1, 400.0, target_uid, target_sfd);
+  if (target_uid < 0) tb_error("S2 sent no full-size data frame on port 1 within 400 us");
   cut_ring_cable(1, 1000.0);
   case_wait_state(0, CaseOpen, 300.0, "after cable 1 failed", at);
   wait_us(600.0);
@@ -1362,6 +1428,27 @@ task automatic test_ring_abort_resend();
   sb.change_end();
   case_check_aborts(aborts, by_test, by_flush, 0);
   if (by_flush == 0) tb_error("no data frame was cut by a link-down report or an opening change");
+
+  // the frame that S2 was sending when the cable failed
+  resent = 0;
+  foreach (case_log[2][1].frames[i]) begin
+    case_sent entry = case_log[2][1].frames[i];
+    if (entry.uid != target_uid) continue;
+    if (target == null && entry.at == target_sfd) target = entry;
+    else if (target != null && entry.good) resent++;
+  end
+  if (target != null)
+    foreach (case_log[2][1].frames[i])
+      if (after == null && case_log[2][1].frames[i].ring && case_log[2][1].frames[i].at > target.at)
+        after = case_log[2][1].frames[i];
+  if (target_uid >= 0 &&
+      (target == null || !target.aborted || after == null || after.kind != CaseDown || resent != 0))
+    tb_error($sformatf("S2 port 1: frame %0d in transmission at the cable failure was %s, the next ring-control frame was type %0d, and it was sent again %0d times",
+                       target_uid, target == null ? "not logged" : target.aborted ? "cut" : "not cut",
+                       after == null ? -1 : after.kind, resent));
+  else
+    $display("ring_abort_resend: frame %0d, sent by S2 on port 1 when cable 1 failed, was cut by the link-down report and not sent again",
+             target_uid);
   $display("ring_abort_resend: %0d data frames cut after a flush and discarded", by_flush);
   case_check_spoiled(1, 0, 1);
 
@@ -1841,10 +1928,16 @@ task automatic test_ring_lost_link_up();
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
   case_watch_start();
   sb.change_begin();
-  for (int p = 0; p < 2; p++) case_spoil(0, p, CaseDown, 0, 0, $realtime + 500_000.0);
+
+  // Each spoiler is started from a call of its own. Verilator keeps one copy of a forked
+  // block's locals per call site, so two spoilers started from one call in a loop both watch
+  // the port of the last one.
+  case_spoil(0, 0, CaseDown, 0, 0, $realtime + 500_000.0);
+  case_spoil(0, 1, CaseDown, 0, 0, $realtime + 500_000.0);
   case_flap(1, 6_000.0, 500.0);
   up_at = $realtime;
-  for (int p = 0; p < 2; p++) case_spoil(0, p, CaseUp, 0, 0, $realtime + 60_000.0);
+  case_spoil(0, 0, CaseUp, 0, 0, $realtime + 60_000.0);
+  case_spoil(0, 1, CaseUp, 0, 0, $realtime + 60_000.0);
   case_wait_port(1, 1, CaseForwarding, 700.0, "after the flap", at);
   case_wait_port(2, 0, CaseForwarding, 200.0, "after the flap", at);
   wait_us(450.0);
