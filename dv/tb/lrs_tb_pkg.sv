@@ -307,7 +307,7 @@ package lrs_tb_pkg;
       return;
     end
     while ($fgets(line, fd) > 0) begin
-      byte_q_t bytes;
+      byte_q_t bytes = {};
       int high = -1;
       if (line.len() > 0 && line[0] == "#") begin
         name = line.substr(1, line.len() - 1);

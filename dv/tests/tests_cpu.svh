@@ -302,7 +302,7 @@ task automatic irq_clear_race();
     same_cycle = 0;
     first = 0;
     foreach (clear_at[i]) begin
-      bit expect_set[2];
+      bit expect_set[2] = '{0, 0};
       bit any_same = 0;
       while (first < frame_end.size() &&
              longint'(frame_end[first]) < longint'(clear_at[i]) + delay_low - lag)

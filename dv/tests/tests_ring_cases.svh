@@ -363,8 +363,8 @@ endtask
 // the type byte has arrived, so the switch drops the frame for its FCS.
 task automatic case_spoil(int sw, int port, int kind, int flags_mask, int flags_value,
                           realtime stop_at, int limit = 1000);
-  // The PHY is taken outside the fork, because Verilator shares a local declared inside a
-  // join_none block between every call of the task.
+  // The PHY is taken outside the fork, because Verilator shares a join_none block's local that
+  // an event control reads between the calls made from one call site.
   lrs_rmii_phy target = phy[sw][port];
   fork
     begin
@@ -1929,9 +1929,7 @@ task automatic test_ring_lost_link_up();
   case_watch_start();
   sb.change_begin();
 
-  // Each spoiler is started from a call of its own. Verilator keeps one copy of a forked
-  // block's locals per call site, so two spoilers started from one call in a loop both watch
-  // the port of the last one.
+  // one call per spoiler
   case_spoil(0, 0, CaseDown, 0, 0, $realtime + 500_000.0);
   case_spoil(0, 1, CaseDown, 0, 0, $realtime + 500_000.0);
   case_flap(1, 6_000.0, 500.0);
