@@ -646,7 +646,9 @@ Ring engine
 
 The ring engine runs the ring protocol on ports 0 and 1. ``RegCtrl`` bit 2 makes the switch the ring manager, and a clear bit makes it a client. ``RegRingCtrl`` bit 0 enables the engine. The manager has a primary and a secondary ring port, port 0 and port 1 unless ``RegRingCtrl`` bit 1 swaps them. In the text below P is ``RegRingInterval``, N is ``RegRingThreshold``, R is the repeat count and S the repeat spacing of ``RegRingRepeat``, and W is ``RegRingWindow``. All engine timers count the 1 µs tick of the time base, so a timer of T µs ends between T - 1 and T µs after it starts.
 
-While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) blocks ports 0 and 1 for one cycle and starts the engine from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0. Disabling it stops it at once. A frame that the engine has begun to write into the buffer is still sent, and nothing else that was pending is.
+While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) blocks ports 0 and 1 for one cycle and starts the engine from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0.
+
+Disabling the engine (bit 0 from 1 to 0) stops it in the cycle after the write's access phase. The counts, flushes and interrupt causes that it decided up to and including that access phase still take effect, and nothing that it would have done later does. A round that lost both its frames counts them in two consecutive cycles, so a disable that falls between the two counts one. A frame that the generator has already taken is written into the buffer whole and counted as sent, and it leaves on each ring port it was taken for unless that port is Disabled when the frame reaches the head of its queue. A frame still waiting for the generator is dropped and not counted, and so is every repeat that has not been taken. From the cycle after the write, ports 0 and 1 take their ``RegPortState`` states (the reset value blocks both), held ports and returned marks are forgotten, and both drop windows are closed, so a data frame that ends after the write is not dropped in a window. From the first read after the write, ``RegRingStatus``, ``RegRingSeq`` and ``RegRingMiss`` read 0 and the round-trip registers read their reset values. ``RegRingCnt`` keeps its counts, which only a write or a core reset clears. Note that the written states apply at once, so software that disables a manager on a closed ring should leave one ring port Blocking in ``RegPortState``.
 
 Port states
 ~~~~~~~~~~~
@@ -669,7 +671,9 @@ A ring port is Disabled while its link is down or its RMII domain is in reset. O
      - either
      - Blocking while held, otherwise Forwarding
 
-A manager ring port that leaves Disabled comes up Blocking and is marked returned. The mark of a returned primary clears, and the port follows the table again, as soon as the secondary port is Blocking. The mark of a returned secondary clears once the ring state blocks it anyway (closed or one-way loss), so a secondary that returns on an open ring stays Blocking until the ring closes. Either mark also clears when an urgent round that started after the return ends with neither of its frames back. The first round that the 140 µs spacing below allows after a return is urgent.
+A manager ring port that leaves Disabled comes up Blocking and is marked returned. The mark of a returned primary clears, and the port follows the table again, as soon as the secondary port is Blocking. The mark of a returned secondary clears once the ring state blocks it anyway (closed or one-way loss, or another manager seen), so a secondary that returns on an open ring stays Blocking until the ring closes. Either mark also clears when an urgent round that started after the return ends with neither of its frames back. The first round that the 140 µs spacing below allows after a return is urgent.
+
+A ring port shows Blocking in its first cycle after leaving Disabled, and the state these rules give from the next cycle. A secondary that is Disabled does not count as Blocking. When both manager ring ports leave Disabled in the same cycle, the secondary comes up Blocking, so the primary's mark clears at once. From the next cycle the primary is Forwarding and the secondary Blocking, and ``RegRingStatus`` shows at most the secondary as returned. Ports that return in different cycles end the same way. A primary that returns first stays Blocking and marked until the secondary comes up, when its mark clears, or until an urgent round that started after its return ends with neither frame back. A primary that returns while the secondary is up and Blocking is Forwarding from the cycle after it comes up. A return made after the urgent round of an earlier return has started asks for another urgent round.
 
 Frames the engine sends
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -727,7 +731,9 @@ Urgent frames
 
 A ring-control frame is urgent when it is a link-down report, a topology change marked open, or a test frame of an urgent round, whether the engine made it or a client relays it. A ring-control queue sends its urgent frames before its other frames, and frames of equal urgency in arrival order. When an urgent frame is queued on a ring port while a data frame is being handed to that port's MAC, the data frame is cut short at once. The MAC ends it with the complement of its FCS, so the receiver drops it and counts it as aborted (or as a runt when it was cut before 64 bytes), and the urgent frame follows after the inter-frame gap. The sending MAC counts a cut frame in none of its transmit counters, and the frame is counted once it has been sent whole. The aborted frame is then sent again from its first byte, once the ring-control queue is empty, if the port is still Forwarding and has not been flushed since the frame's lookup. Otherwise it is discarded and counted in the port's discard counter. A data frame whose last byte has already been handed to the MAC is not cut. The wait of an urgent frame on each hop is therefore bounded by the MAC transmit FIFO, one FCS, one inter-frame gap, and at most one ring-control frame already being sent.
 
-A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent is dropped and counted as a tail drop. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames wait only for a test frame being sent, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round. A replaced frame takes a few cycles to be released, and a frame that would replace another in the same place during those cycles is refused and counted as a tail drop instead. Ring-control frames reach one port at least one 64-byte frame time apart, so this can only happen to a frame of the engine's own that meets a relayed one.
+A link that goes down does not cut the data frame in transmission on its port. The MAC sends the rest of the frame into the failed link and counts it as sent, and the frame is not sent again. A client still queues the ring-control frames it relays on a Disabled port, and they are discarded as they reach the head of the queue. An urgent one cuts the data frame only if the MAC takes a word before that discard, so the frame may end with the complemented FCS or be sent whole. A data frame cut in this way, or cut before the link went down and not sent again by then, is discarded and counted in the port's discard counter, because the port is not Forwarding when the frame is tried again.
+
+A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent cuts that frame short, as an urgent frame cuts a data frame, and takes its place. The cut frame is not sent again and is counted as a discard. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames take their place as a relayed one would, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round. A replaced frame takes a few cycles to be released, and a frame that would replace another in the same place during those cycles is refused and counted as a tail drop instead. Ring-control frames reach one port at least one 64-byte frame time apart, so this can only happen to a frame of the engine's own that meets a relayed one.
 
 Test rounds
 ~~~~~~~~~~~
@@ -742,7 +748,7 @@ For example, with P = 100 µs and N = 3, a cable cut just after round k passed i
 
 The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency). On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
 
-The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, so a manager that was disabled and enabled again is not ignored because of its restarted sequences.
+The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Software keeps a manager's engine disabled for at least 150 µs for every switch in the ring (600 µs on a ring of four) before enabling it again, so that none of its earlier test frames or topology changes is still on the ring. From the enable until a round returns in both directions, the manager takes every link-down report as stale (and counts it so), and that round is kept as the round that last closed the ring.
 
 Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence.
 
@@ -781,7 +787,7 @@ When a ring port leaves Disabled, the client holds it Blocking, notes the latest
 Drop windows
 ~~~~~~~~~~~~
 
-Each ring port has a drop window. It opens when the engine sends a topology change on the port (from the moment a manager decides to open or close), and on a client when a topology change, or a test frame acting as one, is received on the other ring port. It stays open while a topology change or test frame is waiting in the port's ring-control queue or being sent, and W µs after the last of them, and then closes. A data frame received on the port whose reception overlaps the window (its end after the opening, and its SFD before the closing or while the window is still open) is dropped, not learned, and counted in ``RegRingCnt`` 14, because the neighbour may have started it before it purged. A data frame is also treated as received on a blocked port, and dropped and counted as blocked, when its port was not Forwarding at any moment between its first word reaching the core and its end, so a frame that started while a port was Blocking is not accepted when the port forwards before it ends.
+Each ring port has a drop window. It opens when the engine sends a topology change on the port (from the moment a manager decides to open or close), and on a client when a topology change, or a test frame acting as one, is received on the other ring port. It stays open while a topology change or test frame is waiting in the port's ring-control queue or being sent, and W µs after the last of them, and then closes. Every test frame and topology change holds the window in this way, whether the manager made it or a client relays it (the generator and the relay mark it with the notify bit). The hold starts when the generator takes the frame or the relay queues it, and ends when its last byte has been handed to the MAC or it leaves the queue unsent. A manager also holds both windows while a topology change that it has decided waits for the generator. Link-down and link-up reports and frames from the CPU never hold a window. A hold keeps an open window open but never opens a closed one. Note that a W close to P or above it lets the test frames keep a window open from one round to the next, so W must be set well below P. A data frame received on the port whose reception overlaps the window (its end after the opening, and its SFD before the closing or while the window is still open) is dropped, not learned, and counted in ``RegRingCnt`` 14, because the neighbour may have started it before it purged. A data frame is also treated as received on a blocked port, and dropped and counted as blocked, when its port was not Forwarding at any moment between its first word reaching the core and its end, so a frame that started while a port was Blocking is not accepted when the port forwards before it ends.
 
 Interrupts
 ~~~~~~~~~~
@@ -793,6 +799,7 @@ Finer points
 
 * A ring port counts as up at the enable, so a port that is down then is taken as failing. A manager with a port down opens at once. A client flushes and reports it if its other port is up.
 * A frame that falls due while none of its ports is up is dropped, not sent later. Repeats run every S µs from the moment the previous copy fell due, whenever the generator took it. A newer topology change replaces the unsent copies of an older one.
+* A copy of a report or topology change that falls due while an identical copy still waits for the generator is queued behind it, not merged. Both are sent, one after the other, and each is counted in ``RegRingCnt`` when the generator takes it, so a link-down report sent R times counts R. Once none of a report's ports is up any more, the copies waiting behind the one offered to the generator are dropped and not counted, and the copy already offered is taken, dropped there and still counted as sent. For example, a held client port whose repeat falls due in the cycle its other ring port fails sends its link-up report twice in a row and counts two. At most four copies of one report or change wait at once (one offered to the generator and three behind it), and a copy that falls due beyond that is dropped uncounted. Ring-control queues drain within a few frame times, so the generator is never held back the 3 × S µs that this needs.
 * A manager flushes ports 0 and 1 on every topology change it receives, its own returning ones included, and opens no drop window on receiving one. One of its own ports going down flushes only when that opens the ring.
 * A test frame that acts as a topology change also stops link-down reports as a topology change marked open would, and it is not counted as a received topology change.
 * A stale link-down report is counted both as received and as stale. A second return of one direction in a round counts as late. A direction counts as sent only if its port was up when the generator took the round's frame.
@@ -826,4 +833,7 @@ The Murphi model in ``model/`` found further cases, and the ring engine follows 
 * A link-up report to a closed manager triggers an urgent round, whose return closes the ring again with a new sequence. The release round after a link-up report to an open manager is urgent too, and the release goes out only if neither direction returned. It is a topology change marked open that carries the failed round's sequence in bytes 18 and 19, and it frees the ports noted before that round.
 * During one-way loss the ring also opens when both directions stop on an urgent round.
 * Sequence numbers compare serially, and no frame may live for half the sequence space.
+* A test frame being handed to the MAC is cut short by a newer test frame queued behind it. An urgent test frame catches up with a late test frame of the round before, and if it arrived while that frame was being handed over it used to be dropped. Two such drops, one in each direction, end an urgent round with no frame back on an intact ring, which opens it into a loop, and one such drop does the same on a ring with a one-way fault not yet found. We keep the newer frame because test frames never overtake each other on one link, and the cut frame is late anyway.
+* The drop windows and purges rule out duplicates only when the first copy of each topology change reaches the neighbour. When that copy is lost (a bit error, or a one-way fault on that link), a data frame that the neighbour queued before the change can come back to its source through the secondary after the window has closed and before a repeat purges the neighbour. We accept this, because keeping the windows open over all R repeats would drop the ring's data traffic for R × S µs after every change.
+* A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the manager stays disabled until its old frames have left the ring. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes every link-down report as stale from the enable until a round returns in both directions, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round. A link that is down at the enable is then found by the loss of test frames, not by a report.
 

@@ -18,6 +18,7 @@ typedef struct {
   longint      due;
   int          slack;     // extra lateness allowed, see repeats
   bit          required;  // an optional pulse may be missing
+  bit          timed;     // decided by a timer, which may end a tick apart from the engine's
 } ring_model_pulse_t;
 
 // A request matches when every field agrees and its mask holds every port of need_mask and none
@@ -67,8 +68,11 @@ class lrs_ring_engine_model;
   ring_model_cancel_t cancels[$];
   ring_model_pulse_t slack_updates[$];
 
-  // frames requested and not yet taken by the generator, by content
-  bit waiting[longint];
+  // copies requested and not yet taken by the generator, by content
+  int waiting[longint];
+  logic [1:0] waiting_mask[longint];
+  localparam int MaxCopies = 4;
+  bit in_tick;
 
   // A stop that meets a repeat timer within this many ticks may go either way, because the
   // engine's timers may end one tick away from ours and its pipeline adds a cycle or two. A copy
@@ -139,6 +143,7 @@ class lrs_ring_engine_model;
     p.due = now + delay;
     p.slack = slack;
     p.required = required;
+    p.timed = in_tick;
     pulses.push_back(p);
   endfunction
 
@@ -167,18 +172,23 @@ class lrs_ring_engine_model;
     f.req.port = port;
     f.req.mask = ports;
     f.req.urgent = urgent;
-    f.req.notify = (kind == RING_TOPO);
+    f.req.notify = (kind == RING_TEST || kind == RING_TOPO);
     f.need_mask = ports & up;
     f.may_mask = ports;
     f.due = now;
     f.slack = slack;
-    // a frame due while an equal one still waits for the generator may be merged with it
-    f.required = !waiting.exists(key_of(f.req)) && !soft_send;
+    f.required = !soft_send;
     f.rank = rank_of(kind);
-    if (f.need_mask != 0) begin
-      if (f.required) waiting[key_of(f.req)] = 1;
-      frames.push_back(f);
+    if (f.need_mask == 0) return;
+
+    // A copy due while equal ones wait queues behind them. One beyond four is dropped uncounted.
+    if (f.required) begin
+      if (!waiting.exists(key_of(f.req))) waiting[key_of(f.req)] = 0;
+      if (waiting[key_of(f.req)] >= MaxCopies) return;
+      waiting[key_of(f.req)]++;
+      waiting_mask[key_of(f.req)] = ports;
     end
+    frames.push_back(f);
   endfunction
 
   function longint key_of(ring_tx_req_t r);
@@ -227,7 +237,10 @@ class lrs_ring_engine_model;
       r.seq = req.seq;
       r.topo_seq = req.topo_seq;
       r.port = req.port;
-      if (waiting.exists(key_of(r))) waiting.delete(key_of(r));
+      if (waiting.exists(key_of(r))) begin
+        waiting[key_of(r)]--;
+        if (waiting[key_of(r)] <= 0) waiting.delete(key_of(r));
+      end
     end
     if (!enabled) return;
     p = int'(req.port) & 1;
@@ -345,6 +358,7 @@ class lrs_ring_engine_model;
     old_up = up;
     up = new_up;
     if (!enabled) return;
+    if (!cfg.manager) drop_stranded();
     for (int p = 0; p < 2; p++) begin
       if (old_up[p] && !new_up[p]) begin
         if (cfg.manager) manager_port_down(p);
@@ -363,8 +377,10 @@ class lrs_ring_engine_model;
     now = at;
     if (!enabled) return;
     ticks++;
+    in_tick = 1;
     if (cfg.manager) manager_tick();
     else client_tick();
+    in_tick = 0;
   endfunction
 
   function void receive(int port, ring_fields_t f, logic [31:0] rx_tstamp, longint at);
@@ -562,6 +578,7 @@ class lrs_ring_engine_model;
     topo_req.seq = seq;
     topo_req.topo_seq = topo;
     topo_req.urgent = urgent;
+    topo_req.notify = 1'b1;
     topo_pending = 1;
     topo_left = int'(cfg.repeats);
     topo_open = 0;
@@ -657,10 +674,11 @@ class lrs_ring_engine_model;
     update_returned();
   endfunction
 
-  // The secondary's own mark does not count for itself, or it would clear at once.
+  // A returned secondary keeps the primary's mark from clearing only while it is up, because a
+  // Disabled secondary does not count as Blocking.
   function void update_returned();
-    if (secondary_blocks()) returned = '{0, 0};
-    else if (returned[secondary]) returned[primary] = 0;
+    if (secondary_blocks()) returned[secondary] = 0;
+    if (up[secondary] && (secondary_blocks() || returned[secondary])) returned[primary] = 0;
   endfunction
 
   // A port that goes down between blocking the secondary and the close step calls the close off.
@@ -788,6 +806,13 @@ class lrs_ring_engine_model;
 
   // Reports go out only if the other port is up when the port fails. A port that is down at the
   // enable flushes and reports only on those terms too.
+  // Copies waiting behind the one offered to the generator are dropped uncounted once none of
+  // their ports is up, so they no longer count against the limit of four.
+  function void drop_stranded();
+    foreach (waiting[key])
+      if ((waiting_mask[key] & up) == 0) waiting.delete(key);
+  endfunction
+
   function void client_port_down(int p);
     int other;
     other = 1 - p;

@@ -69,6 +69,7 @@ module tb_ring_engine;
   logic [31:0] rx_tstamp;
   int accept_delay;
   logic generator_free = 1'b1;
+  logic take = 1'b0;
   logic tx_valid, tx_ready;
   ring_tx_req_t tx;
   port_state_e [1:0] state;
@@ -95,6 +96,7 @@ module tb_ring_engine;
       .rx_tstamp_i   (rx_tstamp),
       .gen_free_i    (generator_free),
       .accept_delay_i(accept_delay),
+      .take_i        (take),
       .tx_valid_o    (tx_valid),
       .tx_ready_o    (tx_ready),
       .tx_o          (tx),
@@ -130,6 +132,7 @@ module tb_ring_engine;
   longint sent_at[$];
   ring_seq_t last_test;
   longint last_test_at;
+  int notify_checked[ring_type_e];
 
   function automatic ring_fields_t fields_of(ring_tx_req_t r, mac_addr_t origin,
                                              logic [31:0] stamp);
@@ -156,6 +159,13 @@ module tb_ring_engine;
     if (tx_valid && tx_ready) begin
       sent.push_back(tx);
       sent_at.push_back(cycle);
+
+      // test frames and topology changes hold the drop window, reports never
+      check(tx.notify == (tx.kind == RING_TEST || tx.kind == RING_TOPO), $sformatf(
+            "%s taken with notify %0d", tx.kind.name(), tx.notify));
+      if (!notify_checked.exists(tx.kind)) notify_checked[tx.kind] = 0;
+      notify_checked[tx.kind]++;
+
       if (tx.kind == RING_TEST) begin
         last_test = tx.seq;
         last_test_at = cycle;
@@ -352,6 +362,7 @@ module tb_ring_engine;
 
   `include "tb_ring_manager_tests.svh"
   `include "tb_ring_client_tests.svh"
+  `include "tb_ring_rule_tests.svh"
 
   // ---------------------------------------------------------------------------------------
   // Ring of four
@@ -400,6 +411,7 @@ module tb_ring_engine;
 
     run_manager_tests();
     run_client_tests();
+    run_rule_tests();
 
     loop_start = 1'b1;
     wait (loop_done === 1'b1);

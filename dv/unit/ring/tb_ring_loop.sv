@@ -117,6 +117,7 @@ module tb_ring_loop
         .rx_tstamp_i   (rx_tstamp[s]),
         .gen_free_i    (gen_free[s]),
         .accept_delay_i(0),
+        .take_i        (1'b0),
         .tx_valid_o    (tx_valid[s]),
         .tx_ready_o    (tx_ready[s]),
         .tx_o          (tx[s]),

@@ -20,6 +20,7 @@ module tb_ring_node
     input  logic         [            31:0] rx_tstamp_i,
     input  logic                            gen_free_i,
     input  int                              accept_delay_i,
+    input  logic                            take_i,          // generator ready whatever is due
     output logic                            tx_valid_o,
     output logic                            tx_ready_o,
     output ring_tx_req_t                    tx_o,
@@ -36,10 +37,13 @@ module tb_ring_node
   ring_engine_checker chk;
   bit allow;
   int wait_cycles, delay;
+  logic ready_q;
+
+  assign tx_ready_o = ready_q || take_i;
 
   initial begin
     chk = new(Name, Early, Late);
-    tx_ready_o = 1'b0;
+    ready_q = 1'b0;
     allow = 0;
     wait_cycles = 0;
     delay = 0;
@@ -118,11 +122,11 @@ module tb_ring_node
   // generator acceptance, after a random delay once the checker has matched the request
   always @(negedge clk_i) begin
     if (tx_ready_o || !tx_valid_o) begin
-      tx_ready_o = 1'b0;
+      ready_q = 1'b0;
       wait_cycles = 0;
       delay = (accept_delay_i > 0) ? $urandom_range(accept_delay_i) : 0;
     end else if (allow && gen_free_i) begin
-      if (wait_cycles >= delay) tx_ready_o = 1'b1;
+      if (wait_cycles >= delay) ready_q = 1'b1;
       else wait_cycles++;
     end
   end

@@ -25,6 +25,7 @@ package tb_ring_pkg;
     int     slack;
     bit     required;
     bit     hit;
+    bit     timed;
   } expected_pulse_t;
 
   typedef struct {
@@ -113,6 +114,7 @@ package tb_ring_pkg;
     bit compare_status;
     bit trace;
     bit active = 1;
+    longint disabled_at = -1;  // first cycle in which the engine sees the enable clear
 
     function new(string name, int early, int late);
       this.name = name;
@@ -145,19 +147,55 @@ package tb_ring_pkg;
       was = model.enabled;
       model.configure(cfg, at);
       if (was && !model.enabled) begin
-        // Disabling drops whatever was owed, and a frame being handed over may still be taken.
+        disabled_at = at;
         resolve_pulses();
+
+        // Frames not yet taken are dropped uncounted.
         foreach (frames[i]) frames[i].f.required = 0;
+
+        // Counts, flushes and causes decided before the disable still come. A window is closed
+        // by the disable, a repeat that waits for the generator is dropped, and a timer that ends
+        // just before the disable in the model may end a tick later in the engine.
         foreach (expected[c, i]) begin
-          expected[c][i].required = 0;
-          if (expected[c][i].slack == model.OpenSlack) expected[c][i].slack = 0;
+          if (expected[c][i].slack == model.OpenSlack) begin
+            expected[c][i].slack = 0;
+            expected[c][i].required = 0;
+          end
+          if (c >= ChanWindow && c < ChanIrq) expected[c][i].required = 0;
+          if (expected[c][i].timed && expected[c][i].due + late >= at)
+            expected[c][i].required = 0;
         end
+
+        // An engine timer may also end a tick before the model's, so a pulse seen just before
+        // the disable may have no counterpart.
+        foreach (seen[c, i]) if (seen[c][i] + early >= at) seen_free[c][i] = 1;
       end
     endfunction
 
     function void on_link(logic [1:0] up, longint at);
       now = at;
       if (up != model.up) model.link(up, at);
+      if (model.enabled && !model.cfg.manager) drop_stranded_reports();
+    endfunction
+
+    // Once none of a report's ports is up, the copy offered to the generator may still be taken
+    // and counted, and the copies behind it are dropped. Which copy is offered is not visible, so
+    // the first waiting copy of each report becomes optional and the rest must not be sent.
+    function void drop_stranded_reports();
+      bit seen[longint];
+      foreach (frames[i]) begin
+        longint key;
+        if (frames[i].done || !frames[i].f.required) continue;
+        if (!(frames[i].f.req.kind inside {RING_LINK_DOWN, RING_LINK_UP})) continue;
+        if ((frames[i].f.may_mask & model.up) != 0) continue;
+        key = model.key_of(frames[i].f.req);
+        if (seen.exists(key)) begin
+          frames[i].done = 1;
+        end else begin
+          seen[key] = 1;
+          frames[i].f.required = 0;
+        end
+      end
     endfunction
 
     function void on_rx(int port, ring_fields_t fields, logic [31:0] tstamp, longint at);
@@ -212,6 +250,7 @@ package tb_ring_pkg;
         x.slack = p.slack;
         x.required = p.required;
         x.hit = 0;
+        x.timed = p.timed;
         expected[c].push_back(x);
       end
       while (model.slack_updates.size() > 0) begin
@@ -248,7 +287,7 @@ package tb_ring_pkg;
       // a port that went down or came up after the decision may go either way
       if ((r.mask & e.need_mask & model.up) != (e.need_mask & model.up)) return 0;
       if ((r.mask & ~e.may_mask) != 0) return 0;
-      if (r.kind == RING_TOPO && !r.notify) return 0;
+      if (r.notify != e.req.notify) return 0;
       return 1;
     endfunction
 
@@ -273,6 +312,18 @@ package tb_ring_pkg;
         request_given_up = 0;
         return 0;
       end
+
+      // A generator takes whatever is offered, so a disabled engine must not offer at all.
+      if (!model.enabled) begin
+        if (ready)
+          fail($sformatf(
+               "request %s taken %0d cycles after the disable", req_str(req), now - disabled_at));
+        request_open = 0;
+        request_match = -1;
+        request_given_up = 0;
+        return 1;
+      end
+
       if (!request_open) begin
         request_open = 1;
         request_rise = now;
@@ -315,17 +366,7 @@ package tb_ring_pkg;
 
       if (ready) begin
         if (request_match >= 0) frames[request_match].done = 1;
-        if (model.enabled) begin
-          model.accepted(req, now);
-        end else begin
-          // a request taken just after a disable is still sent, and may be counted
-          expected_pulse_t x;
-          x.due = now;
-          x.slack = 0;
-          x.required = 0;
-          x.hit = 0;
-          expected[ChanCount+int'(model.sent_counter(req.kind))].push_back(x);
-        end
+        model.accepted(req, now);
         requests_accepted++;
         request_open = 0;
         request_match = -1;
@@ -441,10 +482,8 @@ package tb_ring_pkg;
     // Returns 1 when the field is to be compared, and sets same when the engine agrees.
     function bit field_check(dut_view_t d, model_view_t m, int f, output bit same);
       same = 0;
-      if (!m.enabled) begin
-        same = (d.status.state == RING_DISABLED);
-        return f == 0;
-      end
+      // a disabled engine shows the reset values, and its port states are not used
+      if (!m.enabled && f >= 15) return 0;
       case (f)
         // The engine starts closed, so it may show closed for a cycle before a port that is down
         // at the enable opens the ring.
