@@ -311,7 +311,7 @@ module lrs_ring_client
 
     // Repeats keep their cadence from one due time to the next, whether or not the generator
     // has taken the report before. A report that falls due while the one before still waits is
-    // merged with it.
+    // queued behind it.
     for (int p = 0; p < NumRingPorts; p++) begin
       if (down_expire[p] && client_d.down_left[p] != '0 && !down_clear[p] && !down_start[p]) begin
         client_d.down_pend[p] = pend_add(client_d.down_pend[p]);
