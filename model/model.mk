@@ -1,13 +1,16 @@
 # Ring protocol model check, run outside CI
 #
 # Two sizes are checked: the model as written (one link event, one fault,
-# the data frame) and a copy with three link events, no fault and no data
-# frame. Either one fails the target on any error or counterexample.
+# the data frame) and a copy with two link events and a manager restart,
+# no fault and no data frame. Either one fails the target on any error or
+# counterexample.
 
 RUMUR ?= rumur
 MODEL_DIR := $(BUILD)/model
-MODEL_THREADS ?= 2
-MODEL_SIZES := ring ring_events3
+MODEL_THREADS ?= 4
+MODEL_SIZES := ring ring_restart
+EVENTS_LINKS := 2
+EVENTS_RESTARTS := 1
 
 .PHONY: model
 model: $(foreach size,$(MODEL_SIZES),$(MODEL_DIR)/$(size).pass)
@@ -18,12 +21,14 @@ $(MODEL_DIR)/ring.m: model/ring.m
 	! grep -E '^  Fault[A-Za-z]+: *true' $<
 	cp $< $@
 
-$(MODEL_DIR)/ring_events3.m: model/ring.m
+$(MODEL_DIR)/ring_restart.m: model/ring.m
 	@mkdir -p $(MODEL_DIR)
-	sed -E -e 's/^(  MaxLinkEvents:) [0-9]+;/\1 3;/' \
+	sed -E -e 's/^(  MaxLinkEvents:) [0-9]+;/\1 $(EVENTS_LINKS);/' \
+	  -e 's/^(  MaxRestarts:) [0-9]+;/\1 $(EVENTS_RESTARTS);/' \
 	  -e 's/^(  MaxFaults:) [0-9]+;/\1 0;/' \
 	  -e 's/^(  DataFrames:) [0-9]+;/\1 0;/' $< > $@
-	grep -q '^  MaxLinkEvents: 3;' $@
+	grep -q '^  MaxLinkEvents: $(EVENTS_LINKS);' $@
+	grep -q '^  MaxRestarts: $(EVENTS_RESTARTS);' $@
 
 $(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m model/model.mk
 	$(RUMUR) --threads $(MODEL_THREADS) --colour off --deadlock-detection stuck --output $@ $<

@@ -4,7 +4,9 @@ const
   Threshold: 2;
   Repeats: 1;
   OldAge: 2;
+  Ahead: 3;
   MaxLinkEvents: 1;
+  MaxRestarts: 0;
   MaxFaults: 1;
   DataFrames: 1;
 
@@ -21,7 +23,6 @@ const
   FaultAcceptStaleReports: false;
   FaultAnyChangeStopsReports: false;
   FaultTestCarryNoFlush: false;
-  FaultSharedControlSlots: false;
   FaultOneWayStaysShut: false;
   FaultLinkUpOneWay: false;
   FaultNoReReport: false;
@@ -30,27 +31,38 @@ const
   FaultNoFreshCheck: false;
   FaultSharedCountOnly: false;
   FaultReturnForwarding: false;
+  FaultArrivalOrder: false;
+  FaultNoUrgentReplace: false;
+  FaultNoRestartFlag: false;
+  FaultWindowAtEnd: false;
+  FaultShortUrgentRound: false;
+  FaultSentTestStays: false;
 
 type
   Station: 0..2;
   Client: 1..2;
   Port: 0..1;
   Link: 0..2;
-  Seq: 0..OldAge;
+  Seq: 0..Ahead;
   Count: 0..Threshold;
   Pending: 0..Repeats;
+  EndId: 0..5;
 
   Kind: enum { Test, Change, LinkDown, LinkUp };
+  Place: enum { TestPlace, OtherPlace };
   PortState: enum { Disabled, Blocking, Forwarding };
   Mode: enum { Closed, OneWay, Open };
   Comeback: enum { Steady, Waiting, Armed };
+  Copy: enum { NoCopy, Queued, OnWire };
 
-  -- test: tseq, cseq, open
+  -- test: tseq, cseq, open (ring state not closed), urgent, restart
   -- change: cseq, open, round (release only)
   -- link reports: origin, concerned, tseq (last test seen at the event)
   Frame: record
     kind: Kind;
     open: boolean;
+    urgent: boolean;
+    restart: boolean;
     tseq: Seq;
     cseq: Seq;
     round: Seq;
@@ -58,38 +70,47 @@ type
     concerned: Port;
   end;
 
-  -- One direction of a link, queue and wire together. The data copy may be
-  -- overtaken by control frames but not overtake those queued before it.
+  -- One direction of a link: the ring-control queue with its two places,
+  -- the data copy, and the wire. A control frame is received when it has
+  -- been handed to the MAC.
   Channel: record
-    ctl: array[0..1] of Frame;
-    len: 0..2;
-    data: boolean;
-    ahead: 0..2;
+    full: array[Place] of boolean;
+    slot: array[Place] of Frame;
+    first: Place;
+    sending: boolean;
+    out: Place;
+    data: Copy;
+    spoiled: boolean;
+    stale: boolean;
   end;
 
 var
   port: array[Station] of array[Port] of PortState;
   chan: array[Station] of array[Port] of Channel;
+  window: array[Station] of array[Port] of boolean;
   faulty: array[Station] of array[Port] of boolean;
   linkUp: array[Link] of boolean;
   faults: 0..MaxFaults;
   events: 0..MaxLinkEvents;
+  restarts: 0..MaxRestarts;
 
   -- manager
   mode: Mode;
+  sent: array[Port] of boolean;
   returned: array[Port] of boolean;
   missDir: array[Port] of Count;
   missAll: Count;
   urgent: boolean;
+  spacing: boolean;
+  restarting: boolean;
   fresh: boolean;
   probe: boolean;
   probeWanted: boolean;
   closeRound: Seq;
   changeRound: Seq;
   changePend: array[Port] of Pending;
-  window: array[Port] of boolean;
   back: array[Port] of Comeback;
-  downEnd: array[Link] of array[Port] of boolean;
+  oneEnd: EndId;
 
   -- clients
   held: array[Client] of array[Port] of boolean;
@@ -104,6 +125,7 @@ var
 
   -- the flooded data frame and its source address in each table
   injected: boolean;
+  changeLost: boolean;
   source: Station;
   got: array[Station] of boolean;
   learned: array[Station] of Port;
@@ -122,10 +144,19 @@ end;
 
 -- Sequence numbers are kept as ages: 0 is the current round or change, and
 -- OldAge stands for anything older than OldAge - 1. Two OldAge values are
--- not ordered, which only ever keeps a port held.
+-- not ordered, which only ever keeps a port held. Ahead is a value from
+-- before a manager restart, which is newer than every restarted one.
 function Newer(a: Seq; b: Seq): boolean;
 begin
+  if isundefined(a) | isundefined(b) then error "compare of an unset sequence"; end;
+  if a = Ahead then return b != Ahead; end;
+  if b = Ahead then return false; end;
   return a < b;
+end;
+
+function Latest(a: Seq; b: Seq): Seq;
+begin
+  if Newer(a, b) then return a; else return b; end;
 end;
 
 procedure Older(var a: Seq);
@@ -135,14 +166,19 @@ begin
   end;
 end;
 
+procedure MakeAhead(var a: Seq);
+begin
+  if !isundefined(a) then a := Ahead; end;
+end;
+
 procedure AgeRounds();
 begin
   for st: Station do
     for p: Port do
-      for i: 0..1 do
-        if i < chan[st][p].len then
-          Older(chan[st][p].ctl[i].tseq);
-          Older(chan[st][p].ctl[i].round);
+      for pl: Place do
+        if chan[st][p].full[pl] then
+          Older(chan[st][p].slot[pl].tseq);
+          Older(chan[st][p].slot[pl].round);
         end;
       end;
     end;
@@ -162,8 +198,8 @@ procedure AgeChanges();
 begin
   for st: Station do
     for p: Port do
-      for i: 0..1 do
-        if i < chan[st][p].len then Older(chan[st][p].ctl[i].cseq); end;
+      for pl: Place do
+        if chan[st][p].full[pl] then Older(chan[st][p].slot[pl].cseq); end;
       end;
     end;
   end;
@@ -176,115 +212,185 @@ begin
   end;
 end;
 
--- channels
+-- ring-control queues
 
-procedure Push(var c: Channel; f: Frame);
+function Urgent(f: Frame): boolean;
 begin
-  assert c.len < 2 "push into a full channel";
-  c.ctl[c.len] := f;
-  c.len := c.len + 1;
-end;
-
-procedure Pop(var c: Channel);
-begin
-  c.ctl[0] := c.ctl[1];
-  undefine c.ctl[1];
-  c.len := c.len - 1;
-  if c.data & c.ahead > 0 then c.ahead := c.ahead - 1; end;
-end;
-
-function HasTest(c: Channel): boolean;
-begin
-  for i: 0..1 do
-    if i < c.len & c.ctl[i].kind = Test then return true; end;
+  switch f.kind
+  case Test: return f.urgent;
+  case Change: return f.open;
+  case LinkDown: return true;
+  case LinkUp: return false;
   end;
   return false;
 end;
 
-function HasOther(c: Channel): boolean;
+function PlaceOf(k: Kind): Place;
 begin
-  for i: 0..1 do
-    if i < c.len & c.ctl[i].kind != Test then return true; end;
-  end;
-  return false;
+  if k = Test then return TestPlace; else return OtherPlace; end;
 end;
 
--- room for a frame of this kind: one slot is kept for a test frame
-function Room(c: Channel; k: Kind): boolean;
+function OtherOf(pl: Place): Place;
 begin
-  if FaultSharedControlSlots then return c.len < 2; end;
-  if k = Test then return !HasTest(c); else return !HasOther(c); end;
+  if pl = TestPlace then return OtherPlace; else return TestPlace; end;
+end;
+
+function Occupied(c: Channel): boolean;
+begin
+  return c.full[TestPlace] | c.full[OtherPlace];
+end;
+
+function HoldsKind(c: Channel; k: Kind): boolean;
+begin
+  return exists pl: Place do c.full[pl] & c.slot[pl].kind = k end;
+end;
+
+-- urgent frames first, then arrival order
+function NextPlace(c: Channel): Place;
+begin
+  if c.full[TestPlace] & c.full[OtherPlace] then
+    if !FaultArrivalOrder & Urgent(c.slot[TestPlace]) != Urgent(c.slot[OtherPlace]) then
+      if Urgent(c.slot[TestPlace]) then return TestPlace; else return OtherPlace; end;
+    end;
+    return c.first;
+  elsif c.full[TestPlace] then
+    return TestPlace;
+  end;
+  return OtherPlace;
+end;
+
+-- A frame gets its place when the place is free. A test frame replaces the
+-- one in its place, even one being sent, and an urgent frame replaces a
+-- waiting frame that is not urgent. Any other frame being sent keeps its
+-- place. Relayed frames that are not accepted are dropped, and the engine's
+-- own frames wait instead.
+function Accepts(c: Channel; f: Frame): boolean;
+var pl: Place;
+begin
+  pl := PlaceOf(f.kind);
+  if !c.full[pl] then return true; end;
+  if c.sending & c.out = pl then return f.kind = Test & !FaultSentTestStays; end;
+  if f.kind = Test then return true; end;
+  return Urgent(f) & !Urgent(c.slot[pl]) & !FaultNoUrgentReplace;
+end;
+
+procedure Enqueue(var c: Channel; f: Frame);
+var pl: Place;
+begin
+  assert Accepts(c, f) "frame queued without a place";
+  pl := PlaceOf(f.kind);
+
+  -- a test frame being handed to the MAC is cut short by a newer one
+  if c.sending & c.out = pl then
+    c.sending := false;
+    undefine c.out;
+  end;
+  c.slot[pl] := f;
+  c.full[pl] := true;
+  if c.full[OtherOf(pl)] then c.first := OtherOf(pl); else undefine c.first; end;
+
+  -- an urgent frame cuts the data frame on the wire, which is sent again
+  -- later unless its port was flushed since the lookup
+  if Urgent(f) & c.data = OnWire then
+    if c.stale then c.data := NoCopy; else c.data := Queued; end;
+    undefine c.spoiled;
+    undefine c.stale;
+  end;
+end;
+
+procedure Remove(var c: Channel; which: Place);
+var pl: Place;
+begin
+  pl := which;
+  c.full[pl] := false;
+  undefine c.slot[pl];
+  undefine c.first;
+  if c.sending & c.out = pl then
+    c.sending := false;
+    undefine c.out;
+  end;
 end;
 
 procedure Empty(var c: Channel);
 begin
-  undefine c.ctl;
-  c.len := 0;
-  c.data := false;
-  undefine c.ahead;
+  undefine c;
+  for pl: Place do c.full[pl] := false; end;
+  c.sending := false;
+  c.data := NoCopy;
 end;
 
-procedure DropData(var c: Channel);
-begin
-  c.data := false;
-  undefine c.ahead;
-end;
-
--- A relayed test frame replaces one still waiting, so an old late frame
--- cannot shut out the urgent pair behind it. The new frame goes to the tail
--- because it must not overtake a topology change. Other frames are dropped
--- while another one waits.
-procedure Relay(st: Station; p: Port; f: Frame; var relayed: boolean);
+-- busy: the frame in the other place was being handed to the MAC when this
+-- one arrived, so it keeps its place
+procedure Relay(st: Station; p: Port; f: Frame; busy: boolean; var relayed: boolean);
 begin
   relayed := false;
   if port[st][p] = Disabled then return; end;
-  if f.kind = Test & HasTest(chan[st][p]) then
-    if !FaultRelayDropsNewTest then
-      if chan[st][p].ctl[0].kind = Test then
-        Pop(chan[st][p]);
-      else
-        undefine chan[st][p].ctl[1];
-        chan[st][p].len := 1;
-      end;
-      Push(chan[st][p], f);
-      relayed := true;
-    end;
-  elsif Room(chan[st][p], f.kind) then
-    Push(chan[st][p], f);
+  if busy & f.kind != Test & chan[st][p].full[OtherPlace] then return; end;
+  if FaultRelayDropsNewTest & f.kind = Test & chan[st][p].full[TestPlace] then return; end;
+  if Accepts(chan[st][p], f) then
+    Enqueue(chan[st][p], f);
     relayed := true;
   end;
 end;
 
--- flush of both ring ports: table entries, queued data, and the drop window
--- at the far end, which removes what the neighbour started before it purged
+-- flush of both ring ports: table entries and queued data; a copy on the
+-- wire is discarded if an urgent frame cuts it
 procedure Flush(st: Station);
 begin
   undefine learned[st];
-  if !FaultNoPurge then
-    for p: Port do DropData(chan[st][p]); end;
+  for p: Port do
+    if chan[st][p].data = Queued & !FaultNoPurge then chan[st][p].data := NoCopy; end;
+    if chan[st][p].data = OnWire then chan[st][p].stale := true; end;
   end;
 end;
 
-procedure SentChange(st: Station; p: Port);
+-- Drop windows act on data frames only, so a size without the data frame
+-- keeps them shut to save states.
+procedure OpenWindow(st: Station; p: Port);
 begin
-  Flush(st);
-  if !FaultNoPurge then
-    DropData(chan[PeerStation(st, p)][1 - p]);
+  if DataFrames > 0 then window[st][p] := true; end;
+end;
+
+-- A data copy is received whole only if its port forwarded and its drop
+-- window was shut at every moment of its reception. Run at the end of every
+-- rule, so every state between two rules counts as a moment.
+procedure Watch();
+var far: Station;
+begin
+  for st: Station do
+    for p: Port do
+      far := PeerStation(st, p);
+      if chan[far][1 - p].data = OnWire & !FaultWindowAtEnd then
+        if port[st][p] != Forwarding | window[st][p] then chan[far][1 - p].spoiled := true; end;
+      end;
+    end;
   end;
 end;
 
 -- manager actions
 
+-- The mark of a returned primary clears once the secondary blocks, and
+-- that of a returned secondary once the ring state blocks it anyway.
+procedure FollowMarks();
+begin
+  if back[0] != Steady & port[0][1] = Blocking then
+    back[0] := Steady;
+    if port[0][0] = Blocking then port[0][0] := Forwarding; end;
+  end;
+  if back[1] != Steady & mode != Open then
+    back[1] := Steady;
+  end;
+end;
+
 -- The drop window opens when the change is decided, not when the frame
 -- leaves, because an unblocked secondary can take an old copy at once.
-
 procedure AnnounceChange();
 begin
   AgeChanges();
   undefine changeRound;
   for p: Port do
     if port[0][p] != Disabled then changePend[p] := Repeats; else changePend[p] := 0; end;
-    window[p] := port[0][p] != Disabled & !FaultLateWindow;
+    if port[0][p] != Disabled & !FaultLateWindow then OpenWindow(0, p); end;
   end;
   Flush(0);
 end;
@@ -293,7 +399,7 @@ procedure OpenRing();
 begin
   mode := Open;
   fresh := false;
-  undefine downEnd;
+  undefine oneEnd;
   if port[0][1] = Blocking & back[1] = Steady then port[0][1] := Forwarding; end;
   AnnounceChange();
 end;
@@ -302,30 +408,38 @@ procedure CloseRing();
 begin
   mode := Closed;
   closeRound := 0;
+  undefine oneEnd;
   if port[0][1] != Disabled then port[0][1] := Blocking; end;
-  back[1] := Steady;
-  if port[0][0] = Blocking then port[0][0] := Forwarding; end;
-  back[0] := Steady;
+  FollowMarks();
   AnnounceChange();
+end;
+
+-- In one-way loss the ring opens on link-down indications from two ends.
+procedure EndSeen(e: EndId);
+begin
+  if isundefined(oneEnd) then
+    oneEnd := e;
+  elsif oneEnd != e then
+    OpenRing();
+  end;
 end;
 
 -- Frames in flight are kept younger than OldAge, so the test timer waits
 -- for a frame that would otherwise lose its order.
 function Aged(t: Seq): boolean;
 begin
-  return t >= OldAge - 1;
+  return t = OldAge - 1 | t = OldAge;
 end;
 
 function OldInFlight(): boolean;
+var f: Frame;
 begin
   for st: Station do
     for p: Port do
-      for i: 0..1 do
-        if i < chan[st][p].len then
-          if (chan[st][p].ctl[i].kind = Test | chan[st][p].ctl[i].kind = LinkDown) &
-             Aged(chan[st][p].ctl[i].tseq) then
-            return true;
-          end;
+      for pl: Place do
+        if chan[st][p].full[pl] then
+          f := chan[st][p].slot[pl];
+          if (f.kind = Test | f.kind = LinkDown) & Aged(f.tseq) then return true; end;
         end;
       end;
     end;
@@ -344,9 +458,9 @@ function CurrentInFlight(): boolean;
 begin
   for st: Station do
     for p: Port do
-      for i: 0..1 do
-        if i < chan[st][p].len then
-          if chan[st][p].ctl[i].kind = Test & chan[st][p].ctl[i].tseq = 0 then
+      for pl: Place do
+        if chan[st][p].full[pl] then
+          if chan[st][p].slot[pl].kind = Test & chan[st][p].slot[pl].tseq = 0 then
             return true;
           end;
         end;
@@ -357,18 +471,23 @@ begin
 end;
 
 procedure ManagerReceive(p: Port; f: Frame);
-var d: Port; l: Link;
+var d: Port;
 begin
   switch f.kind
   case Test:
     d := 1 - p;
-    if f.tseq = 0 then
+    if f.tseq = 0 & !returned[d] then
+      if !sent[d] then error "return of a direction that was not sent"; end;
       returned[d] := true;
-      if returned[0] & returned[1] & port[0][0] != Disabled & port[0][1] != Disabled then
-        if mode = Open & (fresh | FaultNoFreshCheck) then
-          CloseRing();
-        elsif mode = Closed & probe then
-          CloseRing();
+      if returned[0] & returned[1] then
+        if restarting & !FaultNoRestartFlag then closeRound := 0; end;
+        restarting := false;
+        if port[0][0] != Disabled & port[0][1] != Disabled then
+          if mode = Open & (fresh | FaultNoFreshCheck) then
+            CloseRing();
+          elsif mode = Closed & probe then
+            CloseRing();
+          end;
         end;
       end;
     end;
@@ -376,27 +495,23 @@ begin
   case Change:
     Flush(0);
 
+  -- A report from before a restart cannot be judged by the restarted
+  -- sequences, so every report is stale until a round has come back.
   case LinkDown:
-    l := LinkOf(f.origin, f.concerned);
-    if Newer(closeRound, f.tseq) & !FaultAcceptStaleReports then
+    if (Newer(closeRound, f.tseq) & !FaultAcceptStaleReports) |
+       (restarting & !FaultNoRestartFlag) then
       return;
     end;
     switch mode
     case Closed:
       OpenRing();
     case OneWay:
-      downEnd[l][f.concerned] := true;
-      if downEnd[l][0] = true & downEnd[l][1] = true then OpenRing(); end;
+      EndSeen(f.origin * 2 + f.concerned);
     case Open:
     end;
 
   case LinkUp:
-    switch mode
-    case Open:
-      if !FaultNoProbe then probeWanted := true; end;
-    case Closed, OneWay:
-      if !FaultNoProbe then probeWanted := true; end;
-    end;
+    if !FaultNoProbe then probeWanted := true; end;
   end;
 end;
 
@@ -405,19 +520,80 @@ begin
   port[0][p] := Disabled;
   back[p] := Steady;
   changePend[p] := 0;
-  window[p] := false;
-  if mode != Open then OpenRing(); else Flush(0); end;
+  window[0][p] := false;
+  switch mode
+  case Closed:
+    OpenRing();
+  case OneWay:
+    EndSeen(p);
+  case Open:
+  end;
 end;
 
 procedure ManagerLinkUp(p: Port);
 begin
-  if mode != Open then error "manager link up while the ring is not open"; end;
   if FaultReturnForwarding then
     port[0][p] := Forwarding;
   else
     port[0][p] := Blocking;
     back[p] := Waiting;
+    FollowMarks();
   end;
+end;
+
+-- Enabling the engine again restarts both sequences at zero. Everything
+-- numbered before it is Ahead of the new numbers. The ports block for one
+-- cycle, and a port that is down counts as failing.
+procedure ManagerRestart();
+begin
+  for st: Station do
+    for p: Port do
+      for pl: Place do
+        if chan[st][p].full[pl] then
+          MakeAhead(chan[st][p].slot[pl].tseq);
+          MakeAhead(chan[st][p].slot[pl].cseq);
+          MakeAhead(chan[st][p].slot[pl].round);
+        end;
+      end;
+    end;
+  end;
+  for c: Client do
+    MakeAhead(lastTest[c]);
+    MakeAhead(lastChange[c]);
+    for p: Port do
+      MakeAhead(notedTest[c][p]);
+      MakeAhead(notedChange[c][p]);
+      MakeAhead(downTest[c][p]);
+      MakeAhead(downChange[c][p]);
+    end;
+  end;
+
+  for p: Port do
+    if chan[PeerStation(0, p)][1 - p].data = OnWire then
+      chan[PeerStation(0, p)][1 - p].spoiled := true;
+    end;
+    sent[p] := false;
+    returned[p] := false;
+    missDir[p] := 0;
+    changePend[p] := 0;
+    window[0][p] := false;
+    back[p] := Steady;
+  end;
+  mode := Closed;
+  missAll := 0;
+  urgent := false;
+  spacing := false;
+  restarting := true;
+  fresh := false;
+  probe := false;
+  probeWanted := false;
+  closeRound := 0;
+  undefine changeRound;
+  undefine oneEnd;
+
+  if port[0][0] != Disabled then port[0][0] := Forwarding; end;
+  if port[0][1] != Disabled then port[0][1] := Blocking; end;
+  if port[0][0] = Disabled | port[0][1] = Disabled then OpenRing(); end;
 end;
 
 -- client actions
@@ -433,45 +609,74 @@ begin
   end;
 end;
 
-procedure ClientReceive(c: Client; p: Port; f: Frame);
-var relayed: boolean;
+procedure StopReports(c: Client; f: Frame);
+begin
+  for q: Port do
+    if downPend[c][q] > 0 then
+      if FaultAnyChangeStopsReports | (f.open & Newer(f.cseq, downChange[c][q])) then
+        downPend[c][q] := 0;
+        undefine downTest[c][q];
+        undefine downChange[c][q];
+      end;
+    end;
+  end;
+end;
+
+-- the actions a topology change takes at a client once it is flushed
+procedure TakeChange(c: Client; p: Port; f: Frame; relayed: boolean);
+begin
+  Flush(c);
+  if port[c][1 - p] != Disabled & (relayed | !FaultWindowNeedsRelay) then
+    OpenWindow(c, 1 - p);
+  end;
+  StopReports(c, f);
+end;
+
+procedure ClientReceive(c: Client; p: Port; f: Frame; busy: boolean);
+var relayed: boolean; acts: boolean;
 begin
   if (f.kind = LinkDown | f.kind = LinkUp) & f.origin = c then
     error "client received its own link report";
   end;
-  Relay(c, 1 - p, f, relayed);
+  Relay(c, 1 - p, f, busy, relayed);
 
   switch f.kind
   case Test:
-    if f.tseq <= lastTest[c] then lastTest[c] := f.tseq; end;
-    if Newer(f.cseq, lastChange[c]) & !FaultTestCarryNoFlush then
-      Flush(c);
-      if port[c][1 - p] != Disabled then SentChange(c, 1 - p); end;
-    end;
-    if f.cseq <= lastChange[c] then lastChange[c] := f.cseq; end;
-    if !f.open & !FaultNoTestRelease then
-      for q: Port do
-        if held[c][q] then
-          if Newer(f.cseq, notedChange[c][q]) then Release(c, q); end;
+    acts := Newer(f.cseq, lastChange[c]);
+    if acts & !FaultTestCarryNoFlush then
+      TakeChange(c, p, f, relayed);
+      if !f.open & !FaultNoTestRelease then
+        for q: Port do
+          if held[c][q] then
+            if Newer(f.cseq, notedChange[c][q]) then Release(c, q); end;
+          end;
         end;
       end;
+    end;
+    if f.restart & !FaultNoRestartFlag then
+      lastTest[c] := f.tseq;
+      lastChange[c] := f.cseq;
+      for q: Port do
+        if held[c][q] then
+          notedTest[c][q] := f.tseq;
+          notedChange[c][q] := f.cseq;
+        end;
+        -- the failure came before this round, so its reports stay stale
+        -- against a round that closes the ring from here on
+        if downPend[c][q] > 0 then
+          downTest[c][q] := f.tseq;
+          Older(downTest[c][q]);
+          downChange[c][q] := f.cseq;
+        end;
+      end;
+    else
+      lastTest[c] := Latest(f.tseq, lastTest[c]);
+      lastChange[c] := Latest(f.cseq, lastChange[c]);
     end;
 
   case Change:
-    Flush(c);
-    if port[c][1 - p] != Disabled & (relayed | !FaultWindowNeedsRelay) then
-      SentChange(c, 1 - p);
-    end;
-    for q: Port do
-      if downPend[c][q] > 0 then
-        if FaultAnyChangeStopsReports | (f.open & Newer(f.cseq, downChange[c][q])) then
-          downPend[c][q] := 0;
-          undefine downTest[c][q];
-          undefine downChange[c][q];
-        end;
-      end;
-    end;
-    if f.cseq <= lastChange[c] then lastChange[c] := f.cseq; end;
+    TakeChange(c, p, f, relayed);
+    lastChange[c] := Latest(f.cseq, lastChange[c]);
     for q: Port do
       if held[c][q] then
         if (!f.open | FaultAnyChangeReleases) & Newer(f.cseq, notedChange[c][q]) then
@@ -496,6 +701,7 @@ end;
 procedure ClientLinkDown(c: Client; p: Port);
 begin
   port[c][p] := Disabled;
+  window[c][p] := false;
   held[c][p] := false;
   undefine notedTest[c][p];
   undefine notedChange[c][p];
@@ -530,19 +736,68 @@ begin
   return port[c][q] != Disabled & (q != p | !FaultLinkUpOneWay);
 end;
 
+-- whether the frame that port p of station st receives next would be
+-- relayed into an other place that a frame holds
+function BusyMatters(st: Station; p: Port): boolean;
+var far: Station; f: Frame;
+begin
+  far := PeerStation(st, p);
+  if st = 0 | !Occupied(chan[far][1 - p]) then return false; end;
+  f := chan[far][1 - p].slot[NextPlace(chan[far][1 - p])];
+  return f.kind != Test & chan[st][1 - p].full[OtherPlace];
+end;
+
+-- the engine's own frames
+
+function ChangeFrame(): Frame;
+var f: Frame;
+begin
+  undefine f;
+  f.kind := Change;
+  f.cseq := 0;
+  f.open := mode = Open;
+  if !isundefined(changeRound) then f.round := changeRound; end;
+  return f;
+end;
+
+function DownFrame(c: Client; p: Port): Frame;
+var f: Frame;
+begin
+  undefine f;
+  f.kind := LinkDown;
+  f.origin := c;
+  f.concerned := p;
+  if !isundefined(downTest[c][p]) then f.tseq := downTest[c][p]; end;
+  return f;
+end;
+
+function UpFrame(c: Client; p: Port): Frame;
+var f: Frame;
+begin
+  undefine f;
+  f.kind := LinkUp;
+  f.origin := c;
+  f.concerned := p;
+  return f;
+end;
+
 -- the data frame
 
 procedure Deliver(st: Station; p: Port);
 var q: Port;
 begin
-  if got[st] then error "station received the data frame twice"; end;
+  -- a topology change lost on the wire leaves a queue unpurged, which the
+  -- protocol accepts; the copy is dropped here so the run goes on
+  if got[st] then
+    if !changeLost then error "station received the data frame twice"; end;
+    return;
+  end;
   got[st] := true;
   learned[st] := p;
   q := 1 - p;
   if port[st][q] = Forwarding then
-    if chan[st][q].data then error "two copies queued on one link"; end;
-    chan[st][q].data := true;
-    chan[st][q].ahead := chan[st][q].len;
+    if chan[st][q].data != NoCopy then error "two copies queued on one link"; end;
+    chan[st][q].data := Queued;
   end;
 end;
 
@@ -573,9 +828,7 @@ begin
   if probeWanted then return false; end;
   for st: Station do
     for p: Port do
-      for i: 0..1 do
-        if i < chan[st][p].len & chan[st][p].ctl[i].kind != Test then return false; end;
-      end;
+      if chan[st][p].full[OtherPlace] then return false; end;
     end;
   end;
   for p: Port do
@@ -641,7 +894,7 @@ begin
   return true;
 end;
 
--- environment: links, faults, the data frame
+-- environment: links, restarts, faults, the data frame
 
 ruleset l: Link do
   rule "link down"
@@ -659,6 +912,7 @@ ruleset l: Link do
     faulty[b][1] := false;
     if a = 0 then ManagerLinkDown(0); else ClientLinkDown(a, 0); end;
     if b = 0 then ManagerLinkDown(1); else ClientLinkDown(b, 1); end;
+    Watch();
   end;
 
   rule "link up"
@@ -672,16 +926,36 @@ ruleset l: Link do
     events := events + 1;
     if a = 0 then ManagerLinkUp(0); else ClientLinkUp(a, 0); end;
     if b = 0 then ManagerLinkUp(1); else ClientLinkUp(b, 1); end;
+    Watch();
   end;
 end;
 
+-- The engine stays disabled until none of its old test frames or topology
+-- changes is left on the ring. Otherwise an old test frame acts as a newer
+-- change at a client that has taken the restarted sequences.
+rule "manager enabled again"
+  restarts < MaxRestarts &
+  !exists st: Station do exists p: Port do
+     HoldsKind(chan[st][p], Test) | HoldsKind(chan[st][p], Change)
+   end end
+==>
+begin
+  restarts := restarts + 1;
+  ManagerRestart();
+  Watch();
+end;
+
 ruleset st: Station; p: Port do
-  rule "frame lost"
-    chan[st][p].len > 0 & faults < MaxFaults
-  ==>
-  begin
-    Pop(chan[st][p]);
-    faults := faults + 1;
+  ruleset pl: Place do
+    rule "frame lost"
+      chan[st][p].full[pl] & faults < MaxFaults
+    ==>
+    begin
+      if chan[st][p].slot[pl].kind = Change then changeLost := true; end;
+      Remove(chan[st][p], pl);
+      faults := faults + 1;
+      Watch();
+    end;
   end;
 
   rule "one-way fault"
@@ -690,6 +964,7 @@ ruleset st: Station; p: Port do
   begin
     faulty[st][p] := true;
     faults := faults + 1;
+    Watch();
   end;
 
   rule "data frame sent"
@@ -700,179 +975,266 @@ ruleset st: Station; p: Port do
     source := st;
     got[st] := true;
     for q: Port do
-      if port[st][q] = Forwarding then
-        chan[st][q].data := true;
-        chan[st][q].ahead := chan[st][q].len;
-      end;
+      if port[st][q] = Forwarding then chan[st][q].data := Queued; end;
     end;
+    Watch();
+  end;
+
+  -- transmit on port p of station st
+  rule "control frame starts"
+    FaultSentTestStays &
+    Occupied(chan[st][p]) & !chan[st][p].sending & chan[st][p].data != OnWire
+  ==>
+  begin
+    chan[st][p].sending := true;
+    chan[st][p].out := NextPlace(chan[st][p]);
+    Watch();
+  end;
+
+  -- strict priority, and a dequeue check of the port state
+  rule "data frame starts"
+    chan[st][p].data = Queued & !Occupied(chan[st][p])
+  ==>
+  begin
+    if port[st][p] = Forwarding then
+      chan[st][p].data := OnWire;
+      chan[st][p].spoiled := false;
+      chan[st][p].stale := false;
+    else
+      chan[st][p].data := NoCopy;
+    end;
+    Watch();
   end;
 
   -- receive on port p of station st
   rule "control frame received"
-    chan[PeerStation(st, p)][1 - p].len > 0
+    chan[PeerStation(st, p)][1 - p].sending
   ==>
   var f: Frame; far: Station;
   begin
     far := PeerStation(st, p);
-    f := chan[far][1 - p].ctl[0];
-    Pop(chan[far][1 - p]);
-    if !faulty[far][1 - p] then
+    f := chan[far][1 - p].slot[chan[far][1 - p].out];
+    Remove(chan[far][1 - p], chan[far][1 - p].out);
+    if faulty[far][1 - p] then
+      if f.kind = Change then changeLost := true; end;
+    else
       if port[st][p] = Disabled then error "control frame on a disabled port"; end;
-      if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f); end;
+      if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, false); end;
+    end;
+    Watch();
+  end;
+
+  -- A handoff is one step. A newer test frame cuts one being handed over
+  -- just as it replaces one that waits, and any other frame that arrives
+  -- while another is handed over finds the same order either way. What is
+  -- left is an urgent frame that finds the other place held by a frame
+  -- being handed over, which busy stands for.
+  ruleset busy: boolean do
+    rule "control frame handed on"
+      !FaultSentTestStays & Occupied(chan[PeerStation(st, p)][1 - p]) &
+      chan[PeerStation(st, p)][1 - p].data != OnWire &
+      (!busy | BusyMatters(st, p))
+    ==>
+    var f: Frame; far: Station; pl: Place;
+    begin
+      far := PeerStation(st, p);
+      pl := NextPlace(chan[far][1 - p]);
+      f := chan[far][1 - p].slot[pl];
+      Remove(chan[far][1 - p], pl);
+      if faulty[far][1 - p] then
+        if f.kind = Change then changeLost := true; end;
+      else
+        if port[st][p] = Disabled then error "control frame on a disabled port"; end;
+        if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, busy); end;
+      end;
+      Watch();
     end;
   end;
 
   rule "data frame received"
-    chan[PeerStation(st, p)][1 - p].data & chan[PeerStation(st, p)][1 - p].ahead = 0
+    chan[PeerStation(st, p)][1 - p].data = OnWire
   ==>
-  var far: Station;
+  var far: Station; whole: boolean;
   begin
     far := PeerStation(st, p);
-    DropData(chan[far][1 - p]);
-    if !faulty[far][1 - p] & port[st][p] = Forwarding & !(st = 0 & window[p]) then
-      Deliver(st, p);
-    end;
+    whole := !faulty[far][1 - p] & !chan[far][1 - p].spoiled &
+             port[st][p] = Forwarding & !window[st][p];
+    chan[far][1 - p].data := NoCopy;
+    undefine chan[far][1 - p].spoiled;
+    undefine chan[far][1 - p].stale;
+    if whole then Deliver(st, p); end;
+    Watch();
+  end;
+
+  -- W covers one hop, so the window can shut once the last topology change
+  -- or test frame has been handed on
+  rule "drop window closes"
+    window[st][p] & !HoldsKind(chan[st][p], Test) & !HoldsKind(chan[st][p], Change) &
+    (st != 0 | changePend[p] = 0)
+  ==>
+  begin
+    window[st][p] := false;
+    Watch();
   end;
 end;
 
 -- manager timers
 
--- The interval ends once the round is back or lost. Ending it with frames
--- still on their way stands for a late round and uses up a fault, except
--- for an urgent round, which is never late.
-function IntervalOver(): boolean;
+-- Handing one frame to the MAC takes a few microseconds, far less than a
+-- round, so no handoff spans the start of a round.
+function Handing(): boolean;
 begin
-  return !OldInFlight() & (!CurrentInFlight() | (!urgent & faults < MaxFaults)) &
-         (forall p: Port do changePend[p] < Repeats end) &
-         (forall p: Port do port[0][p] = Disabled | Room(chan[0][p], Test) end);
+  return exists st: Station do exists p: Port do chan[st][p].sending end end;
 end;
 
-rule "test interval"
-  IntervalOver()
-==>
-var missed: boolean; none: boolean; f: Frame;
+-- A normal round ends when the next one starts, and ending it with frames
+-- still on their way stands for a late round, which uses up a fault. An
+-- urgent round lasts at least 60 us, the trip of an urgent frame, so it
+-- ends only once both of its frames have returned or been lost.
+function IntervalOver(): boolean;
 begin
-  if CurrentInFlight() then faults := faults + 1; end;
+  return !Handing() & !OldInFlight() &
+         (!CurrentInFlight() | ((!urgent | FaultShortUrgentRound) & faults < MaxFaults)) &
+         (forall p: Port do changePend[p] < Repeats end);
+end;
 
-  -- close the round just ended
-  for d: Port do
-    if returned[d] then missDir[d] := 0;
-    elsif missDir[d] < Threshold then missDir[d] := missDir[d] + 1; end;
-  end;
-  missed := !(returned[0] & returned[1]);
-  none := !returned[0] & !returned[1];
-  if !none then missAll := 0;
-  elsif missAll < Threshold then missAll := missAll + 1; end;
+-- passed: 140 us have gone by since the last urgent round started
+ruleset passed: boolean do
+  rule "test interval"
+    IntervalOver() & (passed | spacing)
+  ==>
+  var lost: array[Port] of boolean; lostAny: boolean; none: boolean; both: boolean;
+      wanted: boolean; f: Frame;
+  begin
+    if CurrentInFlight() then faults := faults + 1; end;
 
-  switch mode
-  case Closed:
-    if missAll >= Threshold & urgent then
-      OpenRing();
-    elsif !FaultSharedCountOnly &
-          ((missDir[0] >= Threshold & returned[1]) | (missDir[1] >= Threshold & returned[0])) then
-      mode := OneWay;
-      undefine downEnd;
-      for l: Link do for e: Port do downEnd[l][e] := false; end; end;
+    -- close the round just ended
+    for d: Port do
+      lost[d] := sent[d] & !returned[d];
+      if returned[d] then missDir[d] := 0;
+      elsif lost[d] & missDir[d] < Threshold then missDir[d] := missDir[d] + 1; end;
     end;
-  case OneWay:
-    if !missed then
-      mode := Closed;
-      undefine downEnd;
-    elsif missAll >= Threshold & urgent & !FaultOneWayStaysShut then
-      OpenRing();
+    lostAny := lost[0] | lost[1];
+    none := !returned[0] & !returned[1];
+    both := returned[0] & returned[1];
+    if !none then missAll := 0; end;
+    for d: Port do
+      if lost[d] & missAll < Threshold then missAll := missAll + 1; end;
     end;
-  case Open:
-    if none then
-      if probe then
-        AnnounceChange();
-        changeRound := 0;
+
+    switch mode
+    case Closed:
+      if missAll >= Threshold & urgent & lostAny then
+        OpenRing();
+      elsif !FaultSharedCountOnly & urgent &
+            exists d: Port do missDir[d] >= Threshold & lost[d] end then
+        mode := OneWay;
+        undefine oneEnd;
       end;
-      for p: Port do
-        if back[p] = Armed then
-          port[0][p] := Forwarding;
-          back[p] := Steady;
+    case OneWay:
+      if both then
+        mode := Closed;
+        undefine oneEnd;
+      elsif missAll >= Threshold & urgent & lostAny & !FaultOneWayStaysShut then
+        OpenRing();
+      end;
+    case Open:
+      if urgent & none then
+        if probe then
+          AnnounceChange();
+          changeRound := 0;
+        end;
+        for p: Port do
+          if back[p] = Armed then
+            port[0][p] := Forwarding;
+            back[p] := Steady;
+          end;
         end;
       end;
     end;
-  end;
 
-  -- send the next pair
-  AgeRounds();
-  returned[0] := false;
-  returned[1] := false;
-  urgent := missed | (probeWanted & !FaultProbeNotUrgent);
-  probe := probeWanted;
-  probeWanted := false;
-  fresh := mode = Open;
-  undefine f;
-  f.kind := Test;
-  f.tseq := 0;
-  f.cseq := 0;
-  f.open := mode = Open;
-  for p: Port do
-    if back[p] = Waiting then back[p] := Armed; end;
-    if port[0][p] != Disabled then Push(chan[0][p], f); end;
+    -- send the next pair
+    AgeRounds();
+    if passed then spacing := false; end;
+    wanted := lostAny | exists p: Port do back[p] = Waiting end;
+    if !FaultProbeNotUrgent then wanted := wanted | probeWanted; end;
+    urgent := wanted & !spacing;
+    if urgent then
+      spacing := true;
+      for p: Port do
+        if back[p] = Waiting then back[p] := Armed; end;
+      end;
+    end;
+    if urgent | FaultProbeNotUrgent then
+      probe := probeWanted;
+      probeWanted := false;
+    else
+      probe := false;
+    end;
+    fresh := mode = Open;
+
+    undefine f;
+    f.kind := Test;
+    f.tseq := 0;
+    f.cseq := 0;
+    f.open := mode != Closed;
+    f.urgent := urgent;
+    f.restart := restarting;
+    for p: Port do
+      returned[p] := false;
+      sent[p] := port[0][p] != Disabled;
+      if sent[p] then Enqueue(chan[0][p], f); end;
+    end;
+    Watch();
   end;
 end;
 
 rule "topology change sent"
   (exists p: Port do changePend[p] > 0 end) &
-  (forall p: Port do changePend[p] = 0 | Room(chan[0][p], Change) end)
+  (forall p: Port do changePend[p] = 0 | Accepts(chan[0][p], ChangeFrame()) end)
 ==>
 var f: Frame;
 begin
-  undefine f;
-  f.kind := Change;
-  f.cseq := 0;
-  f.open := mode = Open;
-  if !isundefined(changeRound) then f.round := changeRound; end;
+  f := ChangeFrame();
   for p: Port do
     if changePend[p] > 0 then
-      Push(chan[0][p], f);
+      Enqueue(chan[0][p], f);
       changePend[p] := changePend[p] - 1;
-      SentChange(0, p);
-      window[p] := false;
+      OpenWindow(0, p);
     end;
   end;
+  Watch();
 end;
 
 -- client timers
 
 ruleset c: Client; p: Port do
   rule "link-down report sent"
-    downPend[c][p] > 0 & port[c][1 - p] != Disabled & Room(chan[c][1 - p], LinkDown)
+    downPend[c][p] > 0 & port[c][1 - p] != Disabled &
+    Accepts(chan[c][1 - p], DownFrame(c, p))
   ==>
-  var f: Frame;
   begin
-    undefine f;
-    f.kind := LinkDown;
-    f.origin := c;
-    f.concerned := p;
-    f.tseq := downTest[c][p];
-    Push(chan[c][1 - p], f);
+    Enqueue(chan[c][1 - p], DownFrame(c, p));
     downPend[c][p] := downPend[c][p] - 1;
     if downPend[c][p] = 0 then
       undefine downTest[c][p];
       undefine downChange[c][p];
     end;
+    Watch();
   end;
 
   rule "link-up report sent"
     upPend[c][p] > 0 & (exists q: Port do UpReportOn(c, p, q) end) &
-    (forall q: Port do !UpReportOn(c, p, q) | Room(chan[c][q], LinkUp) end)
+    (forall q: Port do !UpReportOn(c, p, q) | Accepts(chan[c][q], UpFrame(c, p)) end)
   ==>
-  var f: Frame;
   begin
-    undefine f;
-    f.kind := LinkUp;
-    f.origin := c;
-    f.concerned := p;
     for q: Port do
-      if UpReportOn(c, p, q) then Push(chan[c][q], f); end;
+      if UpReportOn(c, p, q) then Enqueue(chan[c][q], UpFrame(c, p)); end;
     end;
 
     -- a held port goes on reporting, because relays may drop every copy
     if !held[c][p] | FaultFiniteLinkUp then upPend[c][p] := upPend[c][p] - 1; end;
+    Watch();
   end;
 end;
 
@@ -883,8 +1245,8 @@ begin
   for st: Station do
     for p: Port do
       port[st][p] := Forwarding;
-      chan[st][p].len := 0;
-      chan[st][p].data := false;
+      Empty(chan[st][p]);
+      window[st][p] := false;
       faulty[st][p] := false;
     end;
   end;
@@ -892,26 +1254,26 @@ begin
   for l: Link do linkUp[l] := true; end;
   faults := 0;
   events := 0;
+  restarts := 0;
 
   mode := Closed;
-  returned[0] := true;
-  returned[1] := true;
-  missDir[0] := 0;
-  missDir[1] := 0;
+  for p: Port do
+    sent[p] := true;
+    returned[p] := true;
+    missDir[p] := 0;
+    changePend[p] := 0;
+    back[p] := Steady;
+  end;
   missAll := 0;
   urgent := false;
+  spacing := false;
+  restarting := false;
   fresh := false;
   probe := false;
   probeWanted := false;
   closeRound := 0;
   undefine changeRound;
-  changePend[0] := 0;
-  changePend[1] := 0;
-  window[0] := false;
-  window[1] := false;
-  back[0] := Steady;
-  back[1] := Steady;
-  undefine downEnd;
+  undefine oneEnd;
 
   undefine notedTest;
   undefine notedChange;
@@ -928,6 +1290,7 @@ begin
   end;
 
   injected := false;
+  changeLost := false;
   undefine source;
   for st: Station do got[st] := false; end;
   undefine learned;
@@ -937,7 +1300,8 @@ invariant "no data loop"
   exists st: Station do exists p: Port do port[st][p] != Forwarding end end;
 
 invariant "closed ring blocks at the secondary only"
-  mode = Open | (port[0][1] = Blocking & port[0][0] = Forwarding);
+  (mode != Closed | (port[0][1] = Blocking & port[0][0] = Forwarding)) &
+  (mode != OneWay | port[0][1] != Forwarding);
 
 invariant "held ports block"
   forall c: Client do forall p: Port do !held[c][p] | port[c][p] = Blocking end end;
@@ -945,7 +1309,7 @@ invariant "held ports block"
 invariant "no stale entry once settled"
   !Settled() | NoStale();
 
--- checked once every link event has been used, so each size checks its own
--- number of events
+-- checked once every link event and restart has been used, so each size
+-- checks its own number of events
 liveness "ring settles after the last link event"
-  events < MaxLinkEvents | Settled();
+  events < MaxLinkEvents | restarts < MaxRestarts | Settled();

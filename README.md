@@ -57,8 +57,8 @@ make -j"$(nproc)" lint elab test formal mutants
 | Area, standard cells and 15 SRAM macros | 1.81 mm² + 3.48 mm² | | `make synth` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
 | Formal properties | 11 proved, 2 bounded to depth 20 | every property proved or bounded with its depth | `make formal` |
-| Ring protocol model, three stations, one link event, one fault and a data frame | 544,712 states, no error | no error | `make model` |
-| Ring protocol model, three stations, three link events | 2,235,362 states, no error | no error | `make model` |
+| Ring protocol model, three stations, one link event, one fault and a data frame | 2,039,966 states, no error | no error | `make model` |
+| Ring protocol model, three stations, two link events and a manager restart | 2,886,458 states, no error | no error | `make model` |
 
 The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out, before any layout, and its estimate of the layout. Hold is not timed there, and place and route has not been run. The protocol model has not been run again since the review of the ring engine's plan changed some of its rules (see the known issues).
 
