@@ -23,7 +23,7 @@ module lrs_egress_queues_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
   assign rst_n = !init_q;
 
-  logic enq_accept, ready, victim_valid, ring_notify;
+  logic enq_accept, ready, victim_valid, ring_notify, ring_test_cut;
   logic [NumQueues-1:0] busy, stale;
   qentry_t [NumQueues-1:0] head;
   cell_t victim_head;
@@ -32,26 +32,27 @@ module lrs_egress_queues_fv
   lrs_egress_queues #(
       .Port(0)
   ) u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .thresh_i      (thresh_i),
-      .enq_i         (enq_i),
-      .enq_accept_o  (enq_accept),
-      .enq_commit_i  (enq_commit_i),
-      .ready_o       (ready),
-      .busy_o        (busy),
-      .head_o        (head),
-      .stale_o       (stale),
-      .deq_i         (deq_i),
-      .deq_queue_i   (deq_queue_i),
-      .deq_send_i    (deq_send_i),
-      .ring_done_i   (ring_done_i),
-      .flush_i       (flush_i),
-      .victim_valid_o(victim_valid),
-      .victim_head_o (victim_head),
-      .victim_take_i (victim_take_i),
-      .ring_room_o   (ring_room),
-      .ring_notify_o (ring_notify)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .thresh_i       (thresh_i),
+      .enq_i          (enq_i),
+      .enq_accept_o   (enq_accept),
+      .enq_commit_i   (enq_commit_i),
+      .ready_o        (ready),
+      .busy_o         (busy),
+      .head_o         (head),
+      .stale_o        (stale),
+      .deq_i          (deq_i),
+      .deq_queue_i    (deq_queue_i),
+      .deq_send_i     (deq_send_i),
+      .ring_done_i    (ring_done_i),
+      .flush_i        (flush_i),
+      .victim_valid_o (victim_valid),
+      .victim_head_o  (victim_head),
+      .victim_take_i  (victim_take_i),
+      .ring_room_o    (ring_room),
+      .ring_notify_o  (ring_notify),
+      .ring_test_cut_o(ring_test_cut)
   );
 
   always_comb begin

@@ -3,6 +3,7 @@ bind lrs_egress_queues lrs_egress_ring_props u_ring_props (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .enq_i               (enq_i),
+    .enq_accept_o        (enq_accept_o),
     .enq_commit_i        (enq_commit_i),
     .deq_i               (deq_i),
     .deq_queue_i         (deq_queue_i),
@@ -22,5 +23,8 @@ bind lrs_egress_queues lrs_egress_ring_props u_ring_props (
     .test_victim_q       (test_victim_q),
     .test_victim_head_q  (test_victim_head_q),
     .other_victim_q      (other_victim_q),
-    .other_victim_head_q (other_victim_head_q)
+    .other_victim_head_q (other_victim_head_q),
+    .ring_test_cut_o     (ring_test_cut_o),
+    .live_q              (live_q),
+    .has_ring            (HasRing)
 );

@@ -2,7 +2,8 @@
 //
 // Three trackers each follow one accepted ring-control frame by its head cell through the states
 // that the specification gives it: waiting, being sent, replaced and waiting for its release, and
-// gone. Each tracked frame must sit in exactly the matching place of the queue, and a gone frame
+// gone. A test frame being sent is gone from the queue as soon as a newer test frame takes its
+// place, because the reader then holds it alone. Each tracked frame must sit in exactly the matching place of the queue, and a gone frame
 // in none. In the proof a tracker picks its frame freely, and in simulation it takes the next
 // frame that arrives while it is free.
 module lrs_egress_ring_props
@@ -13,6 +14,7 @@ module lrs_egress_ring_props
     input logic                      clk_i,
     input logic                      rst_ni,
     input enq_t                      enq_i,
+    input logic                      enq_accept_o,
     input logic                      enq_commit_i,
     input logic                      deq_i,
     input queue_id_e                 deq_queue_i,
@@ -32,7 +34,10 @@ module lrs_egress_ring_props
     input logic                      test_victim_q,
     input cell_t                     test_victim_head_q,
     input logic                      other_victim_q,
-    input cell_t                     other_victim_head_q
+    input cell_t                     other_victim_head_q,
+    input logic                      ring_test_cut_o,
+    input logic                      live_q,
+    input logic                      has_ring
 );
 
   typedef enum logic [2:0] {
@@ -43,11 +48,15 @@ module lrs_egress_ring_props
     GONE
   } track_e;
 
-  logic ring_enq, ring_deq;
+  logic ring_enq, ring_deq, test_refused;
   cell_t ring_head;
 
-  assign ring_enq  = enq_commit_i && enq_i.queue == QUEUE_RING;
-  assign ring_deq  = deq_i && deq_queue_i == QUEUE_RING;
+  assign ring_enq = enq_commit_i && enq_i.queue == QUEUE_RING;
+  // A test frame is refused only while a replaced test frame waits for its release and another
+  // waits to be sent, never because a test frame is being sent.
+  assign test_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && enq_i.ring_test && !enq_accept_o
+      && !(test_victim_q && ring_test_valid_q && !ring_test_sending_q);
+  assign ring_deq = deq_i && deq_queue_i == QUEUE_RING;
   assign ring_head = head_o[QUEUE_RING].head;
 
 `ifdef FORMAL
@@ -78,12 +87,13 @@ module lrs_egress_ring_props
   end
 
   // tracker events
-  logic [Trackers-1:0] alive, waiting, deq_hit, victim_hit, reused;
+  logic [Trackers-1:0] alive, waiting, deq_hit, victim_hit, reused, cut_hit;
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       alive[i] = state_q[i] inside {WAITING, SENDING, REPLACED};
       waiting[i] = state_q[i] == WAITING;
       deq_hit[i] = ring_deq && ring_head == head_q[i];
+      cut_hit[i] = state_q[i] == SENDING && test_q[i] && ring_enq && enq_i.ring_test && !ring_done_i;
       victim_hit[i] = victim_take_i && victim_head_o == head_q[i];
       reused[i] = ring_enq && enq_i.head == head_q[i];
     end
@@ -107,7 +117,7 @@ module lrs_egress_ring_props
             end
           end
           SENDING: begin
-            if (ring_done_i) begin
+            if (ring_done_i || cut_hit[i]) begin
               state_q[i] <= GONE;
             end
           end
@@ -140,7 +150,7 @@ module lrs_egress_ring_props
   end
 
   // counts and checks over the trackers
-  logic two_tests, three_frames, out_of_order, bad_accept, bad_leave, lost, copied;
+  logic two_tests, three_frames, out_of_order, bad_accept, bad_leave, lost, copied, bad_cut;
   logic head_in_use;
 
   always_comb begin
@@ -152,6 +162,7 @@ module lrs_egress_ring_props
     bad_leave = 1'b0;
     lost = 1'b0;
     copied = 1'b0;
+    bad_cut = 1'b0;
     for (int i = 0; i < Trackers; i++) begin
       if (state_q[i] inside {WAITING, SENDING}) begin
         frames++;
@@ -168,15 +179,21 @@ module lrs_egress_ring_props
         end
       end
 
-      // An accepted frame of the same kind may only replace a waiting frame, and a frame of
-      // another type only when it is urgent over a non-urgent one.
+      // An accepted frame of the same kind may only replace a waiting frame or, for a test frame,
+      // cut one being sent, and a frame of another type only when it is urgent over a non-urgent
+      // one.
       if (ring_enq && enq_i.ring_test == test_q[i]) begin
-        if (state_q[i] == SENDING) begin
+        if (state_q[i] == SENDING && !test_q[i]) begin
           bad_accept = 1'b1;
         end
         if (waiting[i] && !test_q[i] && !(enq_i.urgent && !urgent_q[i])) begin
           bad_accept = 1'b1;
         end
+      end
+
+      // The reader is told to cut exactly the test frame being sent that lost its place.
+      if ((cut_hit[i] && !ring_test_cut_o) || (ring_test_cut_o && test_q[i] && waiting[i])) begin
+        bad_cut = 1'b1;
       end
 
       // leaving only from the right state
@@ -250,6 +267,8 @@ module lrs_egress_ring_props
       ring_leave_once : assert (!bad_leave);
       ring_not_lost : assert (!lost);
       ring_not_copied : assert (!copied);
+      ring_cut_sent_test : assert (!bad_cut);
+      ring_test_taken : assert (!test_refused);
     end
   end
 
@@ -339,6 +358,12 @@ module lrs_egress_ring_props
   a_ring_not_copied :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !copied)
   else $error("%m: ring frame still held after it left");
+  a_ring_cut_sent_test :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_cut)
+  else $error("%m: test frame cut that was not being sent, or not cut when replaced");
+  a_ring_test_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !test_refused)
+  else $error("%m: test frame refused outside the release window of a replaced one");
 `endif
 
 endmodule

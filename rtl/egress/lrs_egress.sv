@@ -6,7 +6,8 @@
 // was queued, and a ring-control frame only while the port is not disabled. Any other frame is
 // released unsent on the spot, so a dead or flushed port drains its queues at once. An urgent frame
 // waiting in the ring-control queue cuts the data frame being read, which is held with its cells
-// and tried again like a queue head once the ring-control queue is empty.
+// and tried again like a queue head once the ring-control queue is empty. A test frame being read
+// is cut in the same way when a newer test frame takes its place, and it is released unsent.
 module lrs_egress
   import lrs_pkg::*;
 #(
@@ -64,6 +65,7 @@ module lrs_egress
   logic                         ring_notify;
   logic                         ring_arrival;
   logic                         ring_done;
+  logic                         ring_test_cut;
 
   epoch_t                       epoch_q;
   logic                         epoch_seen_q;
@@ -84,16 +86,19 @@ module lrs_egress
   cell_t                        done_head;
   logic                         cut;
   logic                         cut_done;
+  logic                         done_cut;
 
   logic                         rel_pending_q;
   cell_t                        rel_head_q;
   logic                         rel_free;
+  logic                         job_release;
 
   // frame in the reader, and a data frame held after an abort
   logic                         job_valid_q;
   qentry_t                      job_q;
   logic                         job_data_q;
   logic                         job_stale_q;
+  logic                         job_replaced_q;
   logic                         held_valid_q;
   qentry_t                      held_q;
   logic                         held_stale_q;
@@ -101,26 +106,27 @@ module lrs_egress
   lrs_egress_queues #(
       .Port(Port)
   ) u_queues (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .thresh_i      (thresh_i),
-      .enq_i         (enq_i),
-      .enq_accept_o  (enq_accept_o),
-      .enq_commit_i  (enq_commit_i),
-      .ready_o       (queues_ready),
-      .busy_o        (queue_busy),
-      .head_o        (queue_head),
-      .stale_o       (queue_stale),
-      .deq_i         (deq),
-      .deq_queue_i   (pick_queue),
-      .deq_send_i    (pick_send),
-      .ring_done_i   (ring_done),
-      .flush_i       (flush),
-      .victim_valid_o(victim_valid),
-      .victim_head_o (victim_head),
-      .victim_take_i (victim_take),
-      .ring_room_o   (ring_room_o),
-      .ring_notify_o (ring_notify)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .thresh_i       (thresh_i),
+      .enq_i          (enq_i),
+      .enq_accept_o   (enq_accept_o),
+      .enq_commit_i   (enq_commit_i),
+      .ready_o        (queues_ready),
+      .busy_o         (queue_busy),
+      .head_o         (queue_head),
+      .stale_o        (queue_stale),
+      .deq_i          (deq),
+      .deq_queue_i    (pick_queue),
+      .deq_send_i     (pick_send),
+      .ring_done_i    (ring_done),
+      .flush_i        (flush),
+      .victim_valid_o (victim_valid),
+      .victim_head_o  (victim_head),
+      .victim_take_i  (victim_take),
+      .ring_room_o    (ring_room_o),
+      .ring_notify_o  (ring_notify),
+      .ring_test_cut_o(ring_test_cut)
   );
 
   assign tail_drop_o = enq_offer_i && !enq_accept_o;
@@ -190,11 +196,13 @@ module lrs_egress
       && (pick_send ? job_ready : (rel_free && !victim_valid));
   assign deq = take && (pick_source != PICK_HELD);
   assign sched_discard = take && !pick_send;
-  assign discard_o = sched_discard || victim_take;
+  assign discard_o = sched_discard || victim_take || (job_release && done_cut);
 
-  // An urgent ring-control frame cuts a data frame whose last word has not gone. Waiting urgent
-  // frames always head the ring-control queue.
-  assign cut = queue_busy[QUEUE_RING] && queue_head[QUEUE_RING].urgent && job_valid_q && job_data_q;
+  // An urgent ring-control frame cuts a data frame whose last word has not gone, and a newer test
+  // frame the test frame that it replaced. Waiting urgent frames always head the ring-control
+  // queue.
+  assign cut = job_valid_q && ((job_data_q && queue_busy[QUEUE_RING]
+      && queue_head[QUEUE_RING].urgent) || job_replaced_q);
 
   lrs_egress_reader u_reader (
       .clk_i        (clk_i),
@@ -221,7 +229,9 @@ module lrs_egress
       .done_ready_i (done_ready),
       .done_head_o  (done_head),
       .cut_i        (cut),
-      .cut_done_o   (cut_done)
+      .cut_release_i(!job_data_q),
+      .cut_done_o   (cut_done),
+      .done_cut_o   (done_cut)
   );
 
   // job and held frame
@@ -233,6 +243,7 @@ module lrs_egress
       job_q <= '0;
       job_data_q <= 1'b0;
       job_stale_q <= 1'b0;
+      job_replaced_q <= 1'b0;
       held_valid_q <= 1'b0;
       held_q <= '0;
       held_stale_q <= 1'b0;
@@ -247,10 +258,15 @@ module lrs_egress
         job_q <= pick;
         job_data_q <= (pick_source != PICK_RING);
         job_stale_q <= flush;
+        job_replaced_q <= 1'b0;
       end else if (done_valid && done_ready) begin
         job_valid_q <= 1'b0;
       end else if (cut_done) begin
         job_valid_q <= 1'b0;
+      end
+
+      if (ring_test_cut) begin
+        job_replaced_q <= 1'b1;
       end
 
       if (cut_done) begin
@@ -265,12 +281,13 @@ module lrs_egress
 
   assign notify_busy_o = ring_notify || (job_valid_q && job_q.notify);
 
-  // A ring-control frame keeps its place in the queue until its last word has gone.
-  assign ring_done = tx_valid_o && tx_ready_i && tx_word_o.last && job_valid_q && !job_data_q;
+  // A ring-control frame keeps its place in the queue until its last word has gone. A test frame
+  // whose place was taken has no place left to free, and its abort word frees none.
+  assign ring_done = tx_valid_o && tx_ready_i && tx_word_o.last && !tx_word_o.abort && job_valid_q
+      && !job_data_q && !job_replaced_q;
 
   // release
   // The reader's own release goes first, then a replaced frame, then a discard.
-  logic  job_release;
   logic  rel_load;
   cell_t rel_load_head;
 
@@ -310,7 +327,11 @@ module lrs_egress
   `LRS_ASSERT(OneDiscardAtATime, !(sched_discard && victim_take), clk_i, rst_ni)
   `LRS_ASSERT(TailDropOnlyOnRefusal, tail_drop_o |-> !enq_commit_i, clk_i, rst_ni)
   `LRS_ASSERT(EpochSingleStep, flush |-> epoch_i == epoch_q + 1'b1, clk_i, rst_ni)
-  `LRS_ASSERT(RingFrameNeverCut, cut |-> job_data_q, clk_i, rst_ni)
+  `LRS_ASSERT(RingFrameCutOnlyReplaced, cut |-> job_data_q || (job_q.ring_test && job_replaced_q),
+              clk_i, rst_ni)
+  `LRS_ASSERT(TestCutWhileRead, ring_test_cut |-> job_valid_q && !job_data_q && job_q.ring_test,
+              clk_i, rst_ni)
+  `LRS_ASSERT(CutRingFrameReleased, done_cut |-> !job_data_q, clk_i, rst_ni)
   `LRS_ASSERT(JobOneAtATime, take && pick_send |-> !job_valid_q, clk_i, rst_ni)
   `LRS_ASSERT(HeldFromDataJob, cut_done |-> job_valid_q && job_data_q && !held_valid_q, clk_i,
               rst_ni)

@@ -8,7 +8,8 @@
 // the queues are first in, first out, the stale frames are always the ones at the front. The
 // ring-control queue of a ring port has one place for a test frame and one for any other frame,
 // both in flops. A frame keeps its place while it is sent, urgent frames leave first, and a frame
-// that arrives for a waiting place may replace the frame there.
+// that arrives for a waiting place may replace the frame there. A test frame that arrives while
+// another is sent takes its place at once, and the reader cuts and releases the one sent.
 module lrs_egress_queues
   import lrs_pkg::*;
 #(
@@ -36,7 +37,8 @@ module lrs_egress_queues
     output cell_t                                    victim_head_o,
     input  logic                                     victim_take_i,
     output lrs_ring_pkg::ring_room_t                 ring_room_o,
-    output logic                                     ring_notify_o
+    output logic                                     ring_notify_o,
+    output logic                                     ring_test_cut_o
 );
 
   `include "lrs_assert.svh"
@@ -108,6 +110,7 @@ module lrs_egress_queues
   logic                                         ring_deq;
   logic                                         ring_head_test;
   logic                                         replace_test;
+  logic                                         cut_test;
   logic                                         replace_other;
   logic                                         take_test_victim;
 
@@ -155,7 +158,7 @@ module lrs_egress_queues
     end
     if (enq_sel[RingQueue]) begin
       if (enq_i.ring_test) begin
-        room = HasRing && !ring_test_sending_q && !(ring_test_valid_q && test_victim_q);
+        room = HasRing && !(ring_test_waiting && test_victim_q);
       end else begin
         room = HasRing && (!ring_other_valid_q || (ring_other_waiting && !ring_other_q.urgent
             && enq_i.urgent && !other_victim_q));
@@ -292,7 +295,8 @@ module lrs_egress_queues
   assign ring_other_waiting = ring_other_valid_q && !ring_other_sending_q;
   assign ring_enq = HasRing && enq_commit_i && enq_sel[RingQueue];
   assign ring_deq = HasRing && deq_i && deq_sel[RingQueue];
-  assign replace_test = ring_enq && enq_i.ring_test && ring_test_valid_q;
+  assign replace_test = ring_enq && enq_i.ring_test && ring_test_waiting;
+  assign cut_test = ring_enq && enq_i.ring_test && ring_test_sending_q && !ring_done_i;
   assign replace_other = ring_enq && !enq_i.ring_test && ring_other_valid_q;
 
   always_comb begin
@@ -339,11 +343,12 @@ module lrs_egress_queues
         end
       end
 
-      // new frame, in a free place or over a waiting one
+      // new frame, in a free place, over a waiting one or over a test frame being sent
       if (ring_enq) begin
         if (enq_i.ring_test) begin
           ring_test_q <= enq_link.entry;
           ring_test_valid_q <= 1'b1;
+          ring_test_sending_q <= 1'b0;
         end else begin
           ring_other_q <= enq_link.entry;
           ring_other_valid_q <= 1'b1;
@@ -395,6 +400,9 @@ module lrs_egress_queues
   assign ring_notify_o = (ring_test_valid_q && ring_test_q.notify)
       || (ring_other_valid_q && ring_other_q.notify);
 
+  // The frame cut here is now held by the reader alone, which releases it.
+  assign ring_test_cut_o = cut_test;
+
   // queue heads for the scheduler
   always_comb begin
     busy_o  = '0;
@@ -443,8 +451,9 @@ module lrs_egress_queues
               ring_deq && deq_send_i |-> !ring_test_sending_q && !ring_other_sending_q, clk_i,
               rst_ni)
   `LRS_ASSERT(NoRingEnqAndDeq, !(ring_enq && ring_deq), clk_i, rst_ni)
-  `LRS_ASSERT(NoTestBehindTestSent, ring_enq && enq_i.ring_test |-> !ring_test_sending_q, clk_i,
+  `LRS_ASSERT(TestCutFreesPlace, cut_test |=> ring_test_valid_q && !ring_test_sending_q, clk_i,
               rst_ni)
+  `LRS_ASSERT(TestCutNoVictim, cut_test |-> !replace_test, clk_i, rst_ni)
   `LRS_ASSERT(NoOtherOverSent, ring_enq && !enq_i.ring_test |-> !ring_other_sending_q, clk_i,
               rst_ni)
   `LRS_ASSERT(ReplaceOnlyNonUrgent, replace_other |-> enq_i.urgent && !ring_other_q.urgent, clk_i,

@@ -5,7 +5,8 @@
 // cell, so the chain walk stays ahead of the reads. Reads are only issued against free FIFO slots,
 // which lets the returning data be pushed without backpressure. A cut stops the reads of the frame,
 // drops its words still in the FIFO or in flight, ends it with an abort word if any of its words
-// went out, and hands the frame back unreleased once the buffer and the chain walk are quiet.
+// went out, and hands the frame back unreleased once the buffer and the chain walk are quiet, or
+// for release through the done handshake when the cut asked for it.
 module lrs_egress_reader
   import lrs_pkg::*;
 #(
@@ -35,7 +36,9 @@ module lrs_egress_reader
     input  logic              done_ready_i,
     output cell_t             done_head_o,
     input  logic              cut_i,
-    output logic              cut_done_o
+    input  logic              cut_release_i,
+    output logic              cut_done_o,
+    output logic              done_cut_o
 );
 
   `include "lrs_assert.svh"
@@ -87,6 +90,7 @@ module lrs_egress_reader
 
   logic                             pushed_q;
   logic                             abort_pending_q;
+  logic                             cut_release_q;
 
   logic                             job_fire;
   logic                             read_fire;
@@ -201,7 +205,7 @@ module lrs_egress_reader
         end
         READ_CUT: begin
           if (drained) begin
-            state_q <= READ_IDLE;
+            state_q <= cut_release_q ? READ_DONE : READ_IDLE;
           end
         end
         READ_DONE: begin
@@ -315,17 +319,24 @@ module lrs_egress_reader
       && !(tx_fire && tx_word_o.last);
   assign drained = (state_q == READ_CUT) && (read_left_q == '0) && (tag_valid_q == '0)
       && (fifo_count == '0) && !walk_req_q && !walk_wait_q && !abort_pending_q;
-  assign cut_done_o = drained;
+  assign cut_done_o = drained && !cut_release_q;
+  assign done_cut_o = done_valid_o && cut_release_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pushed_q <= 1'b0;
       abort_pending_q <= 1'b0;
+      cut_release_q <= 1'b0;
     end else begin
       if (job_fire) begin
         pushed_q <= 1'b0;
       end else if (tx_fire && (state_q == READ_BUSY)) begin
         pushed_q <= 1'b1;
+      end
+      if (job_fire) begin
+        cut_release_q <= 1'b0;
+      end else if (cut_take) begin
+        cut_release_q <= cut_release_i;
       end
       if (cut_take) begin
         abort_pending_q <= pushed_q || tx_fire;
@@ -338,6 +349,7 @@ module lrs_egress_reader
   // checks
   `LRS_ASSERT(AbortAtOnce, cut_take && (pushed_q || tx_fire) |=> tx_valid_o && tx_word_o.abort,
               clk_i, rst_ni)
+  `LRS_ASSERT(CutReleaseOnlyAfterCut, cut_release_q |-> state_q != READ_BUSY, clk_i, rst_ni)
   `LRS_ASSERT(JobHasBytes, job_fire |-> job_len_i != '0, clk_i, rst_ni)
   `LRS_ASSERT(ReturnMatchesTag, buf_rvalid_i == tag_valid_q[BufReadLatency-1], clk_i, rst_ni)
   `LRS_ASSERT(PushHasRoom, buf_rvalid_i |-> push_ready, clk_i, rst_ni)
@@ -362,6 +374,6 @@ module lrs_egress_reader
   `LRS_ASSERT(DoneStable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_head_o),
               clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {job_valid_i, buf_gnt_i, buf_rvalid_i, walk_gnt_i, walk_rvalid_i,
-                                  tx_ready_i, done_ready_i, cut_i}, clk_i, rst_ni)
+                                  tx_ready_i, done_ready_i, cut_i, cut_release_i}, clk_i, rst_ni)
 
 endmodule

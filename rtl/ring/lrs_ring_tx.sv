@@ -4,8 +4,9 @@
 // 15 words into the ring engine's ingress writer as a directed frame for the ring-control queues.
 // The header words are loaded into a shift register when the request is taken, and the zero tail
 // shifts in behind them. Only one frame is in flight, so the next request waits until the
-// classifier reports the decision for this one. A request also waits until the ring-control
-// queues of its ports would take the frame.
+// classifier reports the decision for this one. A request for another frame than a test frame
+// also waits until the ring-control queues of its ports would take it, while a test frame goes at
+// once, because it replaces or cuts the test frame there.
 module lrs_ring_tx
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -17,7 +18,10 @@ module lrs_ring_tx
     input  mac_addr_t                       group_i,
     input  logic         [            15:0] etype_i,
     input  logic         [NumRingPorts-1:0] port_up_i,
+    // A test frame waits for no place, so the test flag of the room goes unread here.
+    // verilator lint_off UNUSEDSIGNAL
     input  ring_room_t   [NumRingPorts-1:0] ring_room_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                            req_valid_i,
     output logic                            req_ready_o,
     input  ring_tx_req_t                    req_i,
@@ -71,11 +75,12 @@ module lrs_ring_tx
   assign is_test = (req_i.kind == RING_TEST);
   assign nothing_up = (mask_up == '0);
 
-  // A test frame replaces a waiting one, and an urgent frame a waiting one that is not urgent.
+  // A test frame replaces a waiting one or cuts one being sent, and an urgent frame replaces a
+  // waiting one that is not urgent.
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
       if (is_test) begin
-        port_blocked[p] = ring_room_i[p].test_sending;
+        port_blocked[p] = 1'b0;
       end else if (req_i.urgent) begin
         port_blocked[p] = ring_room_i[p].other_busy && !ring_room_i[p].other_replaceable;
       end else begin

@@ -129,6 +129,9 @@ module tb_egress_env
   int              slow_walk_percent;
   int              urgent_percent;
   int              force_urgent;
+  bit              force_test;
+  bit              force_test_urgent;
+  int              last_sent_id;
 
   // flushes of this port since time zero, kept apart from the 4-bit epoch
   int              flushes;
@@ -182,7 +185,11 @@ module tb_egress_env
   int              n_room_replaceable;
   int              n_urgent_first;
   int              n_urgent_behind_sent;
-  int              n_test_refused_sending;
+  int              n_test_cut_offers;
+  int              n_test_cuts;
+  int              n_test_cut_silent;
+  int              n_test_cut_urgent;
+  int              n_test_sent_whole;
   int              n_other_refused_sending;
   int              n_urgent_replaced;
   int              n_paced_cuts;
@@ -217,9 +224,9 @@ module tb_egress_env
     return 0;
   endfunction
 
-  // ring-control frame being handed to the consumer, if any
+  // ring-control frame being handed to the consumer that still holds its place, if any
   function automatic tb_frame ring_in_flight();
-    if (sent.size() != 0 && sent[0].queue == QUEUE_RING) return sent[0];
+    if (sent.size() != 0 && sent[0].queue == QUEUE_RING && !sent[0].superseded) return sent[0];
     return null;
   endfunction
 
@@ -240,13 +247,13 @@ module tb_egress_env
     return 0;
   endfunction
 
-  // A test frame gets in unless another test frame is being sent, and takes the place of a
-  // waiting one. Another frame gets in while its place is free, or when it is urgent and the frame
-  // waiting there is not.
+  // A test frame always gets in, outside the release window of a replaced one. It takes the place
+  // of a waiting test frame or cuts the one being sent. Another frame gets in while its place is
+  // free, or when it is urgent and the frame waiting there is not.
   function automatic bit ring_accept(enq_t e);
     tb_frame in_flight = ring_in_flight();
     tb_frame waiting = waiting_other();
-    if (e.ring_test) return !(in_flight != null && in_flight.ring_test);
+    if (e.ring_test) return !(ring_tests() != 0 && replaced_pending != 0);
     if (in_flight != null && !in_flight.ring_test) return 0;
     if (waiting == null) return 1;
     return e.urgent && !waiting.urgent;
@@ -302,6 +309,7 @@ module tb_egress_env
     held = null;
     replaced_pending = 0;
     replaced_other_pending = 0;
+    force_test = 0;
     discards_expected = 0;
     discards_seen = 0;
     last_sent_notify = 0;
@@ -502,6 +510,13 @@ module tb_egress_env
     if (force_urgent != 0 && HasRing) begin
       offered = make_frame(1);
       if (offered != null && model_accept(enq_of(offered))) force_urgent--;
+    end else if (force_test && HasRing) begin
+      offered = make_frame(1);
+      if (offered != null) begin
+        offered.ring_test = 1;
+        offered.urgent = force_test_urgent;
+        force_test = 0;
+      end
     end else if (since_reset < 2) begin
       // one cell fits any threshold, so the offer right after a reset is taken
       offered = make_frame(0, 1);
@@ -565,6 +580,8 @@ module tb_egress_env
       unreleased[int'(f.head)] = f;
       last_sent_notify = f.notify;
       last_sent_cycle = cycle;
+      last_sent_id = f.id;
+      if (f.superseded) n_test_sent_whole++;
       if (f.cuts != 0) n_resent++;
       n_sent++;
       if (f.ncells > 1) n_multi_cell++;
@@ -640,7 +657,9 @@ module tb_egress_env
     if (ring_room.other_busy) n_room_other_busy++;
     if (ring_room.other_replaceable) n_room_replaceable++;
     if (ring_urgent_waits() && in_flight != null && !in_flight.urgent) n_urgent_behind_sent++;
-    notify_expected = ring_notify_waits() || (sent.size() != 0 && sent[0].notify && !sent[0].cut);
+    // A cut ring-control frame holds the notify until it is released.
+    notify_expected = ring_notify_waits() || (sent.size() != 0 && sent[0].notify
+        && (!sent[0].cut || sent[0].queue == QUEUE_RING));
     if (notify_expected && notify_busy !== 1'b1) fail("notify busy low while a notify frame waits");
     // The release of a sent frame can wait a few cycles for the release register.
     if (!notify_expected && notify_busy !== 1'b0
@@ -650,11 +669,12 @@ module tb_egress_env
     if (notify_busy) n_notify_busy++;
     if (notify_busy && sent.size() != 0 && sent[0].notify) n_notify_sending++;
 
-    // A waiting urgent frame cuts the data frame being sent, unless its last word goes in this
-    // cycle. A word offered and not taken is not withdrawn, so the cut waits for it to be taken. A
-    // ring-control frame being sent is never cut.
-    cut_expected = HasRing && ring_urgent_waits() && sent.size() != 0;
-    cut_expected = cut_expected && sent[0].queue != QUEUE_RING && !sent[0].cut;
+    // A waiting urgent frame cuts the data frame being sent, and a newer test frame the test frame
+    // whose place it took, unless the last word goes in this cycle. A word offered and not taken is
+    // not withdrawn, so the cut waits for it to be taken. No other ring-control frame is cut.
+    cut_expected = HasRing && sent.size() != 0;
+    cut_expected = cut_expected && ((ring_urgent_waits() && sent[0].queue != QUEUE_RING)
+        || sent[0].superseded) && !sent[0].cut;
     cut_expected = cut_expected && (!tx_valid || tx_ready);
     cut_expected = cut_expected && !(tx_valid && tx_ready && tx_word.last);
     if (dut.u_reader.cut_take !== cut_expected) begin
@@ -740,6 +760,13 @@ module tb_egress_env
     if (tail_drop !== (enq_offer && !model_accept_now)) fail("tail drop mismatch");
     if (offered != null) begin
       if (enq_commit) begin
+        // A test frame being sent loses its place and is cut from the next cycle, unless its last
+        // word goes in this one.
+        if (offered.queue == QUEUE_RING && offered.ring_test && in_flight != null
+            && in_flight.ring_test) begin
+          in_flight.superseded = 1;
+          n_test_cut_offers++;
+        end
         // a waiting frame of the same place is replaced
         if (offered.queue == QUEUE_RING) begin
           foreach (queues[QUEUE_RING][i]) begin
@@ -770,7 +797,6 @@ module tb_egress_env
         if (offered.queue == QUEUE_RING) n_ring_refused++;
         if (offered.queue == QUEUE_RING && !offered.ring_test) n_ring_other_refused++;
         if (offered.queue == QUEUE_RING && in_flight != null) begin
-          if (offered.ring_test && in_flight.ring_test) n_test_refused_sending++;
           if (!offered.ring_test && !offered.urgent && !in_flight.ring_test) begin
             n_other_refused_sending++;
           end
@@ -796,9 +822,15 @@ module tb_egress_env
       f.cuts++;
       f.cut_cycle = cycle;
       f.abort_expected = (tx_index != 0);
-      if (tx_index == 0) n_cut_silent++;
-      if (tx_mode == TX_PACED && tx_index != 0) n_paced_cuts++;
-      n_cuts++;
+      if (f.queue == QUEUE_RING) begin
+        if (tx_index == 0) n_test_cut_silent++;
+        if (f.urgent) n_test_cut_urgent++;
+        n_test_cuts++;
+      end else begin
+        if (tx_index == 0) n_cut_silent++;
+        if (tx_mode == TX_PACED && tx_index != 0) n_paced_cuts++;
+        n_cuts++;
+      end
     end
 
     // The abort word is offered from the cycle after the cut until it is taken, ahead of the
@@ -808,9 +840,27 @@ module tb_egress_env
       fail($sformatf("frame %0d: abort word not offered after its cut", sent[0].id));
     end
 
-    // a cut frame comes back whole and waits behind the ring queue
+    // A cut test frame is handed back for release and counted as a discard.
+    if (dut.job_release && dut.done_cut) begin
+      if (sent.size() == 0 || !sent[0].cut || sent[0].abort_expected
+          || sent[0].queue != QUEUE_RING) begin
+        fail("frame released as cut without its cut and abort");
+      end else begin
+        f = sent.pop_front();
+        unreleased[int'(f.head)] = f;
+        discards_expected++;
+        n_discard++;
+        last_sent_notify = f.notify;
+        last_sent_cycle = cycle;
+        tx_index = 0;
+      end
+      last_progress = cycle;
+    end
+
+    // a cut data frame comes back whole and waits behind the ring queue
     if (dut.cut_done) begin
-      if (sent.size() == 0 || !sent[0].cut || sent[0].abort_expected) begin
+      if (sent.size() == 0 || !sent[0].cut || sent[0].abort_expected
+          || sent[0].queue == QUEUE_RING) begin
         fail("frame handed back without its cut and abort");
       end else begin
         held = sent.pop_front();
@@ -961,6 +1011,56 @@ module tb_egress_env
     state = PORT_FORWARDING;
   endtask
 
+  // A test frame being sent meets a newer test frame, urgent or not. The one being sent is cut and
+  // released unsent as one discard, and the newer one goes out whole. Early offers meet the frame
+  // before its first word has reached the consumer.
+  task automatic test_cut_round(bit urgent, bit early);
+    int start;
+    int cuts;
+    int discards;
+    int first_id;
+    int second_id;
+    int grant_delay = max_grant_delay;
+    wait_drained(100000);
+    cuts = n_test_cuts;
+    discards = discards_expected;
+    tx_mode = early ? TX_HOLD : TX_RANDOM;
+    tx_percent = 30;
+    if (early) max_grant_delay = 30;
+    force_test_urgent = 0;
+    force_test = 1;
+    start = cycle;
+    while (!(sent.size() != 0 && sent[0].queue == QUEUE_RING && sent[0].ring_test
+             && (early || tx_index >= 2)) && cycle - start < 10000) begin
+      @(negedge clk_i);
+    end
+    if (cycle - start >= 10000) begin
+      fail("no test frame being sent for a cut");
+      force_test = 0;
+      return;
+    end
+    first_id = sent[0].id;
+    force_test_urgent = urgent;
+    force_test = 1;
+    while (force_test) @(negedge clk_i);
+    second_id = next_id - 1;
+    repeat (50) @(negedge clk_i);
+    tx_mode = TX_RANDOM;
+    wait_drained(100000);
+    max_grant_delay = grant_delay;
+    if (n_test_cuts != cuts + 1 || discards_expected != discards + 1) begin
+      fail($sformatf(
+           "test frame %0d: %0d cuts and %0d discards, expected one each",
+           first_id,
+           n_test_cuts - cuts,
+           discards_expected - discards
+           ));
+    end
+    if (last_sent_id != second_id) begin
+      fail($sformatf("test frame %0d not sent whole after the cut of %0d", second_id, first_id));
+    end
+  endtask
+
   task automatic require(string what, int count);
     if (count == 0) fail($sformatf("never exercised: %s", what));
   endtask
@@ -1088,6 +1188,9 @@ module tb_egress_env
       repeat (6000) @(negedge clk_i);
       wait_drained(200000);
       urgent_percent = 20;
+
+      // test frame cut by a newer test frame, urgent and not, early and part-way out
+      for (int round = 0; round < 8; round++) test_cut_round(round[0], round[1]);
     end
 
     // paced consumer at line rate
@@ -1160,7 +1263,10 @@ module tb_egress_env
       require("room: other place replaceable", n_room_replaceable);
       require("urgent frame sent ahead of an earlier non-urgent one", n_urgent_first);
       require("urgent frame waiting behind a non-urgent frame being sent", n_urgent_behind_sent);
-      require("test frame refused while a test frame is sent", n_test_refused_sending);
+      require("test frame cut by a newer test frame", n_test_cuts);
+      require("test frame cut before any word went out", n_test_cut_silent);
+      require("test frame cut by an urgent test frame", n_test_cut_urgent);
+      require("replaced test frame sent whole as its last word went", n_test_sent_whole);
       require("non-urgent frame refused while a non-test frame is sent", n_other_refused_sending);
       require("waiting non-urgent frame replaced by an urgent one", n_urgent_replaced);
       require("cut with a paced consumer after words went out", n_paced_cuts);
@@ -1187,9 +1293,10 @@ module tb_egress_env
              n_replaced, n_ring_other_refused, n_cuts, n_cut_silent);
     $display("port %0d: %0d aborts, %0d resent, %0d cut again, held discards %0d flush %0d state",
              Port, n_aborts, n_resent, n_recut, n_held_flush_discard, n_held_state_discard);
-    $display(
-        "port %0d: %0d urgent first, %0d urgent replaced, refused while sent %0d test %0d other",
-        Port, n_urgent_first, n_urgent_replaced, n_test_refused_sending, n_other_refused_sending);
+    $display("port %0d: %0d urgent first, %0d urgent replaced, %0d other refused while sent", Port,
+             n_urgent_first, n_urgent_replaced, n_other_refused_sending);
+    $display("port %0d: %0d test cuts (%0d before any word, %0d urgent), %0d sent whole", Port,
+             n_test_cuts, n_test_cut_silent, n_test_cut_urgent, n_test_sent_whole);
     done_o = 1;
   end
 

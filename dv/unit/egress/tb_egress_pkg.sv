@@ -20,6 +20,7 @@ package tb_egress_pkg;
     bit               cut;
     bit               abort_expected;
     bit               replaced;
+    bit               superseded;
     int               cuts;
     int               cut_cycle;
 
