@@ -12,6 +12,8 @@ TERNARY = {"cond_then", "cond_else"}
 ARMS = {"if", "elsif", "else", "case"}
 COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
 MODULE = re.compile(r"^\s*module\b", re.MULTILINE)
+RTL_COVER = re.compile(r"`LRS_COVER\(\s*(\w+)")
+BOUND_COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 PROCEDURAL = re.compile(r"\b(always\w*|initial|function|task)\b|\?")
 
 Point = collections.namedtuple("Point", "file line column comment kind lines")
@@ -109,14 +111,30 @@ def excluded(point, entries):
     return None
 
 
-def check_runs(folder, runs):
+def declared_covers(rtl, bound):
+    """Cover point names written in the RTL and in the bound files, so that a point whose code was
+    never built (a bind whose target is gone, for example) fails instead of dropping out."""
+    names = set()
+    for path in sorted(pathlib.Path(rtl).rglob("*.sv*")):
+        names.update(RTL_COVER.findall(COMMENT.sub("", path.read_text())))
+    if bound:
+        for path in sorted(pathlib.Path(bound).glob("*.sv")):
+            names.update(BOUND_COVER.findall(COMMENT.sub("", path.read_text())))
+    return names
+
+
+def check_runs(folder, runs, known):
+    """A known-issue run is left out when it failed, which its marker or, for a test run that
+    keeps its file only on a pass, a missing file shows. Any other run must have its file."""
     missing = []
     left_out = []
     for run in runs:
         run_folder = pathlib.Path(folder) / run
-        if (run_folder / "known-issue-failed").exists():
+        data = run_folder / "coverage.dat"
+        written = data.is_file() and data.stat().st_size > 0
+        if (run_folder / "known-issue-failed").exists() or (run in known and not written):
             left_out.append(run)
-        elif not (run_folder / "coverage.dat").is_file() or (run_folder / "coverage.dat").stat().st_size == 0:
+        elif not written:
             missing.append(run)
     if missing:
         fail("no coverage file for " + ", ".join(missing))
@@ -141,16 +159,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--runs", required=True, help="folder holding one folder per run")
     parser.add_argument("run", nargs="+", help="names of the runs that must have a coverage file")
+    parser.add_argument("--known", nargs="*", default=[], help="runs of known-issue tests")
     parser.add_argument("--check-only", action="store_true")
     parser.add_argument("--merged")
     parser.add_argument("--exclusions")
     parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--covers", help="folder of cover points bound in for the coverage builds")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--summary")
     parser.add_argument("--missed")
     args = parser.parse_args()
 
-    left_out = check_runs(args.runs, args.run)
+    left_out = check_runs(args.runs, args.run, set(args.known))
     if args.check_only:
         return 0
     for option in ("merged", "exclusions", "summary", "missed"):
@@ -160,6 +180,11 @@ def main():
     rtl = args.rtl.rstrip("/") + "/"
     counts = read_points(args.merged)
     points = {point: count for point, count in counts.items() if point.file.startswith(rtl)}
+    bound = args.covers.rstrip("/") + "/" if args.covers else None
+    bound_covers = collections.Counter()
+    for point, count in counts.items():
+        if bound and point.file.startswith(bound) and point.kind == "user":
+            bound_covers[(point.comment, point.file, point.line)] += count
     if not points:
         fail(f"{args.merged} holds no point under {rtl}")
 
@@ -223,6 +248,15 @@ def main():
 
     stale = [entry for entry in entries if entry["points"] == 0]
 
+    cover_hits = collections.OrderedDict()
+    for point, count in covers:
+        key = (point.comment, point.file, point.line)
+        cover_hits[key] = cover_hits.get(key, 0) + count
+    for key, count in sorted(bound_covers.items(), key=lambda item: (item[0][1], item[0][2])):
+        cover_hits[key] = count
+    found = {name for name, _, _ in cover_hits}
+    absent = sorted(declared_covers(args.rtl, args.covers) - found)
+
     rows = []
     total = [0, 0, 0, 0]
     for name in sorted(set(line_state) | set(branches)):
@@ -235,6 +269,13 @@ def main():
         rows.append((name, line_hit, line_total, branch_hit, branch_total))
         total = [total[0] + line_hit, total[1] + line_total, total[2] + branch_hit, total[3] + branch_total]
 
+    units = collections.OrderedDict()
+    for name, line_hit, line_total, branch_hit, branch_total in rows:
+        unit = name[len(rtl):].split("/")[0]
+        sums = units.setdefault(unit, [0, 0, 0, 0])
+        for index, value in enumerate((line_hit, line_total, branch_hit, branch_total)):
+            sums[index] += value
+
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     width = max(len(row[0]) for row in rows)
@@ -245,8 +286,17 @@ def main():
     report.append(f"Verilator branch points alone (two-way if/else and ?: arms): {narrow[0]}/{narrow[1]}"
                   f" {percent(*narrow):.1f}%")
     report.append("")
-    for point, count in covers:
-        report.append(f"cover {point.comment} ({point.file}:{point.line}): {count} hits")
+    report.append(f"{'unit':<{width}}  {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}")
+    for unit, (line_hit, line_total, branch_hit, branch_total) in units.items():
+        report.append(f"{rtl + unit:<{width}}  {f'{line_hit}/{line_total}':>11} {shown(line_hit, line_total):>6}"
+                      f"  {f'{branch_hit}/{branch_total}':>11} {shown(branch_hit, branch_total):>6}")
+    report.append("")
+    for (name, file, line), count in cover_hits.items():
+        report.append(f"cover {name} ({file}:{line}): {count} hits")
+    for name in absent:
+        report.append(f"cover {name}: not in the coverage data")
+    report.append(f"cover points hit: {sum(1 for count in cover_hits.values() if count)}"
+                  f"/{len(cover_hits) + len(absent)}")
     for entry in entries:
         if entry["lines"]:
             where = f"lines {min(entry['lines'])}-{max(entry['lines'])}" if len(entry["ranges"]) == 1 and \
@@ -264,11 +314,13 @@ def main():
         verdicts.append(f"line coverage {line_percent:.1f}% is below {args.min:g}%")
     if branch_percent < args.min:
         verdicts.append(f"branch coverage {branch_percent:.1f}% is below {args.min:g}%")
-    for point, count in covers:
+    for (name, _, _), count in cover_hits.items():
         if count == 0:
-            verdicts.append(f"cover point {point.comment} was never hit")
-    if not covers:
-        verdicts.append("no cover point found in the RTL")
+            verdicts.append(f"cover point {name} was never hit")
+    for name in absent:
+        verdicts.append(f"cover point {name} is not in the coverage data")
+    if not cover_hits:
+        verdicts.append("no cover point found")
     for entry in stale:
         verdicts.append(f"{entry['where']} excludes nothing")
 

@@ -3,6 +3,7 @@
 COV_DIR := $(BUILD)/coverage
 COV_MIN ?= 90
 COV_CONFIG := dv/coverage/coverage.vlt
+COV_POINTS := dv/coverage/lrs_cover_points.sv
 COV_FLAGS = $(VL_FLAGS) --coverage-line --coverage-user $(COV_CONFIG)
 COV_EXCLUSIONS := dv/coverage/exclusions
 COV_REPORT := python3 dv/coverage/cov_report.py
@@ -46,11 +47,11 @@ endef
 $(foreach unit,$(UNIT_TESTS),$(eval $(call cov_unit_rule,$(unit))))
 $(foreach unit,$(UNIT_TESTS),$(foreach seed,$(SEEDS),$(eval $(call cov_unit_seed_rule,$(unit),$(seed)))))
 
-# top-level harnesses
-$(COV_DIR)/vl/tb_%/sim: $(TB_SOURCES) $(COV_CONFIG)
+# top-level harnesses, with the test plan's cover points bound in
+$(COV_DIR)/vl/tb_%/sim: $(TB_SOURCES) $(COV_CONFIG) $(COV_POINTS)
 	@mkdir -p $(dir $@)
 	@echo "coverage build tb_$*"
-	@$(VERILATOR) $(COV_FLAGS) --timescale 1ns/1ps --top-module tb_$* $(TB_FILES) $(DPI_SRC) -LDFLAGS -lz \
+	@$(VERILATOR) $(COV_FLAGS) --timescale 1ns/1ps --top-module tb_$* $(TB_FILES) $(COV_POINTS) $(DPI_SRC) -LDFLAGS -lz \
 	  $(COV_TB_MAKEFLAGS) \
 	  -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
 
@@ -94,5 +95,5 @@ coverage: $(COV_FILES)
 	@$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; echo "FAIL coverage annotate"; exit 1; }
 	@$(COV_REPORT) --runs $(COV_DIR)/runs $(COV_RUNS) --merged $(COV_DIR)/merged.dat \
-	  --exclusions $(COV_EXCLUSIONS) --rtl rtl --min $(COV_MIN) \
+	  --exclusions $(COV_EXCLUSIONS) --rtl rtl --covers dv/coverage --min $(COV_MIN) \
 	  --summary $(COV_DIR)/summary.txt --missed $(COV_DIR)/missed.txt

@@ -1,0 +1,245 @@
+// Cover points of the test plan, bound into the RTL and the ring harness for the coverage builds
+
+// ring manager
+module lrs_cover_ring_mgr (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic single_loss_i,
+    input logic opened_on_loss_i,
+    input logic opened_on_report_i,
+    input logic closed_i,
+    input logic up_report_in_change_i,
+    input logic one_way_i,
+    input logic other_manager_i,
+    input logic late_test_i,
+    input logic stale_report_i,
+    input logic close_held_i
+);
+
+  SingleLossBelowThreshold : cover property (@(posedge clk_i) disable iff (!rst_ni) single_loss_i);
+  OpenedOnTestLoss : cover property (@(posedge clk_i) disable iff (!rst_ni) opened_on_loss_i);
+  OpenedOnLinkReport : cover property (@(posedge clk_i) disable iff (!rst_ni) opened_on_report_i);
+  ClosedAfterOpen : cover property (@(posedge clk_i) disable iff (!rst_ni) closed_i);
+  UpReportDuringChange : cover property (@(posedge clk_i) disable iff (!rst_ni) up_report_in_change_i);
+  OneWayEntered : cover property (@(posedge clk_i) disable iff (!rst_ni) one_way_i);
+  OtherManagerSeen : cover property (@(posedge clk_i) disable iff (!rst_ni) other_manager_i);
+  LateTestFrame : cover property (@(posedge clk_i) disable iff (!rst_ni) late_test_i);
+  StaleReportIgnored : cover property (@(posedge clk_i) disable iff (!rst_ni) stale_report_i);
+  CloseHeldByPortDown : cover property (@(posedge clk_i) disable iff (!rst_ni) close_held_i);
+
+endmodule
+
+// ring client
+module lrs_cover_ring_client (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_release_i
+);
+
+  TestFrameReleasesPort : cover property (@(posedge clk_i) disable iff (!rst_ni) test_release_i);
+
+endmodule
+
+// round-trip measurement
+module lrs_cover_ring_rtt (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic measured_i
+);
+
+  RoundTripMeasured : cover property (@(posedge clk_i) disable iff (!rst_ni) measured_i);
+
+endmodule
+
+// forwarding database
+module lrs_cover_fdb (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic learn_full_i
+);
+
+  LearnTableFull : cover property (@(posedge clk_i) disable iff (!rst_ni) learn_full_i);
+
+endmodule
+
+// queue manager
+module lrs_cover_qm (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic reserve_grant_i,
+    input logic data_refused_i
+);
+
+  RingCellFromReserve : cover property (@(posedge clk_i) disable iff (!rst_ni) reserve_grant_i);
+  DataCellRefused : cover property (@(posedge clk_i) disable iff (!rst_ni) data_refused_i);
+
+endmodule
+
+// egress scheduler and reader
+module lrs_cover_egress (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic held_resent_i,
+    input logic held_discarded_i,
+    input logic flush_discard_i,
+    input logic tail_drop_i
+);
+
+  HeldFrameResent : cover property (@(posedge clk_i) disable iff (!rst_ni) held_resent_i);
+  HeldFrameDiscarded : cover property (@(posedge clk_i) disable iff (!rst_ni) held_discarded_i);
+  QueuedFrameFlushed : cover property (@(posedge clk_i) disable iff (!rst_ni) flush_discard_i);
+  TailDrop : cover property (@(posedge clk_i) disable iff (!rst_ni) tail_drop_i);
+
+endmodule
+
+module lrs_cover_egress_reader (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic cut_abort_i
+);
+
+  UrgentCutAborts : cover property (@(posedge clk_i) disable iff (!rst_ni) cut_abort_i);
+
+endmodule
+
+module lrs_cover_egress_queues (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_replaced_i
+);
+
+  RingTestReplaced : cover property (@(posedge clk_i) disable iff (!rst_ni) test_replaced_i);
+
+endmodule
+
+// CPU receive ring
+module lrs_cover_cpu_rx (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic overflow_i
+);
+
+  CpuRingOverflow : cover property (@(posedge clk_i) disable iff (!rst_ni) overflow_i);
+
+endmodule
+
+// ring link changes against the flush cleanup of one switch
+module lrs_cover_switch
+  import lrs_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic [NumRingPorts-1:0] ring_link_i,
+    input logic                    flush_pending_i
+);
+
+  logic [NumRingPorts-1:0] link_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_q <= '1;
+    end else begin
+      link_q <= ring_link_i;
+    end
+  end
+
+  RingLinkUpInFlush : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_pending_i && ((ring_link_i & ~link_q) != '0));
+
+endmodule
+
+// Ring ports 0 and 1 of every switch. Two cut cables take four of them down at once.
+module lrs_cover_ring_harness (
+    input logic       clk_i,
+    input logic [7:0] ring_link_i
+);
+
+  TwoSegmentsDown : cover property (@(posedge clk_i) $countones(~ring_link_i) >= 4);
+
+endmodule
+
+// A bind whose target is not in a build is skipped, so every point declared here must also be
+// found in the merged data, which the report checks.
+
+bind lrs_ring_mgr lrs_cover_ring_mgr u_cover (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .single_loss_i        (test_return && (mgr_q.miss_shared != '0)
+                           && (mgr_q.miss_shared < cfg_i.threshold)),
+    .opened_on_loss_i     (open_now && shared_hit),
+    .opened_on_report_i   (open_now && report_live && !shared_hit),
+    .closed_i             (close_now),
+    .up_report_in_change_i(rx_up && (mgr_q.ring == RING_OPEN) && (mgr_q.topo_left != '0)),
+    .one_way_i            (one_way_now),
+    .other_manager_i      (test_foreign),
+    .late_test_i          (test_late),
+    .stale_report_i       (report_stale),
+    .close_held_i         ((mgr_q.ring == RING_OPEN) && both_back && (link_i != '1))
+);
+
+bind lrs_ring_client lrs_cover_ring_client u_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .test_release_i(test_change && (release_port != '0))
+);
+
+bind lrs_ring_rtt lrs_cover_ring_rtt u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .measured_i(enable_i && valid_i)
+);
+
+bind lrs_fdb lrs_cover_fdb u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .learn_full_i(learn_full_o)
+);
+
+bind lrs_qm lrs_cover_qm u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .reserve_grant_i(((alloc_gnt_o & alloc_ring_i) != '0)
+                     && (free_cells_o <= cell_count_t'(ReserveCells))),
+    .data_refused_i (alloc_fail_o != '0)
+);
+
+bind lrs_egress lrs_cover_egress u_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .held_resent_i   (take && pick_send && (pick_source == PICK_HELD)),
+    .held_discarded_i(sched_discard && (pick_source == PICK_HELD)),
+    .flush_discard_i (sched_discard && (pick_source == PICK_DATA)
+                      && ((pick.epoch != epoch_i) || pick_stale)),
+    .tail_drop_i     (tail_drop_o)
+);
+
+bind lrs_egress_reader lrs_cover_egress_reader u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cut_abort_i(cut_take && (pushed_q || tx_fire))
+);
+
+bind lrs_egress_queues lrs_cover_egress_queues u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .test_replaced_i(replace_test)
+);
+
+bind lrs_cpu_rx lrs_cover_cpu_rx u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .overflow_i(overflow_o)
+);
+
+bind lrs_switch lrs_cover_switch u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ring_link_i    (ring_link),
+    .flush_pending_i(u_fdb.scrub_needed)
+);
+
+bind tb_ring lrs_cover_ring_harness u_cover (
+    .clk_i      (clk[0]),
+    .ring_link_i({g_switch[3].phy_link[1:0], g_switch[2].phy_link[1:0],
+                  g_switch[1].phy_link[1:0], g_switch[0].phy_link[1:0]})
+);
