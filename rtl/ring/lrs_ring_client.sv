@@ -6,7 +6,8 @@
 // until a topology change newer than the sequences noted at its return releases it. A ring port
 // that fails is reported with link-down frames on the other port until a newer open change
 // arrives or R reports have gone. A test frame with the restart flag resets the sequences seen
-// and noted to its own, so a manager that starts again from sequence 0 is followed.
+// and noted to its own, so a manager that starts again from sequence 0 is followed, and moves
+// the reports still being repeated to just before its round, so they stay stale after it.
 module lrs_ring_client
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -262,6 +263,8 @@ module lrs_ring_client
     end
 
     // A restarted manager's sequences are taken even when older, after any release they give.
+    // A report still being repeated takes the round before the frame's, because the manager
+    // keeps the first round that comes back both ways as its close round.
     if (test_restart) begin
       client_d.last_test = in_seq_q;
       client_d.last_topo = in_topo_q;
@@ -269,6 +272,10 @@ module lrs_ring_client
         if (client_d.held[p]) begin
           client_d.noted_test[p] = in_seq_q;
           client_d.noted_topo[p] = in_topo_q;
+        end
+        if (client_d.down_left[p] != '0 || client_d.down_pend[p] != '0) begin
+          client_d.down_test[p] = in_seq_q - 1'b1;
+          client_d.down_topo[p] = in_topo_q;
         end
       end
     end

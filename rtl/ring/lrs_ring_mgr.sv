@@ -5,7 +5,9 @@
 // links it moves the ring between closed, open and one-way loss, sets its secondary port, and
 // announces each change with repeated topology-change frames, each of them with a flush and both
 // drop windows. Received frames pass a register stage first, and every output is a register.
-// Test frames carry the restart flag from the enable until a round comes back both ways.
+// Test frames carry the restart flag from the enable until a round comes back both ways, and
+// until then every link-down report is stale, so a link that is down at the enable is found by
+// test-frame loss.
 module lrs_ring_mgr
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -185,6 +187,8 @@ module lrs_ring_mgr
   logic              in_older;
   logic              close_now;
   logic              probe_close;
+  logic              restart_close;
+  logic              close_from_test;
 
   lrs_ring_mgr_rx u_rx (
       .clk_i               (clk_i),
@@ -200,7 +204,7 @@ module lrs_ring_mgr
       .closing_round_i     (mgr_q.closing_round),
       .round_start_i       (round_start),
       .close_from_closing_i(close_now),
-      .close_from_test_i   (probe_close),
+      .close_from_test_i   (close_from_test),
       .valid_o             (in_valid),
       .kind_o              (in_kind),
       .port_o              (in_port),
@@ -257,8 +261,12 @@ module lrs_ring_mgr
   assign both_back = test_return && mgr_q.returned[!rx_dir];
   assign returned_valid = test_return;
 
-  // Past the age limit the close round may compare either way, so no report is stale.
-  assign report_stale = rx_down && in_older && (mgr_q.close_age != AgeMax);
+  // A report written before the enable carries sequences newer than the restarted ones, so every
+  // report is stale until a round comes back both ways. That round becomes the close round.
+  // Otherwise, past the age limit the close round may compare either way, so no report is stale.
+  assign report_stale = rx_down && (mgr_q.restart || (in_older && (mgr_q.close_age != AgeMax)));
+  assign restart_close = both_back && mgr_q.restart;
+  assign close_from_test = probe_close || restart_close;
   assign report_live = rx_down && !report_stale;
 
   // other-manager hold
@@ -479,7 +487,7 @@ module lrs_ring_mgr
       mgr_d.close_age = '0;
       mgr_d.irq.state_change = 1'b1;
       mgr_d.events[RCNT_CLOSED] = 1'b1;
-    end else if (probe_close) begin
+    end else if (close_from_test) begin
       mgr_d.close_round = mgr_q.test_seq;
       mgr_d.close_age   = '0;
     end
@@ -670,12 +678,18 @@ module lrs_ring_mgr
   // The port states follow a swap one cycle after the enable, and the register file blocks both
   // ring ports in that cycle.
   logic enabled_q;
+  logic both_seen_q;
+  ring_seq_t test_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enabled_q <= 1'b0;
+      enabled_q   <= 1'b0;
+      both_seen_q <= 1'b0;
+      test_seq_q  <= '0;
     end else begin
-      enabled_q <= enable_i;
+      enabled_q   <= enable_i;
+      both_seen_q <= enable_i && (both_seen_q || both_back);
+      test_seq_q  <= mgr_q.test_seq;
     end
   end
 
@@ -708,6 +722,15 @@ module lrs_ring_mgr
   `LRS_ASSERT(OneAnnounce, $onehot0({open_now, close_now, probe_close, release_now}), clk_i, rst_ni)
   `LRS_ASSERT(ReportKeepsOpen,
               report_live && mgr_q.ring == RING_OPEN |-> !closing_now && !close_now, clk_i, rst_ni)
+  `LRS_ASSERT(RestartReportStale, enable_i && !both_seen_q && rx_down |-> report_stale, clk_i,
+              rst_ni)
+  `LRS_ASSERT(RestartOpensWithoutReport,
+              enable_i && !both_seen_q && open_now |-> shared_hit || down_edge != '0 || ind_open,
+              clk_i, rst_ni)
+  `LRS_ASSERT(
+      RestartCloseRound,
+      enable_i && !both_seen_q && both_back |=> !enable_i || mgr_q.close_round == test_seq_q,
+      clk_i, rst_ni)
   `LRS_ASSERT(AgeBounded, mgr_q.close_age <= AgeMax, clk_i, rst_ni)
   `LRS_ASSERT(LostOwedOnce, mgr_q.end_lost_owed |-> !mgr_q.end_count, clk_i, rst_ni)
   `LRS_ASSERT(CountApartFromReturn, !(mgr_q.end_count && test_return), clk_i, rst_ni)
