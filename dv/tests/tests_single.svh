@@ -1481,19 +1481,22 @@ task automatic test_cpu_hold();
 endtask
 
 // The two places of a ring-control queue on a client, one for a test frame and one for a frame of
-// another type. Relays from port 0 meet port 1 busy with a long data frame, then with a long test
-// frame and a long link-up report being sent, so they find frames waiting and frames being sent.
+// another type. Relays from port 0 meet port 1 busy with a long data frame, then with long test
+// frames and a long link-up report being sent, so they find frames waiting and frames being sent.
 task automatic test_ring_queue_limit();
   mac_t origin = 48'h02_00_00_00_77_02;
   lrs_ring_pkg::ring_type_e kinds[$];
   logic [7:0] flag_values[$];
   int lengths[$];
   bit relayed[$];
-  int tail_drops[3] = '{2, 4, 1};
-  int discards[3] = '{2, 1, 1};
+  int tail_drops[3] = '{2, 2, 1};
+  int discards[3] = '{2, 3, 1};
+  int cuts[3] = '{0, 2, 0};
+  int aborted_before;
   logic [15:0] seq = 16'h8100;
   start_test(1_000_000);
   env.open_all();
+  phy[1].pcap.bad_fcs_allowed = 2;
 
   for (int phase = 0; phase < 3; phase++) begin
     case (phase)
@@ -1505,15 +1508,16 @@ task automatic test_ring_queue_limit();
         lengths = '{60, 60, 60, 60, 60, 60};
         relayed = '{0, 0, 1, 0, 0, 1};
       end
-      // while a long test frame is sent: plain and urgent test frames are tail drops, a link-down
-      // report replaces the waiting link-up report, then holds its place against an urgent change
+      // while test frames are sent: T0 U1 D1 U2 C1 T1, then T2 once T1 is under way. The link-down
+      // report replaces the waiting link-up report and holds its place against U2 and the urgent
+      // change, the urgent T1 cuts T0, and the plain T2 cuts T1, so port 1 sends D1 and T2 whole
       1: begin
-        kinds = '{lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_LINK_UP,
-                  lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_LINK_DOWN,
-                  lrs_ring_pkg::RING_LINK_UP, lrs_ring_pkg::RING_TOPO};
-        flag_values = '{8'h00, 8'h00, 8'h00, 8'h02, 8'h00, 8'h00, 8'h01};
-        lengths = '{1196, 60, 60, 60, 60, 60, 60};
-        relayed = '{1, 0, 0, 0, 1, 0, 0};
+        kinds = '{lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_LINK_UP,
+                  lrs_ring_pkg::RING_LINK_DOWN, lrs_ring_pkg::RING_LINK_UP,
+                  lrs_ring_pkg::RING_TOPO, lrs_ring_pkg::RING_TEST, lrs_ring_pkg::RING_TEST};
+        flag_values = '{8'h00, 8'h00, 8'h00, 8'h00, 8'h01, 8'h02, 8'h00};
+        lengths = '{1196, 60, 60, 60, 60, 500, 60};
+        relayed = '{0, 0, 1, 0, 0, 0, 1};
       end
       // while a long link-up report is sent: an urgent change is a tail drop, because a frame
       // being sent keeps its place, and the test place still works
@@ -1531,10 +1535,22 @@ task automatic test_ring_queue_limit();
       wait (rmii_tx_en[1] === 1'b1);
     end
 
+    aborted_before = station[1].aborted;
     foreach (kinds[i]) begin
       bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, origin, DefaultEtype, kinds[i],
                                                      seq);
       seq++;
+
+      // U1 to T1 arrive while T0 is sent, and T1 is received whole about 25 us before T0 ends
+      if (phase == 1 && i == 1) wait (rmii_tx_en[1] === 1'b1);
+
+      // After the cut port 1 sends D1 and then T1, both urgent, in arrival order. T2 is sent 8 us
+      // after the cut T0 ends, so it arrives while T1 is sent
+      if (phase == 1 && i == 6) begin
+        wait (rmii_tx_en[1] === 1'b0);
+        wait_cycles(512);
+      end
+
       data[lrs_ring_pkg::OffsetFlags] = flag_values[i];
       while (data.size() < lengths[i]) data.push_back(8'h00);
       if (relayed[i]) begin
@@ -1548,6 +1564,11 @@ task automatic test_ring_queue_limit();
     model.port_cnt[1][PortCntTailDrop/4] += tail_drops[phase];
     model.port_cnt[1][PortCntDiscard/4] += discards[phase];
     wait_quiet();
+
+    // a cut frame ends with the complemented FCS
+    if (station[1].aborted - aborted_before != cuts[phase])
+      tb_error($sformatf("ring queue phase %0d: port 1 sent %0d cut frames, expected %0d", phase,
+                         station[1].aborted - aborted_before, cuts[phase]));
 
     env.read_expect(lrs_model_pkg::port_cnt_addr(1, PortCntTailDrop),
                     model.port_cnt[1][PortCntTailDrop/4],
