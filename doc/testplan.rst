@@ -96,6 +96,38 @@ The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3
    * - Flooded traffic across cuts, flaps and repairs (R6)
      - ``ring_duplicates``
 
+The tests below check single rules of the ring engine at the pins and registers, with values other than the reset ones where a rule names a register. Each also checks the layout of every ring-control frame it sees (60 bytes, zero outside the fields, a timestamp in test frames only) and that every relayed frame leaves its client byte for byte as it arrived, while the manager relays none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Test
+   * - A received topology change flushes the ring ports of every switch it reaches. A client opens the drop window of the other ring port, holds it while its relay waits behind a full-size frame and closes it W µs after the relay (W = 200 µs). A manager opens none.
+     - ``ring_change_window``
+   * - Test frames and topology changes that a port sends hold its open window, a relayed report does not, and a test frame sent while the window is closed opens none (P = 200 µs, W = 100 µs)
+     - ``ring_window_hold``
+   * - Link-down reports R times every S µs with the sequences seen at the failure, stopped by a newer opening change. Opening and closing changes R times every S µs on both manager ports and counted once per copy. Link-up reports on both ring ports with the noted sequences. Test frames flagged open while the ring is open. Ring-state causes of the manager and of a client (R = 4, S = 131 µs).
+     - ``ring_report_repeats``
+   * - A test frame carrying a newer opening acts as the opening change at a client: it flushes, shows the ring open, stops the link-down reports and is not counted as a received change
+     - ``ring_test_stops_reports``
+   * - Miss counts stop at 15, the test-loss cause is set once and again only after a return has cleared the counts (P = 50 µs, N = 2)
+     - ``ring_miss_saturate``
+   * - A manager disabled for 600 µs and enabled again while the clients hold a newer change sequence: the restart flag, the clients taking the restarted sequences without changing their open state, every link-down report stale until round 1 has returned, and a later cut healed with the restarted sequences (E6)
+     - ``ring_restart``
+   * - Every link-down report is stale from the enable of a manager until a round has returned in both directions, and that round then counts as the one that last closed the ring
+     - ``ring_restart_stale``
+   * - A client disabled while its link-up report cannot enter a full ring-control queue: a copy that the generator took is counted and sent, one that it did not take is neither, and no later copy follows. After the disable the ports follow ``RegPortState``, the status, sequence, miss and round-trip registers read their reset values, ``RegRingCnt`` keeps its counts and an open drop window closes at once.
+     - ``ring_disable_pending``
+   * - A client with its engine disabled relays the rounds, sends nothing and reads 0. Enabling it blocks ports 0 and 1 for one cycle, so a frame arriving then is dropped as blocked.
+     - ``ring_enable_block``
+   * - In one-way loss the manager's own port going down is one end, which neither opens nor flushes. A secondary that returns on the open ring stays Blocking and shows as returned until the ring closes.
+     - ``ring_one_way_own_port``
+   * - Both manager ring ports returning in one cycle, and the primary returning ahead of the secondary
+     - ``ring_both_return``
+
+Two rules are not reached by any ring test. Identical copies queued behind one another need a repeat that falls due in the same core cycle as a link failure, which the pins cannot place, and the limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval.
+
 Each counterexample of the ring protocol model is a ring test:
 
 .. list-table::
@@ -121,6 +153,14 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_lost_link_up``
    * - One-way loss never ends after a second break
      - ``ring_one_way_second_break``
+   * - Two urgent test frames dropped behind late test frames being sent open an intact ring
+     - ``ring_model_test_cut``
+   * - A frame queued before a topology change whose first copy was lost comes back to its source (accepted, at most once)
+     - ``ring_model_lost_change``
+   * - A test frame sent before a manager restart releases a held port at a client
+     - ``ring_model_restart_hold``
+   * - A link-down report written before a manager restart opens the restarted ring
+     - ``ring_model_restart_reports``
 
 ``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event.
 

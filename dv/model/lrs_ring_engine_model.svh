@@ -733,7 +733,8 @@ class lrs_ring_engine_model;
       end
       RING_LINK_DOWN: begin
         count(RCNT_DOWN_RECEIVED);
-        if (rounds_since_close < StaleAgeRounds && seq_newer(last_close, f.seq)) begin
+        // Until a round returns both ways after the enable, a report may predate the restart.
+        if (restart || (rounds_since_close < StaleAgeRounds && seq_newer(last_close, f.seq))) begin
           count(RCNT_STALE_REPORT);
         end else begin
           if (status.state == RING_CLOSED && !status.other_manager) open_ring();
@@ -759,6 +760,10 @@ class lrs_ring_engine_model;
     if (!any_count_at_n()) loss_armed = 1;
 
     if (round_back[0] && round_back[1]) begin
+      if (restart) begin
+        last_close = round_seq;
+        rounds_since_close = 0;
+      end
       restart = 0;
       if (status.state == RING_ONE_WAY) begin
         status.state   = RING_CLOSED;
@@ -890,6 +895,13 @@ class lrs_ring_engine_model;
             if (status.held[h]) begin
               noted_test[h] = f.seq;
               noted_topo[h] = f.topo_seq;
+            end
+          end
+          // reports still repeating stay stale after the round that returns
+          for (int d = 0; d < 2; d++) begin
+            if (down_active[d]) begin
+              down_test[d] = f.seq - 1'b1;
+              down_topo[d] = f.topo_seq;
             end
           end
         end

@@ -398,7 +398,9 @@ class lrs_ring_watch;
         if (link_events[manager][p][i] > started - 20_000.0) recent = 1;
     if (recent || state_first[1:0] != state_second[1:0] || state_first[2] != state_second[2]) return;
     if (!(state_first[1:0] inside {RING_CLOSED, RING_ONE_WAY}) && !state_first[2]) return;
-    if (status[2*primary+:2] != lrs_pkg::PORT_FORWARDING || status[2*secondary()+:2] != lrs_pkg::PORT_BLOCKING)
+    // A secondary whose link is down is Disabled, which blocks as well.
+    if (status[2*primary+:2] != lrs_pkg::PORT_FORWARDING ||
+        !(status[2*secondary()+:2] inside {lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_DISABLED}))
       error($sformatf("manager reads ring status 0x%08h but port status 0x%08h (primary %0d must forward, secondary block)",
                       state_first, status, primary));
   endtask

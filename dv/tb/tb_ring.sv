@@ -286,6 +286,8 @@ module tb_ring;
   endtask
 
   `include "tests_ring.svh"
+  `include "tests_ring_rules.svh"
+  `include "tests_ring_model_cases.svh"
 
   initial begin
     string name;
@@ -295,7 +297,9 @@ module tb_ring;
     build();
     reset_all();
     $display("TEST %s started", name);
-    run_test(name);
+    if (rule_test(name)) run_rule_test(name);
+    else if (model_case_test(name)) run_model_case_test(name);
+    else run_test(name);
     finish_test(name);
   end
 

@@ -1,0 +1,1221 @@
+// Ring engine rules checked at the pins and registers of the four-switch ring
+
+localparam mac_t RuleStranger = 48'h02_00_00_00_01_09;
+
+bit rule_streaming;
+
+// set-up
+
+// Engines on, and the first round back in both directions
+task automatic rule_enable(int interval_us, int threshold, int repeats, int spacing_us,
+                           int window_us);
+  realtime at;
+  enable_ring_engine(interval_us, threshold, repeats, spacing_us, window_us);
+  wait_ring_state(0, CaseClosed, 20_000.0);
+  case_wait_cnt(0, RCNT_TEST_RETURNED, 2, 200.0, "after the enable", at);
+endtask
+
+// 64-byte broadcasts from one station every gap_us while rule_streaming is set
+task automatic rule_stream(int sw, int port, real gap_us);
+  fork
+    while (rule_streaming) begin
+      inject(sw, port, lrs_frame::build(BroadcastMac, station_mac(sw, port), 64));
+      wait_us(gap_us);
+    end
+  join_none
+endtask
+
+// FDB entry of an address: the port it is on, or -1 when it is not found
+task automatic rule_fdb_port(int sw, mac_t mac, output int port);
+  logic [31:0] result, entry;
+  env[sw].fdb_command(lrs_pkg::FDB_CMD_READ, mac, 0, 0, result, entry);
+  port = (result[1:0] == 2'(lrs_pkg::FDB_RES_OK)) ? int'(entry[2:0]) : -1;
+endtask
+
+task automatic rule_expect_fdb(int sw, mac_t mac, int expected, string when);
+  int port;
+  rule_fdb_port(sw, mac, port);
+  if (port != expected)
+    tb_error($sformatf("S%0d holds %012h on port %0d %s, expected %0d (-1 is not found)", sw, mac,
+                       port, when, expected));
+endtask
+
+task automatic rule_expect_irq(int sw, int cause, bit expected, string when);
+  logic [7:0] causes;
+  case_irq(sw, causes);
+  if (causes[cause] !== expected)
+    tb_error($sformatf("S%0d interrupt cause %0d is %0b %s, expected %0b (RegIrqStatus 0x%02h)",
+                       sw, cause, causes[cause], when, expected, causes));
+endtask
+
+// frame logs
+
+// SFD of a frame at the far switch, as the ring checks take it
+function automatic realtime rule_arrival(int sw, int port, realtime sfd);
+  int k = (port == 1) ? sw : (sw + NumSwitches - 1) % NumSwitches;
+  return sfd + cable[k].delay + 33.0 * 20.0;
+endfunction
+
+function automatic bit rule_known_origin(mac_t origin);
+  for (int s = 0; s < NumSwitches; s++) if (origin == switch_mac(s)) return 1;
+  return 0;
+endfunction
+
+// Ring-control frames of one kind from an origin sent on a port since a time, in order
+function automatic void rule_frames(int sw, int port, int kind, mac_t origin, realtime since,
+                                    realtime ended_by, ref case_sent found[$]);
+  found.delete();
+  foreach (case_log[sw][port].frames[i]) begin
+    case_sent entry = case_log[sw][port].frames[i];
+    if (entry.ring && entry.good && entry.kind == kind && entry.origin == origin &&
+        entry.at >= since && entry.at < ended_by)
+      found.push_back(entry);
+  end
+endfunction
+
+function automatic bit rule_same_bytes(case_sent first, case_sent second, int count);
+  if (first.data.size() < count || second.data.size() < count) return 0;
+  for (int b = 0; b < count; b++) if (first.data[b] != second.data[b]) return 0;
+  return 1;
+endfunction
+
+// Every ring-control frame of the switches follows the layout: 60 bytes, zero outside the fields,
+// a timestamp in test frames only, the change sequence again in bytes 18 and 19 of a topology
+// change that is not a release, and no port byte but in reports.
+function automatic int rule_check_layout(realtime since);
+  int checked = 0;
+  for (int s = 0; s < NumSwitches; s++)
+    for (int p = 0; p < 2; p++)
+      foreach (case_log[s][p].frames[i]) begin
+        case_sent entry = case_log[s][p].frames[i];
+        string where;
+        if (!entry.ring || !entry.good || entry.at < since || !rule_known_origin(entry.origin))
+          continue;
+        checked++;
+        where = $sformatf("S%0d port %0d type %0d seq %0d at %0.2f us", s, p, entry.kind,
+                          entry.seq, entry.at / 1000.0);
+        if (entry.data.size() != 64) begin
+          tb_error($sformatf("%s: %0d bytes with the FCS, expected 64", where, entry.data.size()));
+          continue;
+        end
+        for (int b = 21; b < 60; b++) begin
+          if (b >= 24 && b < 28 && entry.kind == CaseTest) continue;
+          if (entry.data[b] != 8'h00) begin
+            tb_error($sformatf("%s: byte %0d is 0x%02h, expected zero", where, b, entry.data[b]));
+            break;
+          end
+        end
+        case (entry.kind)
+          CaseTest: begin
+            if ((entry.flags & 8'hF4) != 0 || entry.data[20] != 0)
+              tb_error($sformatf("%s: flags 0x%02h, port byte %0d", where, entry.flags,
+                                 entry.data[20]));
+          end
+          CaseChange: begin
+            if ((entry.flags & 8'hFA) != 0 || entry.data[20] != 0)
+              tb_error($sformatf("%s: flags 0x%02h, port byte %0d", where, entry.flags,
+                                 entry.data[20]));
+            if (!entry.flags[2] && entry.topo != entry.seq)
+              tb_error($sformatf("%s: bytes 18 and 19 hold %0d, expected the change's own sequence",
+                                 where, entry.topo));
+          end
+          CaseDown, CaseUp: begin
+            if (entry.flags != 0 || entry.data[20] > 1)
+              tb_error($sformatf("%s: flags 0x%02h, port byte %0d", where, entry.flags,
+                                 entry.data[20]));
+          end
+          default: tb_error($sformatf("%s: unknown type", where));
+        endcase
+      end
+  return checked;
+endfunction
+
+// A client relays each ring-control frame byte for byte, timestamp included, and the manager
+// relays none. The source of a relayed frame is the last frame with the same first 24 bytes that
+// the neighbour sent towards the relaying switch before it.
+function automatic int rule_check_relays(realtime since);
+  int checked = 0;
+  for (int p = 0; p < 2; p++)
+    foreach (case_log[0][p].frames[i])
+      if (case_log[0][p].frames[i].ring && case_log[0][p].frames[i].at >= since &&
+          case_log[0][p].frames[i].origin != switch_mac(0))
+        tb_error($sformatf("the manager sent a frame of origin %012h on port %0d at %0.2f us",
+                           case_log[0][p].frames[i].origin, p, case_log[0][p].frames[i].at / 1000.0));
+  for (int s = 1; s < NumSwitches; s++)
+    for (int p = 0; p < 2; p++) begin
+      case_port_log upstream = (p == 1) ? case_log[(s + NumSwitches - 1) % NumSwitches][1] :
+                                          case_log[(s + 1) % NumSwitches][0];
+      foreach (case_log[s][p].frames[i]) begin
+        case_sent entry = case_log[s][p].frames[i];
+        case_sent source = null;
+        if (!entry.ring || !entry.good || entry.at < since || entry.origin == switch_mac(s) ||
+            !rule_known_origin(entry.origin))
+          continue;
+        foreach (upstream.frames[j]) begin
+          if (upstream.frames[j].at >= entry.at) break;
+          if (upstream.frames[j].ring && rule_same_bytes(upstream.frames[j], entry, 24))
+            source = upstream.frames[j];
+        end
+        checked++;
+        if (source == null)
+          tb_error($sformatf("S%0d port %0d relayed type %0d seq %0d at %0.2f us, which its neighbour never sent",
+                             s, p, entry.kind, entry.seq, entry.at / 1000.0));
+        else if (!rule_same_bytes(source, entry, 64))
+          tb_error($sformatf("S%0d port %0d relayed type %0d seq %0d at %0.2f us with bytes that differ from the frame it received",
+                             s, p, entry.kind, entry.seq, entry.at / 1000.0));
+      end
+    end
+  return checked;
+endfunction
+
+// Copies of one repeated frame: count and spacing at the pins
+task automatic rule_check_repeats(case_sent copies[$], int count, int spacing_us, string what);
+  if (count >= 0 && copies.size() != count)
+    tb_error($sformatf("%s: %0d copies, expected %0d", what, copies.size(), count));
+  for (int i = 1; i < copies.size(); i++) begin
+    real gap = (copies[i].at - copies[i-1].at) / 1000.0;
+    if (gap < spacing_us - 2.0 || gap > spacing_us + 8.0)
+      tb_error($sformatf("%s: copy %0d left %0.2f us after the one before, expected %0d us", what,
+                         i, gap, spacing_us));
+  end
+endtask
+
+// A received topology change flushes the ring ports of the switch. A client opens the drop window
+// of the other ring port, keeps it open while its relay of the change waits behind a full-size
+// frame, and closes it W us after the relay, and a manager opens none. The change of another
+// station is played into S2's port 0 with P = 1 ms, so no test frame passes S2's port 1 while the
+// window closes. S1 and S3 send 64-byte broadcasts, and each one that S3 sends to S2 is judged by
+// its SFD and end at S2 against the window, with a margin at both edges for the microsecond timer
+// and the MAC's transmit FIFO.
+task automatic test_ring_change_window();
+  localparam int Window = 200;
+  localparam realtime Margin = 8_000.0;
+  localparam realtime FrameTime = 64 * 80.0;
+  lrs_frame spoof;
+  case_sent relays[$], returned[$];
+  realtime started, spoof_end, relay_end, at;
+  int unsigned drops, counts[NumSwitches][NumRingCnt];
+  int dropped, kept, unsure, judged;
+
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  rule_enable(1000, 3, 3, 124, Window);
+  case_watch_start();
+  rule_expect_fdb(0, station_mac(2, 3), 0, "before the change");
+  rule_expect_fdb(1, station_mac(3, 3), 1, "before the change");
+  rule_expect_fdb(2, station_mac(0, 2), 1, "before the change");
+  rule_expect_fdb(3, station_mac(1, 3), 0, "before the change");
+
+  sb.change_begin();
+  started = $realtime;
+  rule_streaming = 1;
+  rule_stream(3, 2, 20.0);
+  rule_stream(1, 2, 20.0);
+  wait_us(20.0);
+
+  // S2's port 1 starts this frame about 125 us later, and the change arrives while it is sent
+  inject(2, 3, lrs_frame::build(BroadcastMac, station_mac(2, 3), 1518));
+  wait_us(160.0);
+  spoof = case_spoof(2, 0, CaseChange, 8'h00, 0, 0, RuleStranger);
+  while (spoof.sfd_time == 0.0 && $realtime < started + 200_000.0) wait_us(1.0);
+  spoof_end = spoof.sfd_time + FrameTime;
+  wait_us(Window + 350.0);
+  rule_streaming = 0;
+  wait_ring_quiet(20_000.0);
+  sb.change_end();
+  if (spoof.sfd_time == 0.0) begin
+    tb_error("the change of another station was never played into S2");
+    return;
+  end
+
+  rule_frames(2, 1, CaseChange, RuleStranger, started, $realtime, relays);
+  if (relays.size() != 1) begin
+    tb_error($sformatf("S2 relayed the change %0d times on port 1, expected once", relays.size()));
+    return;
+  end
+  relay_end = relays[0].at + FrameTime;
+  if (relays[0].at < spoof_end + 30_000.0)
+    tb_error($sformatf("S2 relayed the change %0.2f us after it arrived, so it did not wait behind the full-size frame",
+                       (relays[0].at - spoof_end) / 1000.0));
+  rule_frames(2, 0, CaseChange, RuleStranger, started, $realtime, returned);
+  if (returned.size() != 0) tb_error("S2 sent the change back on the port it came from");
+
+  // S3's frames into S2's port 1 against the window
+  foreach (case_log[3][0].frames[i]) begin
+    case_sent entry = case_log[3][0].frames[i];
+    realtime sfd = rule_arrival(3, 0, entry.at);
+    int seen;
+    if (entry.ring || !entry.good || entry.uid < 0 || entry.at < started) continue;
+    seen = station[2][0].count(32'(entry.uid));
+    if (sfd + FrameTime < spoof_end || sfd > relay_end + Window * 1000.0 + Margin) begin
+      kept++;
+      if (seen != 1)
+        tb_error($sformatf("S2 delivered broadcast %0d %0d times, whose SFD at S2 was %0.2f us after the relay of the change (window %0d us)",
+                           entry.uid, seen, (sfd - relays[0].at) / 1000.0, Window));
+    end else if (sfd + FrameTime > spoof_end + 3_000.0 && sfd < relay_end + Window * 1000.0 - Margin) begin
+      dropped++;
+      if (seen != 0)
+        tb_error($sformatf("S2 delivered broadcast %0d, whose SFD at S2 was %0.2f us after the relay of the change, inside the window of %0d us",
+                           entry.uid, (sfd - relays[0].at) / 1000.0, Window));
+    end else unsure++;
+    judged += seen == 0;
+  end
+  case_get_cnt(2, RCNT_WINDOW_DROP, drops);
+  if (drops != judged)
+    tb_error($sformatf("S2 counts %0d window drops, and %0d of S3's broadcasts did not reach it",
+                       drops, judged));
+  if (dropped < 5 || kept < 5)
+    tb_error($sformatf("only %0d of S3's broadcasts fell inside the window and %0d outside", dropped,
+                       kept));
+  $display("ring_change_window: the relay waited %0.2f us, S2 dropped %0d of S3's broadcasts, %0d inside the window, %0d outside, %0d at its edges",
+           (relays[0].at - spoof_end) / 1000.0, drops, dropped, kept, unsure);
+
+  // S1's frames into S2's port 0, and S3's frames into S0's port 0, pass
+  foreach (case_log[1][1].frames[i]) begin
+    case_sent entry = case_log[1][1].frames[i];
+    if (entry.ring || !entry.good || entry.uid < 0 || entry.at < started) continue;
+    if (station[2][0].count(32'(entry.uid)) != 1)
+      tb_error($sformatf("S2 delivered broadcast %0d from its port 0 %0d times", entry.uid,
+                         station[2][0].count(32'(entry.uid))));
+  end
+  foreach (case_log[3][1].frames[i]) begin
+    case_sent entry = case_log[3][1].frames[i];
+    if (entry.ring || !entry.good || entry.uid < 0 || entry.at < started) continue;
+    if (station[0][0].count(32'(entry.uid)) != 1)
+      tb_error($sformatf("S0 delivered broadcast %0d, sent by S3 %0.2f us after the change reached S3, %0d times",
+                         entry.uid, (entry.at - relay_end) / 1000.0,
+                         station[0][0].count(32'(entry.uid))));
+  end
+
+  for (int s = 0; s < NumSwitches; s++) case_counts(s, counts[s]);
+  for (int s = 0; s < NumSwitches; s++) begin
+    if (counts[s][RCNT_TOPO_RECEIVED] != (s == 1 ? 0 : 1))
+      tb_error($sformatf("S%0d counts %0d topology changes received, expected %0d", s,
+                         counts[s][RCNT_TOPO_RECEIVED], s == 1 ? 0 : 1));
+    if (counts[s][RCNT_TOPO_SENT] != 0 || counts[s][RCNT_OPENED] != 0)
+      tb_error($sformatf("S%0d counts %0d changes sent and %0d openings after the change of another station",
+                         s, counts[s][RCNT_TOPO_SENT], counts[s][RCNT_OPENED]));
+    if (s != 2 && counts[s][RCNT_WINDOW_DROP] != 0)
+      tb_error($sformatf("S%0d counts %0d window drops, expected none", s,
+                         counts[s][RCNT_WINDOW_DROP]));
+  end
+
+  // the flush: S1 never got the change
+  rule_expect_fdb(0, station_mac(2, 3), -1, "after the change");
+  rule_expect_fdb(1, station_mac(3, 3), 1, "with no change received");
+  rule_expect_fdb(2, station_mac(0, 2), -1, "after the change");
+  rule_expect_fdb(3, station_mac(1, 3), -1, "after the change");
+  case_expect_status(0, 8'h01, 8'h3F, "after the change of another station");
+  for (int s = 1; s < NumSwitches; s++)
+    case_expect_status(s, 8'h01, 8'h3F, "after the change of another station");
+  $display("ring_change_window: %0d ring-control frames laid out, %0d relays compared",
+           rule_check_layout(0.0), rule_check_relays(0.0));
+
+  rule_end_probes();
+endtask
+
+// Cable 1 fails with R = 4 and S = 131 us. Every opening change and test frame is spoiled on its
+// way into S1, so S1's link-down reports go out R times every S, while S2's stop after the first,
+// because the opening change reaches it. The opening and the closing change go out on both
+// manager ports, and the link-up reports of the returning ports on both ring ports of their
+// switch. The reports carry the sequences seen at the failure or noted at the return.
+task automatic test_ring_report_repeats();
+  localparam int Repeats = 4;
+  localparam int Spacing = 131;
+  case_sent round;
+  case_sent found[$], other[$];
+  realtime cut_at, open_at, repair_at, closed_at, at;
+  int test_seq[NumSwitches], topo_seq[NumSwitches];
+  int unsigned counts[NumRingCnt];
+  logic [31:0] status;
+
+  rule_enable(100, 3, Repeats, Spacing, 16);
+  wait_us(200.0);
+  for (int s = 0; s < NumSwitches; s++) begin
+    case_clear_cnt(s);
+    case_irq_clear(s);
+  end
+  case_watch_start();
+
+  // mid-round, when both test frames have passed every client
+  case_next_round(1, round);
+  case_wait_until(round.at + 40_000.0);
+  for (int s = 0; s < 3; s++) ring_seq(s, test_seq[s], topo_seq[s]);
+  sb.change_begin();
+  cut_at = $realtime;
+  repair_at = cut_at + 1000.0 * (Repeats * Spacing + 80);
+  case_spoil(1, 0, CaseTest, 0, 0, repair_at + 2_000.0);
+  case_spoil(1, 0, CaseChange, 8'h01, 8'h01, repair_at + 2_000.0);
+  cut_ring_cable(1, 0.0);
+  case_wait_state(0, CaseOpen, 100.0, "after cable 1 failed", open_at);
+  rule_expect_irq(0, IrqRingState, 1, "after the opening");
+  case_irq_clear(0);
+  case_wait_until(repair_at);
+  rule_expect_irq(1, IrqRingState, 0, "with nothing held or released");
+  rule_expect_irq(2, IrqRingState, 0, "after the opening change, with nothing held or released");
+
+  // link-down reports
+  rule_frames(1, 0, CaseDown, switch_mac(1), cut_at, repair_at, found);
+  rule_check_repeats(found, Repeats, Spacing, "S1's link-down reports");
+  foreach (found[i])
+    if (found[i].seq != test_seq[1] || found[i].topo != topo_seq[1] || found[i].data[20] != 1)
+      tb_error($sformatf("S1's link-down report %0d: sequences %0d and %0d, port %0d, expected %0d, %0d and port 1",
+                         i, found[i].seq, found[i].topo, found[i].data[20], test_seq[1],
+                         topo_seq[1]));
+  case_cnt_is(1, RCNT_DOWN_SENT, Repeats, "after its reports");
+  rule_frames(2, 1, CaseDown, switch_mac(2), cut_at, repair_at, found);
+  rule_check_repeats(found, 1, Spacing, "S2's link-down reports, stopped by the opening change");
+  foreach (found[i])
+    if (found[i].seq != test_seq[2] || found[i].topo != topo_seq[2] || found[i].data[20] != 0)
+      tb_error($sformatf("S2's link-down report: sequences %0d and %0d, port %0d, expected %0d, %0d and port 0",
+                         found[i].seq, found[i].topo, found[i].data[20], test_seq[2], topo_seq[2]));
+  case_cnt_is(2, RCNT_DOWN_SENT, 1, "after the opening change reached it");
+  case_cnt_is(0, RCNT_DOWN_RECEIVED, Repeats + 1, "after the reports");
+  case_cnt_is(0, RCNT_STALE_REPORT, 0, "after the reports");
+  case_cnt_is(0, RCNT_OPENED, 1, "after the reports");
+
+  // the opening change, once per copy in the counter, on both manager ports
+  for (int p = 0; p < 2; p++) begin
+    rule_frames(0, p, CaseChange, switch_mac(0), cut_at, repair_at, found);
+    rule_check_repeats(found, Repeats, Spacing, $sformatf("S0's opening change on port %0d", p));
+    foreach (found[i])
+      if (found[i].flags != 8'h01 || found[i].seq != ((topo_seq[0] + 1) & 16'hFFFF))
+        tb_error($sformatf("S0's opening change %0d on port %0d: flags 0x%02h sequence %0d, expected 0x01 and %0d",
+                           i, p, found[i].flags, found[i].seq, topo_seq[0] + 1));
+  end
+  case_cnt_is(0, RCNT_TOPO_SENT, Repeats, "after the opening");
+  rule_frames(0, 0, CaseTest, switch_mac(0), open_at + 2_000.0, repair_at, found);
+  if (found.size() < 3) tb_error($sformatf("S0 sent %0d rounds while open", found.size()));
+  foreach (found[i])
+    if (!found[i].flags[0] || found[i].topo != ((topo_seq[0] + 1) & 16'hFFFF))
+      tb_error($sformatf("test frame %0d of the open ring: flags 0x%02h, change sequence %0d, expected bit 0 and %0d",
+                         found[i].seq, found[i].flags, found[i].topo, topo_seq[0] + 1));
+
+  // the repair: both returning ports are held and report on both ring ports
+  restore_ring_cable(1);
+  wait_us(20.0);
+  case_expect_status(1, 8'h20, 8'h30, "just after the repair");
+  case_expect_status(2, 8'h10, 8'h30, "just after the repair");
+  rule_expect_irq(1, IrqRingState, 1, "after holding its port");
+  case_wait_state(0, CaseClosed, 600.0, "after the repair", closed_at);
+  rule_expect_irq(0, IrqRingState, 1, "after the closing");
+  for (int c = 1; c < 3; c++) begin
+    realtime limit = $realtime + 200_000.0;
+    do begin
+      case_status(c, status);
+      if (status[5:4] == 0) break;
+      wait_us(2.0);
+    end while ($realtime < limit);
+    if (status[5:4] != 0) tb_error($sformatf("S%0d still holds a port after the closing", c));
+  end
+  case_settle(1_500.0, "after the closing");
+  sb.change_end();
+
+  for (int c = 1; c < 3; c++) begin
+    int unsigned sent;
+    rule_frames(c, 0, CaseUp, switch_mac(c), repair_at, $realtime, found);
+    rule_frames(c, 1, CaseUp, switch_mac(c), repair_at, $realtime, other);
+    case_get_cnt(c, RCNT_UP_SENT, sent);
+    if (found.size() == 0 || found.size() != other.size() || sent != found.size())
+      tb_error($sformatf("S%0d sent %0d link-up reports on port 0 and %0d on port 1, and counts %0d",
+                         c, found.size(), other.size(), sent));
+    rule_check_repeats(found, -1, Spacing, $sformatf("S%0d's link-up reports", c));
+    foreach (found[i])
+      if (found[i].data[20] != (c == 1 ? 1 : 0) ||
+          (c == 1 && (found[i].seq != test_seq[1] || found[i].topo != topo_seq[1])) ||
+          (c == 2 && found[i].topo != ((topo_seq[0] + 1) & 16'hFFFF)))
+        tb_error($sformatf("S%0d's link-up report %0d: sequences %0d and %0d, port %0d", c, i,
+                           found[i].seq, found[i].topo, found[i].data[20]));
+  end
+
+  // the closing change, marked closed with the next sequence, once per copy in the counter
+  rule_frames(0, 0, CaseChange, switch_mac(0), repair_at, $realtime, found);
+  rule_frames(0, 1, CaseChange, switch_mac(0), repair_at, $realtime, other);
+  if (found.size() == 0 || found.size() != other.size()) begin
+    tb_error($sformatf("S0 sent %0d changes on port 0 and %0d on port 1 after the repair",
+                       found.size(), other.size()));
+  end else begin
+    case_sent copies[$];
+    if (found[0].flags != 8'h00 || found[0].seq != ((topo_seq[0] + 2) & 16'hFFFF))
+      tb_error($sformatf("S0's closing change: flags 0x%02h sequence %0d, expected 0x00 and %0d",
+                         found[0].flags, found[0].seq, topo_seq[0] + 2));
+    foreach (found[i]) if (found[i].seq == found[0].seq) copies.push_back(found[i]);
+    rule_check_repeats(copies, -1, Spacing, "S0's closing change");
+    if (copies.size() != Repeats && copies.size() == found.size())
+      tb_error($sformatf("S0 sent its closing change %0d times, expected %0d", copies.size(),
+                         Repeats));
+  end
+  case_counts(0, counts);
+  if (counts[RCNT_TOPO_SENT] != Repeats + found.size() || counts[RCNT_CLOSED] != 1)
+    tb_error($sformatf("S0 counts %0d changes sent and %0d closings, %0d copies left each port",
+                       counts[RCNT_TOPO_SENT], counts[RCNT_CLOSED], Repeats + found.size()));
+  rule_frames(0, 0, CaseTest, switch_mac(0), closed_at + 5_000.0, $realtime, found);
+  foreach (found[i])
+    if (found[i].flags[0])
+      tb_error($sformatf("test frame %0d of the closed ring has flags 0x%02h", found[i].seq,
+                         found[i].flags));
+
+  $display("ring_report_repeats: %0d ring-control frames laid out, %0d relays compared",
+           rule_check_layout(0.0), rule_check_relays(0.0));
+  case_check_spoiled(1, 0, case_spoiled[1][0]);
+  case_expect_status(0, 8'h01, 8'h3F, "at the end");
+  rule_end_probes();
+endtask
+
+// Rounds start while cable 2 carries nothing and its links stay up, with P = 50 us and N = 2.
+// The miss counts stop at 15. The test-loss cause is set once when a count reaches N, not again
+// while the counts stay at N or more, and again after a return has cleared them.
+task automatic test_ring_miss_saturate();
+  case_sent round;
+  realtime cut_at, full_at, at;
+  logic [31:0] miss, previous;
+  int unsigned returned_before, returned;
+
+  rule_enable(50, 2, 1, 124, 16);
+  wait_us(150.0);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  case_irq_clear(0);
+
+  sb.change_begin();
+  case_next_round(0, round);
+  case_wait_until(round.at + 20_000.0);
+  cut_at = $realtime;
+  case_cut(2, -1.0, -1.0);
+  case_wait_state(0, CaseOpen, 400.0, "with cable 2 carrying nothing", at);
+  rule_expect_irq(0, IrqTestLoss, 1, "at the opening");
+  rule_expect_irq(0, IrqRingState, 1, "at the opening");
+  case_irq_clear(0);
+  case_get_cnt(0, RCNT_TEST_RETURNED, returned_before);
+
+  // every count climbs to 15 and stays there
+  previous = 0;
+  full_at = -1.0;
+  while ($realtime < cut_at + 1_500_000.0) begin
+    case_read(0, RegRingMiss, miss);
+    for (int f = 0; f < 3; f++)
+      if (miss[4*f+:4] < previous[4*f+:4])
+        tb_error($sformatf("S0 miss count %0d fell from %0d to %0d with every frame lost", f,
+                           previous[4*f+:4], miss[4*f+:4]));
+    previous = miss;
+    if (miss[11:0] == 12'hFFF) begin
+      full_at = $realtime;
+      break;
+    end
+    wait_us(10.0);
+  end
+  if (full_at < 0.0) tb_error($sformatf("S0 miss counts 0x%03h after 1.5 ms of lost rounds", miss[11:0]));
+  wait_us(150.0);
+  case_read(0, RegRingMiss, miss);
+  if (miss[11:0] != 12'hFFF)
+    tb_error($sformatf("S0 miss counts 0x%03h three rounds after they reached 15", miss[11:0]));
+  case_get_cnt(0, RCNT_TEST_RETURNED, returned);
+  if (returned != returned_before) tb_error("a test frame returned over the broken cable");
+  rule_expect_irq(0, IrqTestLoss, 0, "while the counts stay at N or more");
+  rule_expect_irq(0, IrqRingState, 0, "while the ring stays open");
+  case_cnt_is(0, RCNT_OPENED, 1, "with the counts at 15");
+
+  // a return clears the counts and re-arms the cause
+  restore_ring_cable(2);
+  case_wait_state(0, CaseClosed, 300.0, "after cable 2 carried frames again", at);
+  case_read(0, RegRingMiss, miss);
+  if (miss[11:0] != 0) tb_error($sformatf("S0 miss counts 0x%03h after the ring closed", miss[11:0]));
+  rule_expect_irq(0, IrqTestLoss, 0, "after the closing");
+  rule_expect_irq(0, IrqRingState, 1, "after the closing");
+  case_irq_clear(0);
+  wait_us(150.0);
+
+  case_next_round(0, round);
+  case_wait_until(round.at + 20_000.0);
+  case_cut(2, -1.0, -1.0);
+  case_wait_state(0, CaseOpen, 400.0, "after cable 2 failed again", at);
+  rule_expect_irq(0, IrqTestLoss, 1, "at the second opening");
+  restore_ring_cable(2);
+  case_wait_state(0, CaseClosed, 300.0, "after the second repair", at);
+  wait_us(100.0);
+  sb.change_end();
+  case_cnt_is(0, RCNT_OPENED, 2, "at the end");
+  case_cnt_is(0, RCNT_CLOSED, 2, "at the end");
+  case_expect_status(0, 8'h01, 8'h3F, "at the end");
+  rule_end_probes();
+endtask
+
+// The manager is disabled for 600 us and enabled again while the clients hold a newer change
+// sequence, taken from an opening change of another station. Its first test frames carry the
+// restart flag, the clients take its sequences without changing their open state, and a later
+// cut and repair releases the held ports with the restarted sequences.
+task automatic test_ring_restart();
+  case_sent first, second;
+  realtime enabled_at, at;
+  int test_seq, topo_seq, manager_test, manager_topo;
+  logic [31:0] last, min, max, status;
+
+  rule_enable(100, 3, 3, 124, 16);
+  case_watch_start();
+
+  sb.change_begin();
+  void'(case_spoof(1, 0, CaseChange, 8'h01, 16'h0100, 16'h0100, RuleStranger));
+  wait_us(150.0);
+  for (int s = 1; s < NumSwitches; s++) begin
+    ring_seq(s, test_seq, topo_seq);
+    if (topo_seq != 16'h0100)
+      tb_error($sformatf("S%0d change sequence %0d after a change of 256", s, topo_seq));
+    case_expect_state(s, CaseOpen, "after an opening change of another station");
+  end
+
+  // restart
+  env[0].write(RegRingCtrl, 32'h0);
+  wait_us(600.0);
+  env[0].write(RegRingCtrl, 32'h1);
+  enabled_at = $realtime;
+  for (int d = 0; d < 2; d++) begin
+    ring_rtt(0, d, last, min, max);
+    if (last != 0 || min != 32'hFFFF_FFFF || max != 0)
+      tb_error($sformatf("S0 round trip of direction %0d reads %0d, %0d and %0d at the enable",
+                         d, last, min, max));
+  end
+  case_read(0, RegRingMiss, status);
+  if (status[11:0] != 0) tb_error($sformatf("S0 miss counts 0x%03h at the enable", status[11:0]));
+  case_next_round(0, first);
+  if (first == null || first.at < enabled_at || first.seq != 1 || first.flags != 8'h08 ||
+      first.topo != 0)
+    tb_error("the first test frame after the enable is not round 1 with the restart flag and change 0");
+  wait_us(40.0);
+  for (int s = 1; s < NumSwitches; s++) begin
+    ring_seq(s, test_seq, topo_seq);
+    if (test_seq != 1 || topo_seq != 0)
+      tb_error($sformatf("S%0d sequences %0d and %0d after the restarted round 1, expected 1 and 0",
+                         s, test_seq, topo_seq));
+    case_expect_state(s, CaseOpen, "after taking the restarted sequences");
+  end
+  case_next_round(0, second);
+  if (second == null || second.seq != 2 || second.flags != 8'h00)
+    tb_error("round 2, after round 1 returned in both directions, still carries the restart flag");
+  wait_us(50.0);
+  sb.change_end();
+
+  // a cut and a repair with the restarted sequences
+  sb.change_begin();
+  cut_ring_cable(1, 0.0);
+  case_wait_state(0, CaseOpen, 100.0, "after cable 1 failed", at);
+  wait_us(300.0);
+  for (int s = 1; s < NumSwitches; s++) case_expect_state(s, CaseOpen, "after the opening");
+  restore_ring_cable(1);
+  case_wait_state(0, CaseClosed, 600.0, "after the repair", at);
+  for (int c = 1; c < 3; c++) begin
+    realtime limit = $realtime + 200_000.0;
+    do begin
+      case_status(c, status);
+      if (status[5:4] == 0) break;
+      wait_us(2.0);
+    end while ($realtime < limit);
+    if (status[5:4] != 0)
+      tb_error($sformatf("S%0d still holds a port after the restarted manager closed the ring", c));
+  end
+  wait_us(400.0);
+  sb.change_end();
+  ring_seq(0, manager_test, manager_topo);
+  for (int s = 1; s < NumSwitches; s++) begin
+    ring_seq(s, test_seq, topo_seq);
+    if (topo_seq != manager_topo)
+      tb_error($sformatf("S%0d change sequence %0d, the manager's is %0d", s, topo_seq,
+                         manager_topo));
+    case_expect_status(s, 8'h01, 8'h3F, "at the end");
+  end
+  case_expect_status(0, 8'h01, 8'h3F, "at the end");
+  $display("ring_restart: %0d ring-control frames laid out, %0d relays compared",
+           rule_check_layout(enabled_at), rule_check_relays(enabled_at));
+  rule_end_probes();
+endtask
+
+// S1's engine is disabled while the others run: it relays the rounds, sends nothing of its own
+// and reads 0. Its engine is then enabled while a full-size broadcast from S2 is arriving on its
+// port 1. The enable blocks ports 0 and 1 for one cycle, so S1 drops the broadcast as blocked.
+task automatic test_ring_enable_block();
+  lrs_frame big;
+  lrs_rmii_phy target = phy[1][1];
+  realtime limit, enabled_at, arriving_at;
+  int unsigned returned_before, returned, lost, blocked;
+  logic [31:0] status;
+
+  rule_enable(100, 3, 3, 124, 16);
+  env[1].write(RegRingCtrl, 32'h0);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  env[1].write(lrs_model_pkg::port_cnt_addr(1, PortCntBlocked), 0);
+  case_watch_start();
+  case_get_cnt(0, RCNT_TEST_RETURNED, returned_before);
+  wait_us(300.0);
+
+  // disabled: relays, sends nothing, reads 0
+  case_get_cnt(0, RCNT_TEST_RETURNED, returned);
+  case_get_cnt(0, RCNT_TEST_LOST, lost);
+  if (returned < returned_before + 4 || lost != 0)
+    tb_error($sformatf("S0 counted %0d returns and %0d losses in 300 us with S1's engine disabled",
+                       returned - returned_before, lost));
+  case_status(1, status);
+  if (status != 0) tb_error($sformatf("S1 RegRingStatus 0x%08h with its engine disabled", status));
+  for (int p = 0; p < 2; p++)
+    if (case_count(1, p, CaseTest, 1) + case_count(1, p, CaseChange, 1) +
+        case_count(1, p, CaseDown, 1) + case_count(1, p, CaseUp, 1) != 0)
+      tb_error($sformatf("S1 sent a ring-control frame of its own on port %0d with its engine disabled", p));
+  case_expect_ports(1, CaseForwarding, CaseForwarding, "with its engine disabled");
+
+  // the enable in the middle of a frame
+  sb.change_begin();
+  big = lrs_frame::build(BroadcastMac, station_mac(2, 2), 1518);
+  inject(2, 2, big);
+  limit = $realtime + 400_000.0;
+  while (!(target.playing && target.current != null && target.current.feed != null &&
+           target.current.feed.data.size() > 200) && $realtime < limit)
+    wait_us(1.0);
+  if ($realtime >= limit) begin
+    tb_error("the full-size broadcast never reached S1's port 1");
+    return;
+  end
+  arriving_at = target.current.sfd_time;
+  wait_us(30.0);
+  env[1].write(RegRingCtrl, 32'h1);
+  enabled_at = $realtime;
+
+  // the far copies cross three more hops and may be cut by an urgent test frame on the way
+  wait_us(550.0);
+  sb.change_end();
+  if (station[1][0].count(big.uid) + station[1][1].count(big.uid) + cpu[1].count(big.uid) != 0)
+    tb_error($sformatf("S1 delivered the broadcast that was arriving when its engine was enabled (%0d, %0d, %0d)",
+                       station[1][0].count(big.uid), station[1][1].count(big.uid),
+                       cpu[1].count(big.uid)));
+  case_port_cnt(1, 1, PortCntBlocked, blocked);
+  if (blocked != 1)
+    tb_error($sformatf("S1 port 1 counted %0d blocked frames, expected the one arriving at the enable",
+                       blocked));
+  if (station[0][0].count(big.uid) != 1 || station[3][1].count(big.uid) != 1)
+    tb_error("the broadcast did not reach S3 and S0 the other way");
+  case_expect_status(1, 8'h01, 8'h3F, "after the enable");
+  case_expect_ports(1, CaseForwarding, CaseForwarding, "after the enable");
+  case_cnt_is(0, RCNT_OPENED, 0, "at the end");
+  $display("ring_enable_block: S1 enabled %0.2f us into the broadcast's arrival",
+           (enabled_at - arriving_at) / 1000.0);
+  rule_end_probes();
+endtask
+
+// One-way loss on direction 1, then the manager's secondary link goes down while S1's end of
+// cable 0 stays up. That is one end only, so the manager neither opens nor flushes. S1's end
+// going down is the second end, which opens and flushes. The secondary then returns on the open
+// ring and stays Blocking, marked returned, until the ring closes.
+task automatic test_ring_one_way_own_port();
+  case_sent round;
+  case_sent found[$];
+  realtime stop_at, down_at, at;
+  logic [31:0] status;
+
+  rule_enable(100, 3, 3, 124, 16);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  case_watch_start();
+  stop_at = $realtime + 1_100_000.0;
+  case_spoil(2, 0, CaseTest, 0, 0, stop_at);
+  case_wait_state(0, CaseOneWay, 700.0, "with direction 1 spoiled", at);
+  rule_expect_fdb(0, station_mac(2, 3), 0, "in one-way loss");
+
+  // The manager's own port is one end. The register poller takes a Disabled secondary in
+  // one-way loss for a fault, so it pauses until the ring has opened.
+  sb.change_begin();
+  case_next_round(0, round);
+  watch.polling = 0;
+  case_wait_until(round.at + 20_000.0);
+  down_at = $realtime;
+  case_cut(0, 0.0, -1.0);
+  wait_us(40.0);
+  case_expect_state(0, CaseOneWay, "with its secondary down");
+  rule_expect_fdb(0, station_mac(2, 3), 0, "after its secondary went down in one-way loss");
+  rule_frames(0, 0, CaseChange, switch_mac(0), down_at, $realtime, found);
+  if (found.size() != 0) tb_error("S0 sent a topology change when one end went down in one-way loss");
+  case_cnt_is(0, RCNT_OPENED, 0, "with one end down");
+
+  // S1's end is the second
+  phy[1][0].set_link(0);
+  watch.link_event(1, 0);
+  case_wait_state(0, CaseOpen, 40.0, "once S1's end of cable 0 went down too", at);
+  wait_us(5.0);
+  rule_expect_fdb(0, station_mac(2, 3), -1, "after the opening");
+  case_cnt_is(0, RCNT_OPENED, 1, "after the second end");
+  wait_us(30.0);
+  fork watch.run_poller(); join_none
+  case_wait_until(stop_at);
+  wait_us(200.0);
+
+  // the returning secondary
+  restore_ring_cable(0);
+  wait_us(5.0);
+  case_status(0, status);
+  if (status[1:0] == 2'(CaseOpen)) begin
+    case_expect_status(0, 8'h22, 8'h3F, "with its secondary back on the open ring");
+    case_expect_ports(0, CaseForwarding, CaseBlocking, "with its secondary back on the open ring");
+  end else begin
+    tb_error($sformatf("S0 RegRingStatus 0x%02h 5 us after its secondary came back", status[7:0]));
+  end
+  case_wait_state(0, CaseClosed, 600.0, "after the repair", at);
+  wait_us(400.0);
+  sb.change_end();
+  case_check_spoiled(2, 0, case_spoiled[2][0]);
+  case_expect_status(0, 8'h01, 8'h3F, "at the end");
+  case_cnt_is(0, RCNT_CLOSED, 1, "at the end");
+  $display("ring_one_way_own_port: %0d ring-control frames laid out, %0d relays compared",
+           rule_check_layout(0.0), rule_check_relays(0.0));
+  rule_end_probes();
+endtask
+
+// Raises the links of cables together, then carries frames a little later, as
+// restore_ring_cable does for one cable
+task automatic rule_restore_cables(int first, int second);
+  int cables[2] = '{first, second};
+  foreach (cables[i]) begin
+    cable[cables[i]].side[0].set_link(1);
+    cable[cables[i]].side[1].set_link(1);
+  end
+  #(100.0);
+  foreach (cables[i]) begin
+    cable[cables[i]].broken[0] = 0;
+    cable[cables[i]].broken[1] = 0;
+    watch.link_event(cables[i], 1);
+    watch.link_event((cables[i] + 1) % NumSwitches, 0);
+  end
+endtask
+
+// Both of the manager's ring ports go down and come back, first in one cycle, then the primary
+// 10 us ahead of the secondary. Either way the secondary comes up Blocking and the primary
+// forwards as soon as the secondary is up, and only the secondary shows as returned.
+task automatic test_ring_both_return();
+  realtime at;
+
+  rule_enable(100, 3, 3, 124, 16);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  case_watch_start();
+
+  // together
+  sb.change_begin();
+  cut_ring_cable(0, 0.0);
+  cut_ring_cable(3, 0.0);
+  case_wait_state(0, CaseOpen, 50.0, "with both of its cables down", at);
+  wait_us(150.0);
+  rule_restore_cables(0, 3);
+  wait_us(3.0);
+  case_expect_ports(0, CaseForwarding, CaseBlocking, "after both ring ports came back in one cycle");
+  case_expect_status(0, 8'h02, 8'h13, "after both ring ports came back in one cycle");
+  case_wait_state(0, CaseClosed, 600.0, "after both cables were repaired", at);
+  wait_us(250.0);
+  sb.change_end();
+  case_expect_status(0, 8'h01, 8'h3F, "after the first repair");
+
+  // the primary first
+  sb.change_begin();
+  cut_ring_cable(0, 0.0);
+  cut_ring_cable(3, 0.0);
+  case_wait_state(0, CaseOpen, 50.0, "with both of its cables down again", at);
+  wait_us(150.0);
+  restore_ring_cable(3);
+  wait_us(5.0);
+  case_expect_ports(0, CaseBlocking, CaseDisabled, "with only the primary back");
+  case_expect_status(0, 8'h12, 8'h33, "with only the primary back");
+  wait_us(5.0);
+  restore_ring_cable(0);
+  wait_us(3.0);
+  case_expect_ports(0, CaseForwarding, CaseBlocking, "once the secondary came back too");
+  case_expect_status(0, 8'h02, 8'h13, "once the secondary came back too");
+  case_wait_state(0, CaseClosed, 600.0, "after the second repair", at);
+  wait_us(250.0);
+  sb.change_end();
+  case_expect_status(0, 8'h01, 8'h3F, "at the end");
+  case_cnt_is(0, RCNT_OPENED, 2, "at the end");
+  case_cnt_is(0, RCNT_CLOSED, 2, "at the end");
+  rule_end_probes();
+endtask
+
+// S3's frames into S2's port 1 with SFD at S2 between two times: each one delivered, or none
+function automatic int rule_judge_window(realtime from, realtime to, bit dropped, string what);
+  int judged = 0;
+  foreach (case_log[3][0].frames[i]) begin
+    case_sent entry = case_log[3][0].frames[i];
+    realtime sfd = rule_arrival(3, 0, entry.at);
+    int seen;
+    if (entry.ring || !entry.good || entry.uid < 0 || sfd < from || sfd > to) continue;
+    seen = station[2][0].count(32'(entry.uid));
+    judged++;
+    if (seen != (dropped ? 0 : 1))
+      tb_error($sformatf("%s: S2 delivered S3's broadcast %0d with SFD at %0.2f us %0d times, expected %0d",
+                         what, entry.uid, sfd / 1000.0, seen, dropped ? 0 : 1));
+  end
+  if (judged == 0) tb_error($sformatf("%s: no broadcast of S3 fell in the span judged", what));
+  return judged;
+endfunction
+
+// Waits for the next test frame that S2 relays on port 1 and returns its SFD
+task automatic rule_next_relay(output realtime at);
+  int seen = case_count(2, 1, CaseTest, 0);
+  realtime limit = $realtime + 1_000_000.0;
+  while (case_count(2, 1, CaseTest, 0) == seen && $realtime < limit) wait_us(0.5);
+  at = case_last(2, 1, CaseTest, 0).at;
+endtask
+
+// Test frames and topology changes that a port sends hold its drop window open, and reports do
+// not. P = 200 us and W = 100 us. A change of another station played into S2 opens the window
+// of S2's port 1 about 50 us before a test frame passes there, which holds it open 50 us longer.
+// The next test frame passes with the window closed and opens nothing. A second change is
+// followed by a link-up report of another station relayed on the same port 30 us later, which
+// does not hold it. S3 sends 64-byte broadcasts into that port every 8 us throughout.
+task automatic test_ring_window_hold();
+  localparam int Window = 200 / 2;
+  localparam realtime Margin = 8_000.0;
+  localparam realtime FrameTime = 64 * 80.0;
+  realtime passed, started, close, held_close;
+  case_sent relays[$], reports[$], tests[$];
+  int unsigned drops;
+  int missing;
+  lrs_frame spoof;
+
+  rule_enable(200, 3, 3, 124, Window);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  case_watch_start();
+  sb.change_begin();
+  started = $realtime;
+  rule_streaming = 1;
+  rule_stream(3, 2, 8.0);
+
+  // a test frame inside the window
+  rule_next_relay(passed);
+  case_wait_until(passed + 200_000.0 - 57_000.0);
+  spoof = case_spoof(2, 0, CaseChange, 8'h00, 0, 0, RuleStranger);
+  case_wait_until(passed + 600_000.0 - 20_000.0);
+
+  // a report inside the window
+  rule_next_relay(passed);
+  case_wait_until(passed + 10_000.0);
+  void'(case_spoof(2, 0, CaseChange, 8'h00, 0, 0, RuleStranger));
+  wait_us(36.0);
+  void'(case_spoof(2, 0, CaseUp, 8'h00, 301, 0, RuleStranger));
+  wait_us(180.0);
+  rule_streaming = 0;
+  wait_ring_quiet(20_000.0);
+  sb.change_end();
+
+  rule_frames(2, 1, CaseChange, RuleStranger, started, $realtime, relays);
+  rule_frames(2, 1, CaseTest, switch_mac(0), started, $realtime, tests);
+  rule_frames(2, 1, CaseUp, RuleStranger, started, $realtime, reports);
+  if (relays.size() != 2 || reports.size() != 1) begin
+    tb_error($sformatf("S2 relayed %0d changes and %0d reports of another station, expected 2 and 1",
+                       relays.size(), reports.size()));
+    return;
+  end
+
+  // first window: the relay, then a test frame 50 us later
+  close = relays[0].at + FrameTime + Window * 1000.0;
+  held_close = -1.0;
+  foreach (tests[i])
+    if (tests[i].at > relays[0].at && tests[i].at < close - Margin)
+      held_close = tests[i].at + FrameTime + Window * 1000.0;
+  if (held_close < 0.0) begin
+    tb_error("no test frame passed S2's port 1 while its first window was open");
+  end else begin
+    void'(rule_judge_window(relays[0].at + 2 * FrameTime, held_close - Margin, 1,
+                            "window held by a test frame"));
+    void'(rule_judge_window(held_close + Margin, relays[1].at - 2 * Margin, 0,
+                            "after the held window, with a test frame passing"));
+  end
+
+  // second window: the relay, then a report
+  close = relays[1].at + FrameTime + Window * 1000.0;
+  if (reports[0].at < relays[1].at + 20_000.0 || reports[0].at > close - 40_000.0)
+    tb_error($sformatf("the report left S2 %0.2f us after the change, not well inside its window",
+                       (reports[0].at - relays[1].at) / 1000.0));
+  foreach (tests[i])
+    if (tests[i].at > relays[1].at - Margin && tests[i].at < close + Margin)
+      tb_error("a test frame passed S2's port 1 in its second window, so the report was not judged alone");
+  void'(rule_judge_window(relays[1].at + 2 * FrameTime, close - Margin, 1, "window after a change"));
+  void'(rule_judge_window(close + Margin, reports[0].at + FrameTime + Window * 1000.0 - Margin, 0,
+                          "after the window, which a report must not hold"));
+
+  // S2 counts every broadcast of S3 that it did not deliver
+  foreach (case_log[3][0].frames[i]) begin
+    case_sent entry = case_log[3][0].frames[i];
+    if (!entry.ring && entry.good && entry.uid >= 0 && entry.at >= started &&
+        station[2][0].count(32'(entry.uid)) == 0)
+      missing++;
+  end
+  case_get_cnt(2, RCNT_WINDOW_DROP, drops);
+  if (drops != missing)
+    tb_error($sformatf("S2 counts %0d window drops, and %0d of S3's broadcasts did not reach it",
+                       drops, missing));
+  $display("ring_window_hold: S2 dropped %0d broadcasts in two windows", drops);
+  case_settle(1_000.0, "after the second window");
+  rule_end_probes();
+endtask
+
+// Cable 1 fails and every opening change is spoiled on its way into S1, but test frames are not.
+// The first test frame after the opening carries the new change sequence and acts at S1 as the
+// opening change: it flushes, shows the ring open and stops S1's link-down reports after the
+// first copy, and it is not counted as a received topology change.
+task automatic test_ring_test_stops_reports();
+  case_sent round;
+  case_sent found[$];
+  realtime cut_at, at;
+  logic [31:0] status;
+
+  rule_enable(100, 3, 3, 131, 16);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  case_watch_start();
+  rule_expect_fdb(1, station_mac(0, 2), 1, "before the cut");
+
+  case_next_round(1, round);
+  case_wait_until(round.at + 40_000.0);
+  sb.change_begin();
+  cut_at = $realtime;
+  case_spoil(1, 0, CaseChange, 8'h01, 8'h01, cut_at + 600_000.0);
+  cut_ring_cable(1, 0.0);
+  case_wait_state(0, CaseOpen, 100.0, "after cable 1 failed", at);
+  case_wait_until(cut_at + 500_000.0);
+
+  rule_frames(1, 0, CaseDown, switch_mac(1), cut_at, $realtime, found);
+  if (found.size() != 1)
+    tb_error($sformatf("S1 sent %0d link-down reports, expected 1 before the first test frame of the open ring",
+                       found.size()));
+  case_cnt_is(1, RCNT_DOWN_SENT, 1, "with the opening changes spoiled");
+  case_cnt_is(1, RCNT_TOPO_RECEIVED, 0, "with the opening changes spoiled");
+  if (case_spoiled[1][0] != 3)
+    tb_error($sformatf("%0d opening changes were spoiled on the way into S1, expected 3",
+                       case_spoiled[1][0]));
+  case_status(1, status);
+  if (status[1:0] != 2'(CaseOpen))
+    tb_error($sformatf("S1 RegRingStatus 0x%02h after a test frame carried the opening", status[7:0]));
+  rule_expect_fdb(1, station_mac(0, 2), -1, "after a test frame carried the opening");
+
+  restore_ring_cable(1);
+  case_wait_state(0, CaseClosed, 600.0, "after the repair", at);
+  case_settle(1_000.0, "after the repair");
+  sb.change_end();
+  case_check_spoiled(1, 0, case_spoiled[1][0]);
+  case_expect_status(1, 8'h01, 8'h3F, "at the end");
+  rule_end_probes();
+endtask
+
+// Disabling a client. The manager is disabled first, so S1 holds its port 1 after a flap and
+// sends link-up reports every S for good. One copy falls due while port 0 sends a full-size
+// frame and a relayed report waits there, so the copy cannot go into that queue, and S1 is
+// disabled then. A copy that the generator has taken is counted and still leaves on both ports,
+// and one that has not is neither sent nor counted, so the copies at the pins must equal the
+// count read just before the disable, and no later copy may follow. After the disable the ports
+// follow RegPortState, the status registers read 0 and RegRingCnt keeps its counts. S1 is then
+// enabled again with W = 300 us, a change opens the window of its port 1, and a disable 40 us
+// later closes it at once.
+task automatic test_ring_disable_pending();
+  localparam int Spacing = 124;
+  localparam int Window = 300;
+  lrs_frame big;
+  case_sent found[$], big_sent, stranger_sent;
+  realtime copy_at, due_at, disabled_at, opened_at, at;
+  int unsigned sent_before, sent_after, drops;
+  logic [31:0] value, last, min, max;
+
+  rule_enable(100, 3, 3, Spacing, 16);
+  wait_us(100.0);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  env[0].write(RegRingCtrl, 32'h0);
+  sb.change_begin();
+  cut_ring_cable(1, 0.0);
+  wait_us(20.0);
+  restore_ring_cable(1);
+  wait_us(450.0);
+  case_expect_status(1, 8'h21, 8'h33, "holding port 1 with no manager running");
+
+  // the copy that waits
+  rule_frames(1, 0, CaseUp, switch_mac(1), 0.0, $realtime, found);
+  if (found.size() < 3) begin
+    tb_error($sformatf("S1 sent %0d link-up reports in 450 us while holding its port", found.size()));
+    return;
+  end
+  copy_at = found[found.size() - 1].at;
+  due_at = copy_at + 2.0 * Spacing * 1000.0;
+  big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1518);
+  case_wait_until(copy_at + 65_000.0);
+  inject(1, 2, big);
+  case_wait_until(due_at - 48_000.0);
+  void'(case_spoof(1, 1, CaseUp, 8'h00, 401, 0, RuleStranger));
+  case_wait_until(due_at + 20_000.0);
+  case_get_cnt(1, RCNT_UP_SENT, sent_before);
+  env[1].write(RegRingCtrl, 32'h0);
+  disabled_at = $realtime;
+  case_read(1, RegRingStatus, value);
+  if (value != 0) tb_error($sformatf("S1 RegRingStatus 0x%08h after the disable", value));
+  case_read(1, RegRingSeq, value);
+  if (value != 0) tb_error($sformatf("S1 RegRingSeq 0x%08h after the disable", value));
+  case_read(1, RegRingMiss, value);
+  if (value != 0) tb_error($sformatf("S1 RegRingMiss 0x%08h after the disable", value));
+  ring_rtt(1, 0, last, min, max);
+  if (last != 0 || min != 32'hFFFF_FFFF || max != 0)
+    tb_error($sformatf("S1 round trip of direction 0 reads %0d, %0d and %0d after the disable", last,
+                       min, max));
+  wait_us(3.0);
+  case_expect_ports(1, CaseForwarding, CaseForwarding, "after the disable");
+  wait_us(400.0);
+
+  foreach (case_log[1][0].frames[i]) begin
+    if (case_log[1][0].frames[i].uid == big.uid) big_sent = case_log[1][0].frames[i];
+    if (case_log[1][0].frames[i].ring && case_log[1][0].frames[i].origin == RuleStranger)
+      stranger_sent = case_log[1][0].frames[i];
+  end
+  if (big_sent == null || stranger_sent == null) begin
+    tb_error("S1 did not send the full-size broadcast and the relayed report on port 0");
+  end else if (big_sent.at > due_at - 5_000.0 || big_sent.at + 121_000.0 < disabled_at ||
+               stranger_sent.at < big_sent.at) begin
+    tb_error($sformatf("the full-size frame left S1's port 0 %0.2f us before the copy fell due and the relayed report %0.2f us after it, so the copy did not wait",
+                       (due_at - big_sent.at) / 1000.0, (stranger_sent.at - big_sent.at) / 1000.0));
+  end
+  for (int p = 0; p < 2; p++) begin
+    rule_frames(1, p, CaseUp, switch_mac(1), 0.0, $realtime, found);
+    if (found.size() != sent_before)
+      tb_error($sformatf("S1 sent %0d link-up reports on port %0d and counted %0d just before its disable",
+                         found.size(), p, sent_before));
+  end
+  rule_frames(1, 0, CaseUp, switch_mac(1), due_at - 3_000.0, $realtime, found);
+  $display("ring_disable_pending: the copy due at the stall was %s", found.size() == 0 ?
+           "neither counted nor sent" : "counted before the disable and sent after it");
+  case_get_cnt(1, RCNT_UP_SENT, sent_after);
+  if (sent_after != sent_before || sent_after == 0)
+    tb_error($sformatf("S1 counted %0d link-up reports before the disable and %0d after it",
+                       sent_before, sent_after));
+
+  // A window closed by the disable. S2 still holds its port 0 with no manager running, and an
+  // enable starts it with nothing held, so that its frames reach S1's port 1.
+  env[2].write(RegRingCtrl, 32'h0);
+  env[2].write(RegRingCtrl, 32'h1);
+  env[1].write(RegRingWindow, Window);
+  env[1].write(RegRingCtrl, 32'h1);
+  wait_us(50.0);
+  rule_streaming = 1;
+  rule_stream(2, 2, 10.0);
+  wait_us(30.0);
+  void'(case_spoof(1, 0, CaseChange, 8'h00, 0, 0, RuleStranger));
+  wait_us(40.0);
+  env[1].write(RegRingCtrl, 32'h0);
+  disabled_at = $realtime;
+  wait_us(100.0);
+  rule_streaming = 0;
+  wait_ring_quiet(20_000.0);
+  case_get_cnt(1, RCNT_WINDOW_DROP, drops);
+  if (drops == 0) tb_error("S1 dropped nothing in the window opened before the disable");
+  foreach (case_log[2][0].frames[i]) begin
+    case_sent entry = case_log[2][0].frames[i];
+    realtime sfd = rule_arrival(2, 0, entry.at);
+    if (entry.ring || !entry.good || entry.uid < 0 || sfd + 64 * 80.0 < disabled_at + 1_000.0)
+      continue;
+    if (station[1][0].count(32'(entry.uid)) != 1)
+      tb_error($sformatf("S1 delivered S2's broadcast %0d %0d times, whose SFD was %0.2f us after the disable that closed its window",
+                         entry.uid, station[1][0].count(32'(entry.uid)), (sfd - disabled_at) / 1000.0));
+  end
+  $display("ring_disable_pending: S1 dropped %0d broadcasts before the disable closed its window",
+           drops);
+
+  // back to a running ring
+  env[1].write(RegRingWindow, 16);
+  env[1].write(RegRingCtrl, 32'h1);
+  env[0].write(RegRingCtrl, 32'h1);
+  case_wait_state(0, CaseClosed, 20.0, "after the manager was enabled again", at);
+  for (int c = 1; c < 3; c++) begin
+    realtime limit = $realtime + 600_000.0;
+    do begin
+      case_read(c, RegRingStatus, value);
+      if (value[5:4] == 0) break;
+      wait_us(5.0);
+    end while ($realtime < limit);
+    if (value[5:4] != 0) tb_error($sformatf("S%0d still holds a port after the manager came back", c));
+  end
+  case_settle(1_000.0, "after the manager came back");
+  sb.change_end();
+  rule_end_probes();
+endtask
+
+// After the manager is enabled again, every link-down report is stale until a round has returned
+// in both directions, whatever its sequence, and that round is then the one that last closed the
+// ring. Reports of another station are played into S0's primary at once after the enable and
+// again after round 1 has returned, with a sequence older than round 1.
+task automatic test_ring_restart_stale();
+  realtime enabled_at;
+  int unsigned stale, received, opened, returned, returned_before;
+
+  rule_enable(100, 3, 3, 124, 16);
+  case_watch_start();
+  env[0].write(RegRingCtrl, 32'h0);
+  wait_us(600.0);
+  case_get_cnt(0, RCNT_STALE_REPORT, stale);
+  case_get_cnt(0, RCNT_DOWN_RECEIVED, received);
+  case_get_cnt(0, RCNT_OPENED, opened);
+  case_get_cnt(0, RCNT_TEST_RETURNED, returned_before);
+  sb.change_begin();
+  env[0].write(RegRingCtrl, 32'h1);
+  enabled_at = $realtime;
+  void'(case_spoof(0, 0, CaseDown, 8'h00, 16'h7000, 0, RuleStranger));
+  wait_us(15.0);
+  case_get_cnt(0, RCNT_TEST_RETURNED, returned);
+  case_cnt_is(0, RCNT_DOWN_RECEIVED, received + 1, "after a report ahead of round 1's return");
+  if (returned != returned_before)
+    tb_error($sformatf("S0 counted %0d returns before the first report was judged, so the case was not reached",
+                       returned - returned_before));
+  case_cnt_is(0, RCNT_STALE_REPORT, stale + 1, "after a report ahead of round 1's return");
+  case_cnt_is(0, RCNT_OPENED, opened, "after a report ahead of round 1's return");
+  case_wait_until(enabled_at + 60_000.0);
+  case_cnt_is(0, RCNT_TEST_RETURNED, returned_before + 2, "after round 1");
+  void'(case_spoof(0, 0, CaseDown, 8'h00, 0, 0, RuleStranger));
+  wait_us(15.0);
+  case_cnt_is(0, RCNT_STALE_REPORT, stale + 2, "after a report older than round 1");
+  case_cnt_is(0, RCNT_OPENED, opened, "after the reports");
+  case_expect_state(0, CaseClosed, "after the reports");
+  case_wait_state(0, CaseClosed, 600.0, "at the end", enabled_at);
+  case_settle(1_000.0, "at the end");
+  sb.change_end();
+  rule_end_probes();
+endtask
+
+// The ring closed and intact again: model ports, and a broadcast from every switch
+task automatic rule_end_probes();
+  bit cut[NumSwitches];
+  bit usable[NumSwitches];
+  foreach (cut[k]) cut[k] = 0;
+  case_all_usable(usable);
+  usable[0] = 0;
+  case_settle_model(1, cut);
+  case_expect_model_ports("at the end");
+  case_probe_all(usable, "at the end");
+endtask
+
+// dispatch
+
+function automatic bit rule_test(string name);
+  return name inside {"ring_change_window", "ring_report_repeats", "ring_miss_saturate",
+                      "ring_restart", "ring_enable_block", "ring_one_way_own_port",
+                      "ring_both_return", "ring_window_hold", "ring_test_stops_reports",
+                      "ring_disable_pending", "ring_restart_stale"};
+endfunction
+
+task automatic run_rule_test(string name);
+  int budget_us;
+  case (name)
+    "ring_change_window": budget_us = 2_500;
+    "ring_report_repeats": budget_us = 3_200;
+    "ring_miss_saturate": budget_us = 3_000;
+    default: budget_us = 3_000;
+  endcase
+  case_begin(budget_us);
+  learn_ring();
+  case (name)
+    "ring_change_window": test_ring_change_window();
+    "ring_report_repeats": test_ring_report_repeats();
+    "ring_miss_saturate": test_ring_miss_saturate();
+    "ring_restart": test_ring_restart();
+    "ring_enable_block": test_ring_enable_block();
+    "ring_one_way_own_port": test_ring_one_way_own_port();
+    "ring_both_return": test_ring_both_return();
+    "ring_window_hold": test_ring_window_hold();
+    "ring_test_stops_reports": test_ring_test_stops_reports();
+    "ring_disable_pending": test_ring_disable_pending();
+    "ring_restart_stale": test_ring_restart_stale();
+    default: ;
+  endcase
+  case_watch_stop();
+  end_test();
+endtask
