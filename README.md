@@ -27,7 +27,7 @@ The design is described in [doc/architecture.rst](doc/architecture.rst), the pin
 - Four data queues per port with strict priority and per-queue tail-drop thresholds, plus a ring-control queue on the ring ports. Frames for ports that are not forwarding, or that were flushed since their lookup, are discarded at dequeue.
 - VLAN PCP to queue mapping, port default priority, ring-control frame recognition and relay on clients, 64-bin multicast hash filter for the CPU port, promiscuous mode.
 - Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum).
-- Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, which is sent again from its head cell if its port still forwards and has not been flushed. Drop windows discard data frames that a neighbour started before it purged.
+- Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, and a newer test frame cuts an older one being sent, which is sent again from its head cell if its port still forwards and has not been flushed. Drop windows discard data frames that a neighbour started before it purged.
 - CPU transmit on `s_axis` (looked up, or directed by `tuser`). CPU receive through a 16 KiB paged receive ring streamed on `m_axis`, header first, with overflow dropping and counting whole frames so that a slow CPU never holds the shared buffer.
 - Interrupt status (write one to clear) and mask, with `irq_o`, for frames stored, CPU transmit errors, ring overflow, counter saturation, ring state changes, test-frame loss, another manager and link changes.
 - APB4 register file with read data taken in the setup phase and PSLVERR on unmapped addresses, and a generated C register header, [sw/lrs_regs.h](sw/lrs_regs.h), whose every constant is checked against the RTL register package by the `header` unit test, and which `make test` regenerates and compares.
@@ -56,27 +56,24 @@ make -j"$(nproc)" lint elab test formal mutants
 | Cells (registers) | 104,170 (21,266) | | `make synth` |
 | Area, standard cells and 15 SRAM macros | 1.81 mm² + 3.48 mm² | | `make synth` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
-| Formal properties | 11 proved, 2 bounded to depth 20 | every property proved or bounded with its depth | `make formal` |
+| Formal properties | 13 proved, 2 bounded to depth 20 | every property proved or bounded with its depth | `make formal` |
 | Ring protocol model, three stations, one link event, one fault and a data frame | 2,039,966 states, no error | no error | `make model` |
 | Ring protocol model, three stations, two link events and a manager restart | 2,886,458 states, no error | no error | `make model` |
 
-The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out, before any layout, and its estimate of the layout. Hold is not timed there, and place and route has not been run. The protocol model has not been run again since the review of the ring engine's plan changed some of its rules (see the known issues).
+The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out, before any layout, and its estimate of the layout. Hold is not timed there, and place and route has not been run.
 
 ## Known issues
 
-- Five ring test runs fail in Verilator and pass in the team simulator, whose random timing differs. They are marked `known-issue` in [dv/tests/tests.list](dv/tests/tests.list), so they run in CI without failing it, and each may be a design fault until it is explained:
-  - `ring_abort_resend` seed 1: no data frame happened to be in progress when the link-down report or the opening topology change was queued, so the discard of a cut frame after a flush was not exercised and the test fails by its own rule.
-  - `ring_abort_resend` seed 2: the checker saw a frame cut on the wire by the cable's link loss (S1 port 1, S2 port 0) and later sent again. The specification states what happens to a frame in transmission only for an RMII reset, not for a link that drops.
-  - `ring_duplicates` seed 2: the checker saw a data frame on each of S0's ring ports cut by a topology change after a flush and then sent again, against the rule that a cut frame is sent again only if its port has not been flushed since its lookup. Not yet analysed, so it is counted as a possible fault of the resend check.
-  - `ring_lost_link_up` seed 1: with every link-down report spoiled by bit errors, the manager still opened once (by test-frame loss, which the test does not allow for), and S1 sent one link-up report after the flap where the test expects at least two. Not yet analysed.
-  - `ring_false_open_fast` seed 2: at P = 50 µs under full-size unicast traffic the manager entered one-way loss once on an intact ring. The test was written to show the fast profile's false-open limit, and it does. Why an urgent test frame of one direction missed its 60 µs wait three times is not analysed yet.
-- The Murphi model in `model/` describes the ring protocol before the review of the ring engine's plan. It does not have urgent frames going ahead of other ring-control frames, the restart flag, the 60 µs minimum of an urgent round or the drop by reception overlap, and it was not run again this time. It runs outside CI with `make model`, which needs the Debian package rumur, and [model/README.rst](model/README.rst) lists what it leaves out.
+- The Murphi model in `model/` follows the specification, but at small sizes: a manager and two clients, one link event with one fault and the data frame, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them three link events, a second manager and more than two clients). Of its 25 deliberate faults, 12 are caught and 13 run for 120 s on one thread without a counterexample. It runs outside CI with `make model`, which needs the Debian package rumur.
+- When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change.
+- A manager that is disabled and enabled again relies on software to keep it disabled for at least 150 µs per switch in the ring. An older test frame that is still on the ring after the enable would otherwise act as a newer topology change at a client and release a held port.
 - A ring link that fails silently (frames lost, links up) and is repaired without its links ever dropping leaves an open ring looped until the next test round returns and the manager blocks its secondary, up to one interval plus the round trip. The specification has no rule that prevents it, and `ring_one_way_second_break` stops its port watcher over such a repair.
-- At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.3 µs against the 60 µs wait, and 53 test frames of normal rounds were lost in 1.5 ms.
+- At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds under `make coverage`). The ring stayed closed in both.
 - A closed manager answers every repeat of a link-up report with a new closing topology change, sent R times, so `ring_lost_changes` sees five closing changes where three would do.
 - A client port held for more than 32,768 rounds compares its noted test sequence across a wrap and can misjudge a release round.
-- A frame that would replace another in a ring-control queue during the few cycles in which the previously replaced frame is being released is refused as a tail drop. The specification states it, and only an engine frame that meets a relayed one can meet it.
+- A frame that would replace another in a ring-control queue during the few cycles in which the previously replaced frame is being released is refused as a tail drop. The specification states it, and only an engine frame that meets a relayed one can meet it. An engine test frame refused this way counts its direction as lost for that round. A second victim register per place would remove the window.
+- A few rules of the specification's ring engine section are checked by no test: that no report is taken as stale once 16,384 rounds have passed, a return and a report in the same cycle (reached only by the unit testbench's random runs), a second return that asks for another urgent round, that CPU frames never hold a drop window, and that a manager holds its windows while its decided change waits for the generator. Identical report copies queued behind each other are checked only in the ring engine's unit testbench, because they need a repeat and a link failure in the same core cycle.
 - Verilator builds the top-level harnesses' test code without optimisation (`dv/tb/vl_testbench.mk`), because every test task is inlined into one coroutine that the C++ compiler otherwise takes many minutes to optimise. The `tb_ring` build still takes about four minutes.
 - The queue manager's formal properties are bounded to depth 20 at four cells, and only the manager side of the ring engine has a formal property. Liveness is not proved.
 - Mutant M32 (reset value of the MAC's Gray time sample) and M20 are waived with their reasons in `dv/mutants/resolved.tsv`.
-- `make coverage` (Verilator line and branch coverage of every unit and top-level run, with its exclusions) is not in the CI command yet and has not been run to the end on this tree. A development run over 74 of 82 passing runs gave 96.6% of lines and 93.8% of branches against 90%, as [dv/coverage/README.rst](dv/coverage/README.rst) describes. Place and route has not been run.
+- `make coverage` (Verilator line and branch coverage of every unit and top-level run, with its exclusions and 25 cover points of the test plan) is not in the CI command yet. It runs every Verilator test a second time with coverage on, which takes the CI run past its half-hour aim, and reusing the test runs needs a change to the Verilator run rules that has not been made. A full run on the tree of commit 26978a0, before the later egress and ring engine changes, gave 99.3% of lines and 98.1% of branches against 90%, and a second run hit 23 of the 25 cover points, as [dv/coverage/README.rst](dv/coverage/README.rst) describes. It was not run to the end on the final tree. Place and route has not been run.
