@@ -391,7 +391,6 @@ module lrs_egress_queues
   always_comb begin
     ring_room_o = '0;
     if (HasRing) begin
-      ring_room_o.test_sending = ring_test_sending_q;
       ring_room_o.other_busy = ring_other_valid_q;
       ring_room_o.other_replaceable = ring_other_waiting && !ring_other_q.urgent;
     end

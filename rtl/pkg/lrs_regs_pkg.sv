@@ -154,6 +154,7 @@ package lrs_regs_pkg;
   localparam bit_pos_t RingStatusOneWay = 3;
   localparam bit_pos_t RingStatusHeld = 4;  // one bit per ring port
   localparam int unsigned RingStatusHeldW = 2;
+  localparam bit_pos_t RingStatusHold = 6;  // enable written, quiet time still running
   localparam reg_addr_t RegRingSeq = 12'h318;  // read only
   localparam bit_pos_t RingSeqTest = 0;
   localparam int unsigned RingSeqTestW = 16;
@@ -174,5 +175,8 @@ package lrs_regs_pkg;
   localparam int unsigned RingRttMax = 8;
   // ring counters, 0x340 + 4 * k in the order of lrs_ring_pkg::ring_cnt_e
   localparam reg_addr_t RegRingCntBase = 12'h340;
+  // restart hold in microseconds, enough for the largest ring by default
+  localparam reg_addr_t RegRingHold = 12'h380;
+  localparam logic [31:0] RingHoldReset = 32'(lrs_ring_pkg::RingSwitchesMax * lrs_ring_pkg::HoldPerSwitchUs);
 
 endpackage

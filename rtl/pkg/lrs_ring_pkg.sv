@@ -60,6 +60,9 @@ package lrs_ring_pkg;
   localparam int unsigned UrgentSpacingUs = 140;
   localparam int unsigned UrgentWaitMinUs = 60;  // an urgent round ends no earlier
   localparam int unsigned StaleAgeRounds = 16_384;  // no report is stale past this many rounds
+  localparam int unsigned RingSwitchesMax = 16;
+  localparam int unsigned HoldPerSwitchUs = 150;  // restart hold, per switch in the ring
+  localparam int unsigned RingHoldW = 16;
   localparam int unsigned MissW = 4;
   localparam int unsigned NumDirections = 2;
 
@@ -73,6 +76,7 @@ package lrs_ring_pkg;
     logic [3:0]           repeats;      // 1 to 15
     logic [15:0]          spacing_us;   // 124 or more
     logic [15:0]          window_us;    // drop window margin
+    logic [RingHoldW-1:0]     hold_us;      // quiet time from a disable to the next enable
     logic [47:0]          station;
   } ring_cfg_t;
 
@@ -86,6 +90,7 @@ package lrs_ring_pkg;
   // status for the register file, direction d is sent on port d and returns on the other port
   typedef struct packed {
     ring_state_e                         state;
+    logic                                hold;  // an enable waits for the quiet time
     logic                                other_manager;
     logic                                one_way;
     logic [1:0]                          held;
@@ -97,6 +102,9 @@ package lrs_ring_pkg;
     logic [NumDirections-1:0][31:0]      rtt_min;
     logic [NumDirections-1:0][31:0]      rtt_max;
   } ring_status_t;
+
+  // status of a disabled engine
+  localparam ring_status_t RingStatusOff = '{state: RING_DISABLED, rtt_min: '1, default: '0};
 
   // counted events, one pulse each
   typedef enum logic [3:0] {
@@ -139,7 +147,6 @@ package lrs_ring_pkg;
 
   // places of one ring port's ring-control queue, as the generator sees them
   typedef struct packed {
-    logic test_sending;  // a test frame is being handed to the MAC
     logic other_busy;  // the place of other frames is taken, waiting or being sent
     logic other_replaceable;  // that frame waits and is not urgent
   } ring_room_t;

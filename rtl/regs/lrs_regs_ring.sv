@@ -100,6 +100,7 @@ module lrs_regs_ring
     word[SelStatus][RingStatusOtherManager] = status_i.other_manager;
     word[SelStatus][RingStatusOneWay] = status_i.one_way;
     word[SelStatus][RingStatusHeld+:RingStatusHeldW] = status_i.held;
+    word[SelStatus][RingStatusHold] = status_i.hold;
     word[SelSeq][RingSeqTest+:RingSeqTestW] = status_i.test_seq;
     word[SelSeq][RingSeqTopo+:RingSeqTopoW] = status_i.topo_seq;
     word[SelMiss][RingMissShared+:RingMissSharedW] = status_i.miss_shared;
@@ -217,6 +218,7 @@ module lrs_regs_ring
     cfg_o.repeats = repeats_q;
     cfg_o.spacing_us = spacing_q;
     cfg_o.window_us = window_q;
+    cfg_o.hold_us = RingHoldW'(RingHoldReset);
     cfg_o.station = station_i;
   end
 

@@ -114,7 +114,6 @@ module lrs_ring
       .irq_o        (client_irq)
   );
 
-  localparam ring_status_t StatusOff = '{state: RING_DISABLED, rtt_min: '1, default: '0};
 
   // The idle role holds its reset state, so its pulses and requests are all low. A request still
   // waiting when the engine is disabled is withdrawn in that cycle, so it is never taken uncounted.
@@ -125,7 +124,7 @@ module lrs_ring
   assign window_open_o = cfg_i.enable ? (mgr_window | client_window) : '0;
   // A role clears its status one cycle after the enable falls, so the reset values are shown here
   // from the write itself.
-  assign status_o = !cfg_i.enable ? StatusOff : cfg_i.manager ? mgr_status : client_status;
+  assign status_o = !cfg_i.enable ? RingStatusOff : cfg_i.manager ? mgr_status : client_status;
   assign events_o = mgr_events | client_events;
   assign irq_o = mgr_irq | client_irq;
 
@@ -144,7 +143,7 @@ module lrs_ring
   `LRS_ASSERT(QuietWhileDisabled, !cfg_i.enable && !$past(cfg_i.enable) |-> outputs_quiet, clk_i,
               rst_ni)
   `LRS_ASSERT(IdleRoleQuiet, roles_apart, clk_i, rst_ni)
-  `LRS_ASSERT(StatusZeroWhileDisabled, !cfg_i.enable |-> status_o == StatusOff, clk_i, rst_ni)
+  `LRS_ASSERT(StatusZeroWhileDisabled, !cfg_i.enable |-> status_o == RingStatusOff, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_valid_i,
                                   tx_ready_i}, clk_i, rst_ni)
 

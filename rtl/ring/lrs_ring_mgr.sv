@@ -658,6 +658,7 @@ module lrs_ring_mgr
   assign irq_o = mgr_q.irq;
 
   assign status_o.state = enable_i ? mgr_q.ring : RING_DISABLED;
+  assign status_o.hold = 1'b0;
   assign status_o.other_manager = other;
   assign status_o.one_way = (mgr_q.ring == RING_ONE_WAY);
   assign status_o.held = mgr_q.mark;

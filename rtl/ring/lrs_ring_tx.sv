@@ -18,10 +18,7 @@ module lrs_ring_tx
     input  mac_addr_t                       group_i,
     input  logic         [            15:0] etype_i,
     input  logic         [NumRingPorts-1:0] port_up_i,
-    // A test frame waits for no place, so the test flag of the room goes unread here.
-    // verilator lint_off UNUSEDSIGNAL
     input  ring_room_t   [NumRingPorts-1:0] ring_room_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                            req_valid_i,
     output logic                            req_ready_o,
     input  ring_tx_req_t                    req_i,

@@ -180,7 +180,6 @@ module tb_egress_env
   int              n_recut;
   int              n_room_low;
   int              n_room_high;
-  int              n_room_test_sending;
   int              n_room_other_busy;
   int              n_room_replaceable;
   int              n_urgent_first;
@@ -640,20 +639,18 @@ module tb_egress_env
     waiting = waiting_other();
     room_expected = '0;
     if (HasRing) begin
-      room_expected.test_sending = (in_flight != null && in_flight.ring_test);
       room_expected.other_busy = (waiting != null) || (in_flight != null && !in_flight.ring_test);
       room_expected.other_replaceable = (waiting != null) && !waiting.urgent;
     end
     if (ring_room !== room_expected) begin
       fail($sformatf(
-           "ring room %03b, expected %03b (test sending, other busy, other replaceable)",
+           "ring room %02b, expected %02b (other busy, other replaceable)",
            ring_room,
            room_expected
            ));
     end
     if (HasRing && !ring_room.other_busy) n_room_high++;
     if (HasRing && ring_room.other_busy) n_room_low++;
-    if (ring_room.test_sending) n_room_test_sending++;
     if (ring_room.other_busy) n_room_other_busy++;
     if (ring_room.other_replaceable) n_room_replaceable++;
     if (ring_urgent_waits() && in_flight != null && !in_flight.urgent) n_urgent_behind_sent++;
@@ -1258,7 +1255,6 @@ module tb_egress_env
       require("ring room low", n_room_low);
       require("ring room high", n_room_high);
       require("notify busy while a notify frame is sent", n_notify_sending);
-      require("room: test frame being sent", n_room_test_sending);
       require("room: other place taken", n_room_other_busy);
       require("room: other place replaceable", n_room_replaceable);
       require("urgent frame sent ahead of an earlier non-urgent one", n_urgent_first);
