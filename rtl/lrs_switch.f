@@ -42,5 +42,7 @@ rtl/ring/lrs_ring_mgr.sv
 rtl/ring/lrs_ring_client.sv
 rtl/ring/lrs_ring.sv
 rtl/regs/lrs_regs_ring.sv
+rtl/regs/lrs_regs_cnt.sv
+rtl/regs/lrs_regs_fdb.sv
 rtl/regs/lrs_regs.sv
 rtl/top/lrs_switch.sv

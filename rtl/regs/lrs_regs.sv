@@ -2,9 +2,9 @@
 // Every access completes in its access phase without wait states. The read multiplexer is
 // sampled at the end of the setup phase, and the access phase is served from those flops: a read
 // returns the sampled value, and a write merges its enabled bytes into it, so each writable
-// register takes its new value from one place. The switch counters live here, the MAC counters
-// stay in the MACs and are only read and cleared from here. The ring engine registers are in
-// lrs_regs_ring.
+// register takes its new value from one place. Decode, configuration registers and the receive
+// ring pointers are here, with the counters and interrupts in lrs_regs_cnt, the database commands
+// in lrs_regs_fdb and the ring engine registers in lrs_regs_ring.
 module lrs_regs
   import lrs_pkg::*;
   import lrs_regs_pkg::*;
@@ -70,23 +70,14 @@ module lrs_regs
   // verilator lint_off SYNCASYNCNET
   // The assertions read the reset in their disable iff, which is not a synchronous use.
 
-  localparam int unsigned NumGlobalCnt = 5;
-  localparam int unsigned CntLearnFull = 0;
-  localparam int unsigned CntNoCell = 1;
-  localparam int unsigned CntCpuTxErr = 2;
-  localparam int unsigned CntCpuRxOverflow = 3;
-  localparam int unsigned CntCpuRxDrop = 4;
   localparam int unsigned StateW = 2 * NumPorts;
   localparam int unsigned CellCountW = $bits(cell_count_t);
-  localparam logic [1:0] CmdReserved = 2'd3;
-
-  typedef logic [2:0] cnt_step_t;
 
   // Protection attributes and the byte offset within a word are ignored.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0], fdb_cpu_rsp_i.entry.mac};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
 
   // access phase
   // Every selected cycle that does not complete an access samples the read multiplexer. That is
@@ -104,25 +95,16 @@ module lrs_regs
   assign addr = {paddr_i[11:2], 2'b00};
 
   // array regions
-  localparam int unsigned PortCntShift = $clog2(PortCntStride);
   localparam int unsigned ThreshShift = $clog2(ThreshPortStride);
-  localparam int unsigned MacCntShift = $clog2(MacCntStride);
-  localparam reg_addr_t PortCntEnd = reg_addr_t'(32'(RegPortCntBase) + NumPorts * PortCntStride);
   localparam reg_addr_t ThreshEnd = reg_addr_t'(32'(RegThreshBase) + NumPorts * ThreshPortStride);
-  localparam reg_addr_t MacCntEnd = reg_addr_t'(32'(RegMacCntBase) + NumMacPorts * MacCntStride);
 
   logic port_cnt_hit, thresh_hit, mac_cnt_hit;
-  logic [2:0] cnt_port, thresh_port, thresh_queue;
-  logic [1:0] cnt_sel, mac_port;
-  logic [3:0] mac_sel;
+  logic [31:0] port_cnt_rdata, mac_cnt_rdata;
+  logic [2:0] thresh_port, thresh_queue;
 
-  assign cnt_port = addr[PortCntShift+:3];
-  assign cnt_sel = addr[2+:2];
-  assign port_cnt_hit = addr >= RegPortCntBase && addr < PortCntEnd && 32'(cnt_sel) < NumPortCnt;
-
-  assign thresh_port = addr[ThreshShift+:3];
+  assign thresh_port  = addr[ThreshShift+:3];
   assign thresh_queue = addr[2+:3];
-  assign thresh_hit = addr >= RegThreshBase && addr < ThreshEnd && 32'(thresh_queue) < NumQueues;
+  assign thresh_hit   = addr >= RegThreshBase && addr < ThreshEnd && 32'(thresh_queue) < NumQueues;
 
   // Receive ring and interrupt registers sit in 0x0C0 to 0x0FF behind the port 4 counters, and
   // get a narrow mux of their own to keep the address-to-read-data path short.
@@ -149,10 +131,6 @@ module lrs_regs
 
   assign engine_hit = addr[ApbAddrW-1:EngineShift] == RegRingCtrl[ApbAddrW-1:EngineShift];
 
-  assign mac_port = addr[MacCntShift+:2];
-  assign mac_sel = addr[2+:4];
-  assign mac_cnt_hit = addr >= RegMacCntBase && addr < MacCntEnd && 32'(mac_sel) < NumMacCnt;
-
   // register state
   logic [CtrlW-1:0] ctrl_q;
   mac_addr_t station_q, ring_group_q, fdb_mac_q;
@@ -160,26 +138,17 @@ module lrs_regs
   logic [15:0] pcp_map_q, ring_etype_q;
   logic [StateW-1:0] port_state_q, default_prio_q;
   queue_thresh_t [NumPorts-1:0] thresh_q;
-  logic [NumGlobalCnt-1:0][31:0] global_cnt_q;
-  logic [NumPorts-1:0][NumPortCnt-1:0][31:0] port_cnt_q;
-
-  logic fdb_busy_q, fdb_valid_q;
-  fdb_cpu_req_t fdb_req_q;
-  fdb_res_e fdb_res_q;
-  port_id_t entry_port_q;
-  logic entry_static_q, entry_age_q, entry_valid_q;
-  epoch_t entry_epoch_q;
-
-  logic flush_valid_q;
-  port_mask_t flush_mask_q;
   logic [AgePeriodW-1:0] age_period_q;
 
   logic rx_run_q;
   logic [RxPageW-1:0] rx_start_q;
   logic [RxCountW-1:0] rx_stop_q;
-  logic [NumIrq-1:0] irq_status_q, irq_mask_q;
+  logic [NumIrq-1:0] irq_status, irq_mask_q;
   logic rx_current_we_q;
   logic [RxPageW-1:0] rx_current_page_q;
+
+  logic [31:0] fdb_entry_word, fdb_cmd_word;
+  logic [31:0] cnt_learn_full, cnt_no_cell, cnt_cpu_tx_err, cnt_cpu_rx_overflow, cnt_cpu_rx_drop;
 
   // effective port state
   // With the ring engine enabled, its port states replace the written ones on the ring ports. The
@@ -217,9 +186,7 @@ module lrs_regs
   localparam int unsigned MiscWords = 2 ** MiscSelW;
   localparam int unsigned RxWords = 16;
   localparam int unsigned PortSlots = 8;
-  localparam int unsigned PortCntSlots = 4;
   localparam int unsigned ThreshSlots = 8;
-  localparam int unsigned MacCntSlots = 16;
 
   typedef enum logic [2:0] {
     GROUP_MISC,
@@ -274,19 +241,14 @@ module lrs_regs
     misc_word[RegDefaultPrio[2+:MiscSelW]] = 32'(default_prio_q);
     misc_word[RegFdbMacLo[2+:MiscSelW]] = fdb_mac_q[31:0];
     misc_word[RegFdbMacHi[2+:MiscSelW]] = 32'(fdb_mac_q[47:32]);
-    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryPort+:PortIdW] = entry_port_q;
-    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryStatic] = entry_static_q;
-    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryEpoch+:EpochW] = entry_epoch_q;
-    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryAge] = entry_age_q;
-    misc_word[RegFdbEntry[2+:MiscSelW]][FdbEntryValid] = entry_valid_q;
-    misc_word[RegFdbCmd[2+:MiscSelW]][FdbCmdBusy] = fdb_busy_q;
-    misc_word[RegFdbCmd[2+:MiscSelW]][1:0] = fdb_res_q;
+    misc_word[RegFdbEntry[2+:MiscSelW]] = fdb_entry_word;
+    misc_word[RegFdbCmd[2+:MiscSelW]] = fdb_cmd_word;
     misc_word[RegFdbAgePeriod[2+:MiscSelW]] = 32'(age_period_q);
-    misc_word[RegCntLearnFull[2+:MiscSelW]] = global_cnt_q[CntLearnFull];
-    misc_word[RegCntNoCell[2+:MiscSelW]] = global_cnt_q[CntNoCell];
-    misc_word[RegCntCpuTxErr[2+:MiscSelW]] = global_cnt_q[CntCpuTxErr];
-    misc_word[RegCntCpuRxOverflow[2+:MiscSelW]] = global_cnt_q[CntCpuRxOverflow];
-    misc_word[RegCntCpuRxDrop[2+:MiscSelW]] = global_cnt_q[CntCpuRxDrop];
+    misc_word[RegCntLearnFull[2+:MiscSelW]] = cnt_learn_full;
+    misc_word[RegCntNoCell[2+:MiscSelW]] = cnt_no_cell;
+    misc_word[RegCntCpuTxErr[2+:MiscSelW]] = cnt_cpu_tx_err;
+    misc_word[RegCntCpuRxOverflow[2+:MiscSelW]] = cnt_cpu_rx_overflow;
+    misc_word[RegCntCpuRxDrop[2+:MiscSelW]] = cnt_cpu_rx_drop;
     misc_word[RegFreeCells[2+:MiscSelW]] = 32'(free_cells_i);
 
     misc_mapped[RegId[2+:MiscSelW]] = 1'b1;
@@ -344,7 +306,7 @@ module lrs_regs
         rx_current_page_i;
     rx_word[RxSelBoundary][RxPage+:RxPageW] = rx_boundary_page_i;
     rx_word[RxSelUsed][RxCount+:RxCountW] = rx_used_pages_i;
-    rx_word[RxSelIrqStatus][NumIrq-1:0] = irq_status_q;
+    rx_word[RxSelIrqStatus][NumIrq-1:0] = irq_status;
     rx_word[RxSelIrqMask][NumIrq-1:0] = irq_mask_q;
 
     rx_mapped[RxSelCtrl] = 1'b1;
@@ -364,26 +326,14 @@ module lrs_regs
     rx_locked[RxSelCurrent] = rx_run_q;
   end
 
-  // counter and threshold arrays, padded to whole address fields
-  logic [  PortSlots-1:0][PortCntSlots-1:0][31:0] port_word;
-  logic [  PortSlots-1:0][ ThreshSlots-1:0][31:0] thresh_word;
-  logic [NumMacPorts-1:0][ MacCntSlots-1:0][31:0] mac_word;
+  // threshold array, padded to whole address fields
+  logic [PortSlots-1:0][ThreshSlots-1:0][31:0] thresh_word;
 
   always_comb begin
-    port_word   = '0;
     thresh_word = '0;
-    mac_word    = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned c = 0; c < NumPortCnt; c++) begin
-        port_word[p][c] = port_cnt_q[p][c];
-      end
       for (int unsigned q = 0; q < NumQueues; q++) begin
         thresh_word[p][q] = 32'(thresh_q[p][q]);
-      end
-    end
-    for (int unsigned p = 0; p < NumMacPorts; p++) begin
-      for (int unsigned c = 0; c < NumMacCnt; c++) begin
-        mac_word[p][c] = mac_cnt_i[p][c];
       end
     end
   end
@@ -408,7 +358,7 @@ module lrs_regs
     group_write_only[GROUP_MISC] = misc_write_only[misc_sel];
 
     group_hit[GROUP_PORT_CNT] = port_cnt_hit;
-    group_rdata[GROUP_PORT_CNT] = port_word[cnt_port][cnt_sel];
+    group_rdata[GROUP_PORT_CNT] = port_cnt_rdata;
 
     // The ring-control queue is bounded by frames, so its threshold is fixed.
     group_hit[GROUP_THRESH] = thresh_hit;
@@ -416,7 +366,7 @@ module lrs_regs
     group_read_only[GROUP_THRESH] = (32'(thresh_queue) == 32'(QUEUE_RING));
 
     group_hit[GROUP_MAC_CNT] = mac_cnt_hit;
-    group_rdata[GROUP_MAC_CNT] = mac_word[mac_port][mac_sel];
+    group_rdata[GROUP_MAC_CNT] = mac_cnt_rdata;
 
     group_hit[GROUP_RX] = rx_only;
     group_rdata[GROUP_RX] = rx_word[rx_sel];
@@ -610,243 +560,71 @@ module lrs_regs
   assign rx_current_we_o   = rx_current_we_q;
   assign rx_current_page_o = rx_current_page_q;
 
-  // FDB commands
-  logic fdb_start;
+  // database commands and flushes
+  lrs_regs_fdb u_fdb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .addr_i           (addr),
+      .write_i          (write_en),
+      .byte0_en_i       (pstrb_i[0]),
+      .pwdata_i         (pwdata_i[NumPorts-1:0]),
+      .wdata_i          (wdata),
+      .fdb_mac_i        (fdb_mac_q),
+      .entry_word_o     (fdb_entry_word),
+      .cmd_word_o       (fdb_cmd_word),
+      .fdb_cpu_valid_o  (fdb_cpu_valid_o),
+      .fdb_cpu_ready_i  (fdb_cpu_ready_i),
+      .fdb_cpu_req_o    (fdb_cpu_req_o),
+      .fdb_cpu_done_i   (fdb_cpu_done_i),
+      .fdb_cpu_rsp_i    (fdb_cpu_rsp_i),
+      .fdb_flush_valid_o(fdb_flush_valid_o),
+      .fdb_flush_mask_o (fdb_flush_mask_o)
+  );
 
-  assign fdb_start = write_en && addr == RegFdbCmd && pstrb_i[0] &&
-      pwdata_i[1:0] != CmdReserved && !fdb_busy_q;
+  assign fdb_age_period_o = age_period_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fdb_busy_q <= 1'b0;
-      fdb_valid_q <= 1'b0;
-      fdb_req_q <= '0;
-      fdb_res_q <= FDB_RES_OK;
-      entry_port_q <= '0;
-      entry_static_q <= 1'b0;
-      entry_epoch_q <= '0;
-      entry_age_q <= 1'b0;
-      entry_valid_q <= 1'b0;
-    end else begin
-      if (fdb_start) begin
-        fdb_busy_q <= 1'b1;
-        fdb_valid_q <= 1'b1;
-        fdb_req_q <= '{
-            cmd: fdb_cmd_e'(pwdata_i[1:0]),
-            mac: fdb_mac_q,
-            port: entry_port_q,
-            is_static: entry_static_q
-        };
-      end else if (fdb_valid_q && fdb_cpu_ready_i) begin
-        fdb_valid_q <= 1'b0;
-      end
-
-      // a READ result loads the entry, then a write in the same cycle overrides its own bytes
-      if (fdb_cpu_done_i && fdb_busy_q) begin
-        fdb_busy_q <= 1'b0;
-        fdb_res_q  <= fdb_cpu_rsp_i.res;
-        if (fdb_req_q.cmd == FDB_CMD_READ) begin
-          entry_port_q <= fdb_cpu_rsp_i.entry.port;
-          entry_static_q <= fdb_cpu_rsp_i.entry.is_static;
-          entry_epoch_q <= fdb_cpu_rsp_i.entry.epoch;
-          entry_age_q <= fdb_cpu_rsp_i.entry.age;
-          entry_valid_q <= fdb_cpu_rsp_i.entry.valid;
-        end
-      end
-      if (write_en && addr == RegFdbEntry && pstrb_i[0]) begin
-        entry_port_q   <= wdata[FdbEntryPort+:PortIdW];
-        entry_static_q <= wdata[FdbEntryStatic];
-      end
-    end
-  end
-
-  assign fdb_cpu_valid_o = fdb_valid_q;
-  assign fdb_cpu_req_o   = fdb_req_q;
-
-  // flush
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_valid_q <= 1'b0;
-      flush_mask_q  <= '0;
-    end else begin
-      flush_valid_q <= write_en && addr == RegFdbFlush && pstrb_i[0];
-      if (write_en && addr == RegFdbFlush && pstrb_i[0]) begin
-        flush_mask_q <= pwdata_i[NumPorts-1:0];
-      end
-    end
-  end
-
-  assign fdb_flush_valid_o = flush_valid_q;
-  assign fdb_flush_mask_o  = flush_mask_q;
-  assign fdb_age_period_o  = age_period_q;
-
-  // switch counters
-  // Events are registered before they are counted, because tail drops come straight from the
-  // egress accept adders and would otherwise share a cycle with the counter carry chain.
-  logic learn_full_q, cpu_tx_err_q, rx_overflow_q, rx_dropped_q;
-  logic [NumSources-1:0] no_cell_q;
-  logic [NumPorts-1:0] blocked_q, tail_drop_q, discard_q, purge_discard_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      learn_full_q <= 1'b0;
-      cpu_tx_err_q <= 1'b0;
-      rx_overflow_q <= 1'b0;
-      rx_dropped_q <= 1'b0;
-      no_cell_q    <= '0;
-      blocked_q    <= '0;
-      tail_drop_q  <= '0;
-      discard_q    <= '0;
-      purge_discard_q <= '0;
-    end else begin
-      learn_full_q <= learn_full_i;
-      cpu_tx_err_q <= cpu_tx_err_i;
-      rx_overflow_q <= rx_overflow_i;
-      rx_dropped_q <= rx_dropped_i;
-      no_cell_q    <= no_cell_i;
-      blocked_q    <= blocked_i;
-      tail_drop_q  <= tail_drop_i;
-      discard_q    <= discard_i;
-      purge_discard_q <= purge_discard_i;
-    end
-  end
-
-  logic [NumGlobalCnt-1:0] global_clr;
-  cnt_step_t [NumGlobalCnt-1:0] global_step;
-  logic [NumPorts-1:0][NumPortCnt-1:0] port_clr;
-  cnt_step_t [NumPorts-1:0][NumPortCnt-1:0] port_step;
-
-  always_comb begin
-    global_clr = '0;
-    if (write_en) begin
-      global_clr[CntLearnFull] = (addr == RegCntLearnFull);
-      global_clr[CntNoCell] = (addr == RegCntNoCell);
-      global_clr[CntCpuTxErr] = (addr == RegCntCpuTxErr);
-      global_clr[CntCpuRxOverflow] = (addr == RegCntCpuRxOverflow);
-      global_clr[CntCpuRxDrop] = (addr == RegCntCpuRxDrop);
-    end
-    global_step[CntLearnFull] = cnt_step_t'(learn_full_q);
-    global_step[CntNoCell] = cnt_step_t'($countones(no_cell_q));
-    global_step[CntCpuTxErr] = cnt_step_t'(cpu_tx_err_q);
-    global_step[CntCpuRxOverflow] = cnt_step_t'(rx_overflow_q);
-    global_step[CntCpuRxDrop] = cnt_step_t'(rx_dropped_q);
-
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned c = 0; c < NumPortCnt; c++) begin
-        port_clr[p][c] = write_en && port_cnt_hit && 32'(cnt_port) == p && 32'(cnt_sel) == c;
-      end
-    end
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      port_step[p][PortCntBlocked/4]  = cnt_step_t'(blocked_q[p]);
-      port_step[p][PortCntTailDrop/4] = cnt_step_t'(tail_drop_q[p]);
-      port_step[p][PortCntDiscard/4]  = cnt_step_t'(discard_q[p]) + cnt_step_t'(purge_discard_q[p]);
-    end
-  end
-
-  // A clearing write and an event in the same cycle leave the counter at the event's count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      global_cnt_q <= '0;
-      port_cnt_q   <= '0;
-    end else begin
-      for (int unsigned i = 0; i < NumGlobalCnt; i++) begin
-        global_cnt_q[i] <= global_clr[i] ? 32'(global_step[i]) :
-            sat_inc(global_cnt_q[i], 32'(global_step[i]));
-      end
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        for (int unsigned c = 0; c < NumPortCnt; c++) begin
-          port_cnt_q[p][c] <= port_clr[p][c] ? 32'(port_step[p][c]) :
-              sat_inc(port_cnt_q[p][c], 32'(port_step[p][c]));
-        end
-      end
-    end
-  end
-
-  // MAC counter clears, in the access phase so the MAC sees the same-cycle rule
-  always_comb begin
-    for (int unsigned p = 0; p < NumMacPorts; p++) begin
-      for (int unsigned c = 0; c < NumMacCnt; c++) begin
-        mac_cnt_clr_o[p][c] = write_en && mac_cnt_hit && 32'(mac_port) == p && 32'(mac_sel) == c;
-      end
-    end
-  end
-
-  // counters at their limit
-  // The compares are split over two stages, so neither the counter adders nor the MAC count
-  // outputs see a 32-bit AND in the same cycle. A limit counts once, when it is reached. The ring
-  // counters are staged the same way in lrs_regs_ring.
-  localparam int unsigned NumSwitchCnt = NumGlobalCnt + NumPorts * NumPortCnt;
-  localparam int unsigned NumAllCnt = NumSwitchCnt + NumMacPorts * NumMacCnt;
-
-  logic [NumAllCnt-1:0] at_max_q, was_max_q;
-  logic cnt_max_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      at_max_q  <= '0;
-      was_max_q <= '0;
-      cnt_max_q <= 1'b0;
-    end else begin
-      for (int unsigned i = 0; i < NumGlobalCnt; i++) begin
-        at_max_q[i] <= &global_cnt_q[i];
-      end
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        for (int unsigned c = 0; c < NumPortCnt; c++) begin
-          at_max_q[NumGlobalCnt+p*NumPortCnt+c] <= &port_cnt_q[p][c];
-        end
-      end
-      for (int unsigned p = 0; p < NumMacPorts; p++) begin
-        for (int unsigned c = 0; c < NumMacCnt; c++) begin
-          at_max_q[NumSwitchCnt+p*NumMacCnt+c] <= &mac_cnt_i[p][c];
-        end
-      end
-      was_max_q <= at_max_q;
-      cnt_max_q <= |(at_max_q & ~was_max_q) || engine_cnt_max;
-    end
-  end
-
-  // interrupts
-  logic [NumMacPorts-1:0] link_q;
-  logic [NumIrq-1:0] irq_cause, irq_clear;
-  logic irq_q;
-
-  always_comb begin
-    irq_cause = '0;
-    irq_cause[IrqRxFrame] = rx_frame_stored_i;
-    irq_cause[IrqCpuTxErr] = cpu_tx_err_q;
-    irq_cause[IrqRxOverflow] = rx_overflow_q;
-    irq_cause[IrqCntMax] = cnt_max_q;
-    irq_cause[IrqRingState] = ring_irq_i.state_change;
-    irq_cause[IrqTestLoss] = ring_irq_i.test_loss;
-    irq_cause[IrqOtherManager] = ring_irq_i.other_manager;
-    irq_cause[IrqLinkChange] = link_q != link_up_i;
-    irq_clear = (write_en && addr == RegIrqStatus && pstrb_i[0]) ? pwdata_i[NumIrq-1:0] : '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_q <= '0;
-      irq_status_q <= IrqStatusReset[NumIrq-1:0];
-      irq_q <= 1'b0;
-    end else begin
-      link_q <= link_up_i;
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_cause;
-      irq_q <= |(irq_status_q & irq_mask_q);
-    end
-  end
-
-  assign irq_o = irq_q;
+  // counters and interrupts
+  lrs_regs_cnt u_cnt (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .addr_i               (addr),
+      .write_i              (write_en),
+      .byte0_en_i           (pstrb_i[0]),
+      .irq_clear_i          (pwdata_i[NumIrq-1:0]),
+      .port_cnt_hit_o       (port_cnt_hit),
+      .port_cnt_rdata_o     (port_cnt_rdata),
+      .mac_cnt_hit_o        (mac_cnt_hit),
+      .mac_cnt_rdata_o      (mac_cnt_rdata),
+      .cnt_learn_full_o     (cnt_learn_full),
+      .cnt_no_cell_o        (cnt_no_cell),
+      .cnt_cpu_tx_err_o     (cnt_cpu_tx_err),
+      .cnt_cpu_rx_overflow_o(cnt_cpu_rx_overflow),
+      .cnt_cpu_rx_drop_o    (cnt_cpu_rx_drop),
+      .mac_cnt_i            (mac_cnt_i),
+      .mac_cnt_clr_o        (mac_cnt_clr_o),
+      .learn_full_i         (learn_full_i),
+      .no_cell_i            (no_cell_i),
+      .cpu_tx_err_i         (cpu_tx_err_i),
+      .blocked_i            (blocked_i),
+      .tail_drop_i          (tail_drop_i),
+      .discard_i            (discard_i),
+      .purge_discard_i      (purge_discard_i),
+      .rx_frame_stored_i    (rx_frame_stored_i),
+      .rx_overflow_i        (rx_overflow_i),
+      .rx_dropped_i         (rx_dropped_i),
+      .engine_cnt_max_i     (engine_cnt_max),
+      .link_up_i            (link_up_i),
+      .ring_irq_i           (ring_irq_i),
+      .irq_mask_i           (irq_mask_q),
+      .irq_status_o         (irq_status),
+      .irq_o                (irq_o)
+  );
 
   // checks
   `LRS_ASSERT(EnableNeedsSelect, penable_i |-> psel_i, clk_i, rst_ni)
-  `LRS_ASSERT(FdbDoneWhenBusy, fdb_cpu_done_i |-> fdb_busy_q && !fdb_valid_q, clk_i, rst_ni)
-  `LRS_ASSERT(FdbReqHeld, fdb_cpu_valid_o && !fdb_cpu_ready_i |=> fdb_cpu_valid_o && $stable
-                          (fdb_cpu_req_o), clk_i, rst_ni)
-  `LRS_ASSERT(OneMacClear, $onehot0(mac_cnt_clr_o), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(ApbKnown, {psel_i, penable_i}, clk_i, rst_ni)
   `LRS_ASSERT(RingPointersLocked, rx_run_q |-> !rx_current_we_o && $stable({rx_start_q, rx_stop_q})
                                   || $past(!rx_run_q), clk_i, rst_ni)
-  `LRS_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_mask_q)), clk_i, rst_ni)
   `LRS_ASSERT(ApbRequestHeld, psel_i && penable_i |-> $stable
                               ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
   `LRS_ASSERT(ResponseOnlyInAccess, !(psel_i && penable_i) |-> prdata_o == '0 && !pslverr_o, clk_i,

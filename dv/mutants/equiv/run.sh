@@ -18,7 +18,7 @@ done
 
 qm=(--top lrs_qm --sources pkg/lrs_pkg.sv common/lrs_fifo.sv buf/lrs_buf_arb.sv buf/lrs_qm.sv)
 regs=(--top lrs_regs --sources pkg/lrs_pkg.sv pkg/lrs_ring_pkg.sv pkg/lrs_regs_pkg.sv regs/lrs_regs_ring.sv
-  regs/lrs_regs.sv)
+  regs/lrs_regs_cnt.sv regs/lrs_regs_fdb.sv regs/lrs_regs.sv)
 fdb=(--top lrs_fdb --sources pkg/lrs_pkg.sv fdb/lrs_fdb_epochs.sv fdb/lrs_fdb_walker.sv fdb/lrs_fdb.sv)
 queues=(--top lrs_egress_queues --sources pkg/lrs_pkg.sv pkg/lrs_ring_pkg.sv egress/lrs_egress_queues.sv)
 client=(--top lrs_ring_client --sources pkg/lrs_pkg.sv pkg/lrs_ring_pkg.sv ring/lrs_ring_timer.sv
