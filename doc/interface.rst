@@ -391,7 +391,7 @@ Where requests meet
 Registers
 ---------
 
-APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and just after it. A read returns the value the register held in its setup phase (the cycle with ``psel_i`` high and ``penable_i`` low), so an event counted in the access phase shows in the next read. While ``pready_o`` is held low after a reset the sample is taken again in every waiting cycle, so such a read returns the value of the cycle before the access completes. ``prdata_o`` and ``pslverr_o`` are zero outside access phases. A write takes effect at the end of its access phase, so a read that follows it on the bus sees the written value. The reset is released through a two-stage synchronizer, so an access that starts in the first cycle after ``rst_ni`` rises waits at most two cycles. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``, ``RegRxBoundary``, ``RegRxUsed``, the ring-control queue thresholds and the ring status, sequence, miss and round-trip registers), when it writes a ring protocol register (``RegRingInterval``, ``RegRingThreshold``, ``RegRingRepeat``, ``RegRingWindow``) while the ring engine is enabled, or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set. The clamps of the ring protocol registers apply to the field after the byte strobes are merged, and bits outside the field are ignored (writing 0x8000 to ``RegRingInterval`` stores 50). A refused write of a protocol register ends with PSLVERR even when no strobe is set. Offsets +0xC of the round-trip register groups (0x32C and 0x33C) are unmapped.
+APB4 access has no wait states: ``pready_o`` is high in every access phase, except while the core is in reset and just after it. A read returns the value the register held in its setup phase (the cycle with ``psel_i`` high and ``penable_i`` low), so an event counted in the access phase shows in the next read. While ``pready_o`` is held low after a reset the sample is taken again in every waiting cycle, so such a read returns the value of the cycle before the access completes. ``prdata_o`` and ``pslverr_o`` are zero outside access phases. A write takes effect at the end of its access phase, so a read that follows it on the bus sees the written value. The reset is released through a two-stage synchronizer, so an access that starts in the first cycle after ``rst_ni`` rises waits at most two cycles. An access ends with ``pslverr_o`` high, writes nothing and reads zero when its address is not in the table, when it writes a read-only register (``RegId``, ``RegVersion``, ``RegPortStatus``, ``RegFreeCells``, ``RegRxBoundary``, ``RegRxUsed``, the ring-control queue thresholds and the ring status, sequence, miss and round-trip registers), when it writes a ring protocol register (``RegRingInterval``, ``RegRingThreshold``, ``RegRingRepeat``, ``RegRingWindow``) while the ring engine is enabled, or when it reads ``RegFdbFlush``. Byte strobes apply to writable registers, and a write with no strobe set does nothing. ``RegFdbCmd``, ``RegFdbFlush`` and ``RegFdbEntry`` act only when ``pstrb_i[0]`` is set. The clamps of the ring protocol registers apply to the field after the byte strobes are merged, and bits outside the field are ignored (writing 0x8000 to ``RegRingInterval`` stores 50). A refused write of a protocol register ends with PSLVERR even when no strobe is set. Offsets +0xC of the round-trip register groups (0x32C and 0x33C) are unmapped. ``RegRingHold`` is not a protocol register and can be written while the engine is enabled.
 
 A value of 3 in a ``RegPortState`` field reads back as written and acts as Disabled. A command written to ``RegFdbCmd`` while it is busy, including in the cycle its result arrives, is ignored, as is the code 3. The address, port and static bit are captured when a command starts. When a read command completes in the same cycle as a software write of ``RegFdbEntry``, the write's port and static bit win.
 
@@ -617,7 +617,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegRingStatus``
      - RO
      - 0
-     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 one-way loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held
+     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 one-way loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held, [6] an enable waits for the restart hold
    * - 0x318
      - ``RegRingSeq``
      - RO
@@ -638,6 +638,11 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - RC
      - 0
      - Ring counter k, in this order: test frames sent, test frames returned, test frames lost, late test frames, ring opened, ring closed, topology changes sent, topology changes received, link-down reports sent, link-down reports received, link-up reports sent, link-up reports received, stale link-down reports, test frames of another manager, data frames dropped in a drop window, one-way loss found
+   * - 0x380
+     - ``RegRingHold``
+     - RW
+     - 2,400
+     - [15:0] restart hold in microseconds. An enable in the manager role takes effect only once the engine has been disabled, or out of core reset, for this long
 
 RC registers are counters. They saturate at 0xFFFF_FFFF, and a write of any value clears them. Byte counters count the bytes from the destination address up to but not including the FCS, padding included on transmit.
 

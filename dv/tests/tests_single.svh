@@ -561,6 +561,7 @@ endtask
 
 // Ring engine registers
 localparam int RingCounters = 16;
+localparam logic [11:0] RingHoldAddr = 12'h380;
 localparam int RingCntTestSent = 0;
 localparam logic [11:0] RingProtocolRegs[4] = '{RegRingInterval, RegRingThreshold, RegRingRepeat,
                                                 RegRingWindow};
@@ -577,7 +578,7 @@ endfunction
 task automatic test_regs();
   logic [11:0] unmapped[$] = '{12'h02C, 12'h03C, 12'h058, 12'h05C, 12'h07C, 12'h08C,
                                12'h0CC, 12'h0F0, 12'h114, 12'h1A0, 12'h230, 12'h2FC, 12'h32C,
-                               12'h33C, 12'h380, 12'h3FC, 12'h400, 12'hFFC};
+                               12'h33C, 12'h384, 12'h388, 12'h3C0, 12'h3FC, 12'h400, 12'hFFC};
   logic [11:0] read_only[4] = '{RegId, RegVersion, RegPortStatus, RegFreeCells};
   logic [11:0] rx_pointers[3] = '{lrs_model_pkg::AddrRxStart, lrs_model_pkg::AddrRxStop,
                                   lrs_model_pkg::AddrRxCurrent};
@@ -635,6 +636,7 @@ task automatic test_regs();
   end
   for (int k = 0; k < RingCounters; k++)
     env.read_expect(ring_cnt_addr(k), 0, $sformatf("RegRingCnt %0d", k));
+  env.read_expect(RingHoldAddr, 32'd2_400, "RegRingHold");
 
   // CPU ring registers: fields, writes only while stopped, read-only pointers, write-one-to-clear
   foreach (rx_pointers[i]) begin
@@ -792,6 +794,10 @@ task automatic ring_enable_window(bit swap, ref int seen_before[2]);
   env.read_expect(RegRingRepeat, 32'h007C_0003, "RegRingRepeat after a refused write");
   env.read_expect(RegRingWindow, 16, "RegRingWindow after a refused write");
 
+  // the restart hold is not locked
+  ring_write_expect(RingHoldAddr, 32'd1_000, 32'd1_000, "RegRingHold written while enabled");
+  ring_write_expect(RingHoldAddr, 32'd2_400, 32'd2_400, "RegRingHold restored while enabled");
+
   // RegRingCtrl bit 1 and RegCtrl bit 2 keep their values while enabled
   ring_write_expect(RegRingCtrl, {30'd0, !swap, 1'b1}, {30'd0, swap, 1'b1},
                     "RegRingCtrl after writing bit 1 while enabled");
@@ -890,6 +896,19 @@ task automatic ring_register_checks();
   ring_write_expect(RegRingThreshold, 3, 3, "RegRingThreshold restored");
   ring_write_expect(RegRingRepeat, 32'h007C_0003, 32'h007C_0003, "RegRingRepeat restored");
   ring_write_expect(RegRingWindow, 16, 16, "RegRingWindow restored");
+
+  // restart hold, a 16-bit field stored as written
+  ring_write_expect(RingHoldAddr, 32'hFFFF_FFFF, 32'h0000_FFFF, "RegRingHold all ones");
+  ring_write_expect(RingHoldAddr, 32'h1234_5678, 32'h0000_5678, "RegRingHold 0x5678");
+  ring_write_expect(RingHoldAddr, 0, 0, "RegRingHold 0");
+  ring_write_expect(RingHoldAddr, 32'hFFFF_0001, 1, "RegRingHold 1 with the upper bits set");
+  apb.write(RingHoldAddr, 32'hAAAA_BBCC, slverr, 4'b0010);
+  if (slverr) tb_error("PSLVERR on a strobed write of RegRingHold");
+  env.read_expect(RingHoldAddr, 32'h0000_BB01, "RegRingHold after strobe 0010");
+  apb.write(RingHoldAddr, 32'hAAAA_BBCC, slverr, 4'b1100);
+  if (slverr) tb_error("PSLVERR on a strobed write of RegRingHold");
+  env.read_expect(RingHoldAddr, 32'h0000_BB01, "RegRingHold after strobes 1100");
+  ring_write_expect(RingHoldAddr, 32'd2_400, 32'd2_400, "RegRingHold restored");
 
   // read-only ring registers
   for (int d = 0; d < 2; d++)

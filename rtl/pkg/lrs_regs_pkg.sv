@@ -130,7 +130,7 @@ package lrs_regs_pkg;
   localparam bit_pos_t IrqOtherManager = 6;
   localparam bit_pos_t IrqLinkChange = 7;
 
-  // ring engine, 0x300 to 0x37C
+  // ring engine, 0x300 to 0x380
   localparam reg_addr_t RegRingCtrl = 12'h300;
   localparam bit_pos_t RingCtrlEnable = 0;
   localparam bit_pos_t RingCtrlSwap = 1;  // primary port 1, secondary port 0

@@ -123,8 +123,8 @@ module lrs_regs
   assign rx_hit = addr[11:6] == 6'(RegRxCtrl >> 6);
   assign rx_sel = addr[5:2];
 
-  // ring engine registers, 0x300 to 0x37F
-  localparam int unsigned EngineShift = 7;
+  // ring engine registers, 0x300 to 0x3FF, of which 0x384 and up are unmapped
+  localparam int unsigned EngineShift = 8;
 
   logic engine_hit, engine_mapped, engine_read_only, engine_locked;
   logic [31:0] engine_rdata;

@@ -1,4 +1,4 @@
-// Ring engine registers, 0x300 to 0x37C.
+// Ring engine registers, 0x300 to 0x380.
 // The protocol settings are stored clamped to the ring engine's limits, so the engine never sees
 // a value it cannot run, and they are frozen while the engine is enabled. Status comes straight
 // from the engine, and the ring counters count its event pulses. The parent register file
@@ -31,7 +31,7 @@ module lrs_regs_ring
   // verilator lint_off SYNCASYNCNET
   // The assertions read the reset in their disable iff, which is not a synchronous use.
 
-  localparam int unsigned SelW = 5;
+  localparam int unsigned SelW = 6;
   localparam int unsigned ThresholdW = 4;
   localparam int unsigned WindowW = 16;
   localparam int unsigned RttShift = $clog2(RingRttStride);
@@ -49,6 +49,7 @@ module lrs_regs_ring
   localparam sel_t SelMiss = sel_t'((RegRingMiss - RegRingCtrl) >> 2);
   localparam sel_t SelRtt = sel_t'((RegRingRttBase - RegRingCtrl) >> 2);
   localparam sel_t SelCnt = sel_t'((RegRingCntBase - RegRingCtrl) >> 2);
+  localparam sel_t SelHold = sel_t'((RegRingHold - RegRingCtrl) >> 2);
 
   // Only the word address below the region base is decoded here.
   // verilator lint_off UNUSEDSIGNAL
@@ -62,7 +63,7 @@ module lrs_regs_ring
 
   assign sel = addr_i[2+:SelW];
   assign rtt_hit = sel >= SelRtt && sel < SelCnt;
-  assign cnt_hit = sel >= SelCnt;
+  assign cnt_hit = sel >= SelCnt && 32'(sel) < 32'(SelCnt) + NumRingCnt;
   assign cnt_sel = addr_i[2+:$clog2(NumRingCnt)];
 
   // register state
@@ -72,11 +73,12 @@ module lrs_regs_ring
   logic [RingRepeatCountW-1:0] repeats_q;
   logic [RingRepeatSpacingW-1:0] spacing_q;
   logic [WindowW-1:0] window_q;
+  logic [RingHoldW-1:0] hold_q;
   logic [NumRingCnt-1:0][31:0] cnt_q;
 
   // read multiplexer
   // Every word of the region is a slot of one array indexed by the word address, so the read is a
-  // balanced tree on the address bits.
+  // balanced tree on the address bits. Only the first slot above the counters is used.
   localparam int unsigned NumWords = 2 ** SelW;
   localparam int unsigned RttOffsetW = RttShift - 2;
 
@@ -135,6 +137,9 @@ module lrs_regs_ring
       word[32'(SelCnt)+k] = cnt_q[k];
       word_mapped[32'(SelCnt)+k] = 1'b1;
     end
+
+    word[SelHold] = 32'(hold_q);
+    word_mapped[SelHold] = 1'b1;
   end
 
   assign rdata_o = word[sel];
@@ -177,7 +182,7 @@ module lrs_regs_ring
   end
 
   // configuration registers
-  // The swap bit and the protocol settings hold while the engine runs.
+  // The swap bit and the protocol settings hold while the engine runs. The restart hold does not.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= RingCtrlReset[RingCtrlEnable];
@@ -187,6 +192,7 @@ module lrs_regs_ring
       repeats_q <= RingRepeatReset[RingRepeatCount+:RingRepeatCountW];
       spacing_q <= RingRepeatReset[RingRepeatSpacing+:RingRepeatSpacingW];
       window_q <= RingWindowReset[WindowW-1:0];
+      hold_q <= RingHoldReset[RingHoldW-1:0];
     end else if (write_i && !cnt_hit && !rtt_hit) begin
       unique case (sel)
         SelCtrl: begin
@@ -204,6 +210,7 @@ module lrs_regs_ring
           end
         end
         SelWindow: if (!enable_q) window_q <= wdata_i[WindowW-1:0];
+        SelHold: hold_q <= wdata_i[RingHoldW-1:0];
         default: ;
       endcase
     end
@@ -218,7 +225,7 @@ module lrs_regs_ring
     cfg_o.repeats = repeats_q;
     cfg_o.spacing_us = spacing_q;
     cfg_o.window_us = window_q;
-    cfg_o.hold_us = RingHoldW'(RingHoldReset);
+    cfg_o.hold_us = hold_q;
     cfg_o.station = station_i;
   end
 
