@@ -161,6 +161,8 @@
 #define LRS_RING_STATUS_HELD_POS 4u  /* one bit per ring port */
 #define LRS_RING_STATUS_HELD_MASK 0x00000030u
 #define LRS_RING_STATUS_HELD_W 2u
+#define LRS_RING_STATUS_HOLD_POS 6u  /* enable written, quiet time still running */
+#define LRS_RING_STATUS_HOLD_MASK 0x00000040u
 #define LRS_REG_RING_SEQ 0x318u  /* read only */
 #define LRS_RING_SEQ_TEST_POS 0u
 #define LRS_RING_SEQ_TEST_MASK 0x0000FFFFu
@@ -184,5 +186,7 @@
 #define LRS_RING_RTT_MIN 4u
 #define LRS_RING_RTT_MAX 8u
 #define LRS_REG_RING_CNT_BASE 0x340u
+#define LRS_REG_RING_HOLD 0x380u
+#define LRS_RING_HOLD_RESET 0x00000960u
 
 #endif

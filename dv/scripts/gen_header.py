@@ -4,10 +4,14 @@
 Addresses (reg_addr_t) become LRS_REG_* offsets, field positions (bit_pos_t)
 become *_POS and *_MASK, with the width taken from a localparam named after the
 field with a trailing W, and 32-bit values and plain integers are copied as
-they are. A localparam whose value is not a plain number stops the script.
+they are. A value may also be a product or sum of plain numbers and integer
+constants of another package in the same folder (pkg::Name), in a size cast.
+Anything else stops the script.
 """
 
 import argparse
+import ast
+import operator
 import pathlib
 import re
 import sys
@@ -16,6 +20,10 @@ LOCALPARAM = re.compile(
     r"^\s*localparam\s+(?P<type>reg_addr_t|bit_pos_t|int\s+unsigned|logic\s*\[31:0\])\s+"
     r"(?P<name>\w+)\s*=\s*(?P<value>[^;]+);\s*(?://\s*(?P<note>.*))?$")
 NUMBER = re.compile(r"^(?:(?P<size>\d+)'(?P<base>[hdb]))?(?P<digits>[0-9a-fA-F_]+)$")
+CAST = re.compile(r"^(?P<size>\d+)'\((?P<inner>.*)\)$")
+REFERENCE = re.compile(r"\b(?P<package>\w+)::(?P<name>\w+)\b")
+INTEGER = re.compile(r"^\s*localparam\s+int\s+unsigned\s+(?P<name>\w+)\s*=\s*(?P<value>[^;]+);")
+OPERATORS = {ast.Add: operator.add, ast.Sub: operator.sub, ast.Mult: operator.mul}
 
 
 def macro_name(name):
@@ -31,6 +39,43 @@ def number(text, where):
     return int(match.group("digits").replace("_", ""), base)
 
 
+def package_integer(folder, package, name, where):
+    path = folder / f"{package}.sv"
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            match = INTEGER.match(line)
+            if match and match.group("name") == name:
+                return number(match.group("value"), f"{path}")
+    sys.exit(f"{where}: {package}::{name} is not a plain integer constant of {path}")
+
+
+def arithmetic(node, where):
+    if isinstance(node, ast.Expression):
+        return arithmetic(node.body, where)
+    if isinstance(node, ast.Constant) and isinstance(node.value, int):
+        return node.value
+    if isinstance(node, ast.BinOp) and type(node.op) in OPERATORS:
+        return OPERATORS[type(node.op)](arithmetic(node.left, where), arithmetic(node.right, where))
+    sys.exit(f"{where}: only +, - and * of integers are understood")
+
+
+def value_of(text, where, folder):
+    text = text.strip()
+    if NUMBER.match(text):
+        return number(text, where)
+    cast = CAST.match(text)
+    if not cast:
+        sys.exit(f"{where}: value '{text}' is not a plain number or a size cast")
+    inner = REFERENCE.sub(
+        lambda m: str(package_integer(folder, m.group("package"), m.group("name"), where)),
+        cast.group("inner"))
+    try:
+        tree = ast.parse(inner.replace("_", ""), mode="eval")
+    except SyntaxError:
+        sys.exit(f"{where}: value '{text}' is not understood")
+    return arithmetic(tree, where) & ((1 << int(cast.group("size"))) - 1)
+
+
 def read_package(path):
     params = []
     for line_no, line in enumerate(path.read_text().splitlines(), 1):
@@ -40,7 +85,7 @@ def read_package(path):
                 sys.exit(f"{path}:{line_no}: localparam not understood")
             continue
         kind = re.sub(r"\s+", " ", match.group("type"))
-        value = number(match.group("value"), f"{path}:{line_no}")
+        value = value_of(match.group("value"), f"{path}:{line_no}", path.parent)
         params.append((kind, match.group("name"), value, match.group("note")))
     return params
 

@@ -7,6 +7,7 @@ module tb_header;
   import "DPI-C" function longint unsigned lrs_header_value(input int index);
 
   int checked;
+  int spec_checked;
   int errors;
 
   function automatic longint unsigned field_mask(longint unsigned position,
@@ -31,8 +32,30 @@ module tb_header;
     end
   endfunction
 
+  // A value that the register tables of the interface specification give, typed in from there
+  // rather than taken from the package.
+  function automatic void check_spec(string name, longint unsigned expected);
+    int index = lrs_header_find(name);
+    spec_checked++;
+    if (index < 0) begin
+      $display("ERROR: %s is not in the header table", name);
+      errors++;
+    end else if (lrs_header_value(index) != expected) begin
+      $display("ERROR: %s is 0x%0h in the header and 0x%0h in the specification", name,
+               lrs_header_value(index), expected);
+      errors++;
+    end
+  endfunction
+
   initial begin
     `include "header_checks.svh"
+
+    // restart hold
+    check_spec("LRS_REG_RING_HOLD", 64'h380);
+    check_spec("LRS_RING_HOLD_RESET", 64'd2400);
+    check_spec("LRS_REG_RING_STATUS", 64'h314);
+    check_spec("LRS_RING_STATUS_HOLD_POS", 64'd6);
+    check_spec("LRS_RING_STATUS_HOLD_MASK", 64'h40);
 
     if (checked != lrs_header_count()) begin
       $display("ERROR: %0d checks for %0d defines", checked, lrs_header_count());
@@ -43,7 +66,8 @@ module tb_header;
       errors++;
     end
     if (errors != 0) $fatal(1, "FAIL: %0d header values differ", errors);
-    $display("PASSED: tb_header, %0d defines", checked);
+    $display("PASSED: tb_header, %0d defines, %0d against the specification", checked,
+             spec_checked);
     $finish;
   end
 
