@@ -32,7 +32,7 @@ module lrs_regs_fdb
 
   localparam logic [1:0] CmdReserved = 2'd3;
 
-  // The entry's address is not returned by a read command, software already holds it.
+  // A read command returns the address that software wrote itself, so it is dropped.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_rsp;
   // verilator lint_on UNUSEDSIGNAL
