@@ -11,6 +11,7 @@ set libs {}
 set lefs {}
 set defines {}
 set resets {}
+set stages ""
 
 foreach {option value} $argv {
   switch -- $option {
@@ -25,6 +26,7 @@ foreach {option value} $argv {
     -lef { lappend lefs $value }
     -define { lappend defines $value }
     -reset { lappend resets $value }
+    -stages { set stages $value }
     default {
       puts stderr "synth: unknown option $option"
       exit 2
@@ -86,7 +88,14 @@ if {[llength $resets] > 0} {
 set_design_rules -same_polarity
 
 read_sdc $sdc
-synthesize -goal $goal
+
+# The inner stages only guide the equivalence checker and leave the netlist as it is.
+set synth_options [list -goal $goal]
+if {$stages ne ""} {
+  file delete -force $stages
+  lappend synth_options -stages $stages
+}
+synthesize {*}$synth_options
 write_netlist $out/$top.v
 
 # whole-design reports

@@ -62,6 +62,7 @@ SYNTH_THREADS ?= 2
 SYNTH_RESETS ?= rst_ni rmii_rst_ni
 SYNTH_CLOCKS ?= clk_core clk_rmii0 clk_rmii1 clk_rmii2 clk_rmii3
 SYNTH_GOAL ?= balanced
+SYNTH_STAGES ?= $(SYNTH_DIR)/stages
 SYNTH_CORNER = slow_1p08V_125C
 SYNTH_LOG = $(SYNTH_DIR)/synth.log
 STDCELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -73,7 +74,7 @@ SYNTH_LIBS = $(STDCELL_DIR)/lib/sg13g2_stdcell_$(SYNTH_CORNER).lib \
 SYNTH_LEFS = $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef \
 	$(patsubst %,$(SRAM_DIR)/lef/%.lef,$(SRAM_MACROS))
 GATESYN_SYNTH = $(GATESYN) tools/synth.tcl -top $(SYNTH_TOP) -filelist $(SYNTH_FILELIST) \
-	-sdc $(SYNTH_SDC) -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -define SYNTHESIS \
+	-sdc $(SYNTH_SDC) -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) -goal $(SYNTH_GOAL) -stages $(SYNTH_STAGES) -define SYNTHESIS \
 	$(addprefix -reset ,$(SYNTH_RESETS)) $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS))
 
 # Earlier reports are removed first, so a report that this run did not write is missing.
@@ -95,3 +96,4 @@ synth:
 
 # random two-state start of every register of the switch, for the random-init test runs
 POPPY_RANDOM_INIT = --two-state=random:7 --two-state-module lrs_switch
+include tools/signoff.mk
