@@ -87,13 +87,13 @@ GLS_MODELS = $(STDCELL_DIR)/verilog/sg13g2_udp.v $(STDCELL_DIR)/verilog/sg13g2_s
 	$(SRAM_MODEL_FILES)
 GLS_FLAGS = -nospecify +define+FUNCTIONAL
 GLS_TB_FILES = dv/gls/packages.f -f dv/model/model.f -f dv/tb/tb.f -sv_lib $(basename $(DPI_LIB))
-GLS_TESTS ?= smoke learn_forward core_reset
+GLS_TESTS ?= smoke learn_forward core_reset random_single
 GLS_SEED ?= 1
 
 # $(call gls_tests,NAME,NETLIST)
 define gls_tests
 	@test -f $(2) || { echo "gls $(1): no netlist at $(2)"; exit 1; }
-	@$(MAKE) --no-print-directory $(DPI_LIB)
+	@$(MAKE) --no-print-directory -s $(DPI_LIB)
 	@for test in $(GLS_TESTS); do \
 	  $(MAKE) --no-print-directory gls-run GLS_NAME=$(1) GLS_NETLIST=$(2) GLS_TEST=$$test || exit 1; done
 endef
