@@ -1,4 +1,4 @@
-// Power-up from unknown state: every control output must be known once reset ends
+// Every control output must be known once reset ends after a power-up from X
 module tb_reset_x;
 
   timeunit 1ns; timeprecision 1ps;
@@ -119,7 +119,7 @@ module tb_reset_x;
   endtask
 
   // reset sequence
-  // Both resets fall at time zero, so registers with a reset leave X through it and those
+  // The core and RMII resets fall at time zero, so registers with a reset leave X through it and those
   // without one stay X. The release lands between clock edges of every domain.
   initial begin
     rst_n = 1'b0;
