@@ -6,9 +6,9 @@ SYNTH_NETLIST = $(SYNTH_DIR)/$(SYNTH_TOP).v
 # The layout flow writes the routed netlist into its results folder.
 PNR_NETLIST ?= $(or $(PNR_RESULTS),$(BUILD)/pnr/results/ihp-sg13g2/$(SYNTH_TOP)/base)/6_final.v
 
-.PHONY: signoff signoff-pnr eqcheck eqcheck-pnr gls gls-pnr gls-reset gls-reset-rtl gls-reset-pnr
-signoff: eqcheck gls gls-reset
-signoff-pnr: eqcheck-pnr gls-pnr gls-reset-pnr
+.PHONY: signoff signoff-pnr equiv equiv-pnr gls gls-pnr gls-reset gls-reset-rtl gls-reset-pnr
+signoff: equiv gls gls-reset
+signoff-pnr: equiv-pnr gls-pnr gls-reset-pnr
 
 # synthesized netlist
 # The netlist is built again when the RTL, the file list or the SDC is newer, so a proof or a
@@ -25,7 +25,7 @@ $(SYNTH_NETLIST) $(SYNTH_STAGES)/hints.lec &: $(SYNTH_SOURCES)
 # inputs one folder below, because eqcheck refuses symbolic links and inputs in its working
 # folder. With several clocks the control rule has to be off, so glitches and crossings are
 # not judged here. The stages of the synthesis run guide the search for both netlists.
-EQ_DIR ?= $(SIGNOFF_DIR)/eqcheck
+EQ_DIR ?= $(SIGNOFF_DIR)/equiv
 EQ_THREADS ?= 2
 EQ_BUDGET_S ?= 1800
 EQ_CLOCKS ?= clk_i rmii_ref_clk_i[0] rmii_ref_clk_i[1] rmii_ref_clk_i[2] rmii_ref_clk_i[3]
@@ -39,14 +39,14 @@ quote_list = [$(subst $(space),$(comma)$(space),$(strip $(foreach item,$(1),'$(i
 
 # $(call eq_job,NAME,NETLIST)
 define eq_job
-	@test -f $(2) || { echo "eqcheck $(1): no netlist at $(2)"; exit 1; }
-	@test -f $(SYNTH_STAGES)/hints.lec || { echo "eqcheck $(1): no stages in $(SYNTH_STAGES)"; exit 1; }
+	@test -f $(2) || { echo "equiv $(1): no netlist at $(2)"; exit 1; }
+	@test -f $(SYNTH_STAGES)/hints.lec || { echo "equiv $(1): no stages in $(SYNTH_STAGES)"; exit 1; }
 	@rm -rf $(EQ_DIR)/$(1)
 	@mkdir -p $(EQ_DIR)/$(1)/in
 	@$(EQ_REF) -o $(EQ_DIR)/$(1)/in/ref.v --findings $(EQ_DIR)/$(1)/ref_findings.txt \
-	  > $(EQ_DIR)/$(1)/ref.log 2>&1 || { cat $(EQ_DIR)/$(1)/ref.log; echo "eqcheck $(1): FAIL (no reference)"; exit 1; }
+	  > $(EQ_DIR)/$(1)/ref.log 2>&1 || { cat $(EQ_DIR)/$(1)/ref.log; echo "equiv $(1): FAIL (no reference)"; exit 1; }
 	@! grep -q '^stop' $(EQ_DIR)/$(1)/ref_findings.txt \
-	  || { grep '^stop' $(EQ_DIR)/$(1)/ref_findings.txt; echo "eqcheck $(1): FAIL (no reference)"; exit 1; }
+	  || { grep '^stop' $(EQ_DIR)/$(1)/ref_findings.txt; echo "equiv $(1): FAIL (no reference)"; exit 1; }
 	@cp $(2) $(EQ_DIR)/$(1)/in/netlist.v
 	@cp -r $(SYNTH_STAGES) $(EQ_DIR)/$(1)/in/stages
 	@{ echo "input_paths:"; \
@@ -65,19 +65,19 @@ define eq_job
 	   echo "budget_wall_s: $(EQ_BUDGET_S)"; \
 	   echo "report_json: report.json"; \
 	   echo "log_file: eqcheck.log"; } > $(EQ_DIR)/$(1)/job.yaml
-	@echo "eqcheck $(1): $(2) against the RTL, log in $(EQ_DIR)/$(1)"
+	@echo "equiv $(1): $(2) against the RTL, log in $(EQ_DIR)/$(1)"
 	@cd -P $(EQ_DIR)/$(1) && start=$$(date +%s); \
 	  $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
-	  echo "eqcheck $(1): exit $$status after $$(( $$(date +%s) - start )) s" | tee result.txt; \
+	  echo "equiv $(1): exit $$status after $$(( $$(date +%s) - start )) s" | tee result.txt; \
 	  grep -h 'Verdict:' run.log | tail -n 1 | tee -a result.txt; \
-	  if [ $$status -ne 0 ]; then tail -n 30 run.log; echo "eqcheck $(1): FAIL"; exit 1; fi
-	@echo "eqcheck $(1): PASS"
+	  if [ $$status -ne 0 ]; then tail -n 30 run.log; echo "equiv $(1): FAIL"; exit 1; fi
+	@echo "equiv $(1): PASS"
 endef
 
-eqcheck: $(SYNTH_NETLIST) $(SYNTH_STAGES)/hints.lec
+equiv: $(SYNTH_NETLIST) $(SYNTH_STAGES)/hints.lec
 	$(call eq_job,synth,$(SYNTH_NETLIST))
 
-eqcheck-pnr: $(SYNTH_STAGES)/hints.lec
+equiv-pnr: $(SYNTH_STAGES)/hints.lec
 	$(call eq_job,pnr,$(PNR_NETLIST))
 
 # gate-level simulation
