@@ -112,13 +112,21 @@ gls-pnr:
 	$(call gls_tests,pnr,$(PNR_NETLIST))
 
 # power-up from X
-# No random start is given, so every register without a reset starts at X.
+# No random start is given, so every register without a reset starts at X. Each netlist runs
+# once with every link up and once with every link down.
+# $(call reset_runs,NAME,FILELIST,EXTRA FILES)
+define reset_runs
+	$(call poppy_test,$(2),tb_reset_x,1,$(SIGNOFF_DIR)/reset-$(1)/links_up.log,$(3))
+	$(call poppy_test,$(2),tb_reset_x,1,$(SIGNOFF_DIR)/reset-$(1)/links_down.log,$(3) +LINK_DOWN)
+	@echo "gls-reset $(1): PASS"
+endef
+
 gls-reset-rtl:
-	$(call poppy_test,$(RTL_F) -f dv/gls/reset.f,tb_reset_x,1,$(SIGNOFF_DIR)/reset-rtl/sim.log)
+	$(call reset_runs,rtl,$(RTL_F) -f dv/gls/reset.f)
 
 gls-reset: $(SYNTH_NETLIST)
-	$(call poppy_test,dv/gls/reset.f,tb_reset_x,1,$(SIGNOFF_DIR)/reset-synth/sim.log,$(GLS_FLAGS) $(GLS_MODELS) $(SYNTH_NETLIST))
+	$(call reset_runs,synth,dv/gls/reset.f,$(GLS_FLAGS) $(GLS_MODELS) $(SYNTH_NETLIST))
 
 gls-reset-pnr:
 	@test -f $(PNR_NETLIST) || { echo "gls-reset-pnr: no netlist at $(PNR_NETLIST)"; exit 1; }
-	$(call poppy_test,dv/gls/reset.f,tb_reset_x,1,$(SIGNOFF_DIR)/reset-pnr/sim.log,$(GLS_FLAGS) $(GLS_MODELS) $(PNR_NETLIST))
+	$(call reset_runs,pnr,dv/gls/reset.f,$(GLS_FLAGS) $(GLS_MODELS) $(PNR_NETLIST))
