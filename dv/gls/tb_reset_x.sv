@@ -30,6 +30,8 @@ module tb_reset_x;
   end
 
   // switch with idle inputs
+  // Every link is up unless +LINK_DOWN is given.
+  logic [3:0]      phy_link;
   logic            rst_n;
   logic [3:0]      rmii_rst_n;
   logic [3:0]      rmii_tx_en;
@@ -54,7 +56,7 @@ module tb_reset_x;
     .rmii_rx_er_i   (4'b0000),
     .rmii_tx_en_o   (rmii_tx_en),
     .rmii_txd_o     (rmii_txd),
-    .phy_link_i     (4'b1111),
+    .phy_link_i     (phy_link),
     .psel_i         (1'b0),
     .penable_i      (1'b0),
     .pwrite_i       (1'b0),
@@ -122,6 +124,7 @@ module tb_reset_x;
   // The core and RMII resets fall at time zero, so registers with a reset leave X through it and those
   // without one stay X. The release lands between clock edges of every domain.
   initial begin
+    phy_link = $test$plusargs("LINK_DOWN") ? 4'b0000 : 4'b1111;
     rst_n = 1'b0;
     rmii_rst_n = 4'b0000;
     errors = 0;
@@ -141,8 +144,8 @@ module tb_reset_x;
     checked = 1'b1;
 
     if (errors > 0) $fatal(1, "TEST reset_x FAILED: %0d unknown output bits", errors);
-    $display("TEST reset_x PASSED at %0t: control outputs known for %0d core cycles", $realtime,
-             CheckCycles);
+    $display("TEST reset_x PASSED at %0t: control outputs known for %0d core cycles, links %b",
+             $realtime, CheckCycles, phy_link);
     $finish;
   end
 
