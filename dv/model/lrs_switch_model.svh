@@ -47,6 +47,7 @@ class lrs_switch_model;
   int unsigned ring_repeats;
   int unsigned ring_spacing;
   int unsigned ring_window;
+  int unsigned ring_hold;
 
   // Ports 0 and 1 as the ring engine sets them while it is enabled. The model keeps no protocol
   // state, so a test that moves the ring sets them with ring_ports() once it knows the outcome.
@@ -101,6 +102,7 @@ class lrs_switch_model;
     ring_repeats = RingRepeatReset[RingRepeatCount+:RingRepeatCountW];
     ring_spacing = RingRepeatReset[RingRepeatSpacing+:RingRepeatSpacingW];
     ring_window = RingWindowReset;
+    ring_hold = RingHoldReset;
     ring_port_state = '{PORT_FORWARDING, PORT_FORWARDING};
     foreach (fdb[s, w]) fdb[s][w] = '{valid: 0, is_static: 0, port: 0, epoch: 0, mac: '0};
     foreach (epoch[p]) epoch[p] = 0;
@@ -145,6 +147,7 @@ class lrs_switch_model;
           if (ring_ctrl[RingCtrlEnable]) ring_engine_start();
         end
       end
+      RegRingHold: ring_hold = data[RingHoldW-1:0];
       RegRingInterval, RegRingThreshold, RegRingRepeat, RegRingWindow: begin
         if (ring_ctrl[RingCtrlEnable]) write_refused = 1;
         else write_ring_protocol(addr, data);
@@ -193,6 +196,7 @@ class lrs_switch_model;
       RegRingThreshold: return ring_threshold;
       RegRingRepeat: return {16'(ring_spacing), 16'(ring_repeats)};
       RegRingWindow: return ring_window;
+      RegRingHold: return ring_hold;
       default: return '0;
     endcase
   endfunction

@@ -42,9 +42,11 @@ endtask
 // S0 is the manager with port 0 as its primary, S1 to S3 are clients. Every switch gets its
 // station address, the protocol registers and a RegPortState that blocks S0.port1, so the ring
 // stays closed the same way once the engines are disabled again. The clients are enabled first,
-// so the manager's first round finds every relay running.
+// so the manager's first round finds every relay running. RegRingHold is written 0 unless a test
+// asks for a hold: the ring has just been reset, so no old frame of the manager can be on it,
+// and with the reset hold every enable would wait 2.4 ms.
 task automatic enable_ring_engine(int interval_us = 100, int threshold = 3, int repeats = 3,
-                                  int spacing_us = 124, int window_us = 16);
+                                  int spacing_us = 124, int window_us = 16, int hold_us = 0);
   for (int s = 0; s < NumSwitches; s++) begin
     logic [31:0] ctrl = env[s].model.ctrl;
     ctrl[CtrlRingManager] = (s == RingManager);
@@ -57,6 +59,7 @@ task automatic enable_ring_engine(int interval_us = 100, int threshold = 3, int 
     env[s].write(RegRingThreshold, threshold);
     env[s].write(RegRingRepeat, {16'(spacing_us), 16'(repeats)});
     env[s].write(RegRingWindow, window_us);
+    env[s].write(RegRingHold, hold_us);
   end
   for (int s = NumSwitches - 1; s >= 0; s--) begin
     env[s].write(RegRingCtrl, 32'h1);
