@@ -86,7 +86,11 @@ The engine drives the state of ports 0 and 1 through the register file, which st
 
 The classifier relays ring-control frames on a client and marks the urgent ones, so a relay never waits for the engine. Urgency is carried in the queue entry. An egress unit that gets an urgent frame while it is sending a data frame cuts the data frame short with an abort word, sends the urgent frame, and sends the data frame again from its head cell afterwards if its port is still forwarding and has not been flushed. The ring-control queue is kept in flops, because it has only two places and replacing a waiting test frame must be cheap.
 
-Timers count the 1 µs tick. Every comparison of 16-bit sequences is serial, and the manager never compares sequences that can be more than 16,384 rounds apart.
+Timers count the 1 µs tick. Every comparison of 16-bit sequences is serial. The manager never compares sequences that can be more than 16,384 rounds apart, and a client stops comparing a held port's noted test sequence once the port has seen 16,384 rounds, by a saturating count per port.
+
+The restart hold sits in ``lrs_ring`` in front of the two roles. A 16-bit count of microsecond ticks restarts at a core reset and at every falling edge of the enable, and the manager role gets its enable only once the count has reached ``RegRingHold``. A flag remembers that the engine has started, so raising the hold while the engine runs stops nothing. While the manager waits, ``lrs_ring`` shows the disabled status with the hold bit and blocks both ring ports itself, because the register file already follows the engine's port states from the enable on.
+
+Each ring-control place keeps its replaced frames in a two-entry queue of head cells until the port's release register takes them, so a replacement is refused only when two replaced frames of one place still wait. The manager answers a link-up report only while it is not older than its own topology-change sequence, which needs no table of reports because a report written before the latest closing change is covered by it.
 
 Memories
 --------
@@ -132,7 +136,7 @@ Budgets
    * - FDB requests
      - under one million per second against 64 million pipeline slots, two set reads each at most
    * - Ring-control cells
-     - two receptions, two queues of two (a frame being sent keeps its place) and one generated frame need 7 of the 8 reserved cells
+     - two receptions, two queues of two (a frame being sent keeps its place) and one generated frame need 7 of the 8 reserved cells. A replaced frame keeps its cell for the few cycles until its release, and at most one replacement per place is expected within that time
    * - Urgent frame per hop
      - the MAC transmit FIFO, a complemented FCS and the gap after a cut data frame, at most one ring-control frame already being sent, 6.7 µs store-and-forward of 64 bytes and the switch's latency, about 11 µs
    * - Cable cut found by test loss

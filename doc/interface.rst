@@ -617,7 +617,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegRingStatus``
      - RO
      - 0
-     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 one-way loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held
+     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 one-way loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held, [6] restart hold
    * - 0x318
      - ``RegRingSeq``
      - RO
@@ -638,17 +638,35 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - RC
      - 0
      - Ring counter k, in this order: test frames sent, test frames returned, test frames lost, late test frames, ring opened, ring closed, topology changes sent, topology changes received, link-down reports sent, link-down reports received, link-up reports sent, link-up reports received, stale link-down reports, test frames of another manager, data frames dropped in a drop window, one-way loss found
+   * - 0x380
+     - ``RegRingHold``
+     - RW
+     - 2,400
+     - [15:0] restart hold H in microseconds
 
 RC registers are counters. They saturate at 0xFFFF_FFFF, and a write of any value clears them. Byte counters count the bytes from the destination address up to but not including the FCS, padding included on transmit.
 
 Ring engine
 -----------
 
-The ring engine runs the ring protocol on ports 0 and 1. ``RegCtrl`` bit 2 makes the switch the ring manager, and a clear bit makes it a client. ``RegRingCtrl`` bit 0 enables the engine. The manager has a primary and a secondary ring port, port 0 and port 1 unless ``RegRingCtrl`` bit 1 swaps them. In the text below P is ``RegRingInterval``, N is ``RegRingThreshold``, R is the repeat count and S the repeat spacing of ``RegRingRepeat``, and W is ``RegRingWindow``. All engine timers count the 1 µs tick of the time base, so a timer of T µs ends between T - 1 and T µs after it starts.
+The ring engine runs the ring protocol on ports 0 and 1. ``RegCtrl`` bit 2 makes the switch the ring manager, and a clear bit makes it a client. ``RegRingCtrl`` bit 0 enables the engine. The manager has a primary and a secondary ring port, port 0 and port 1 unless ``RegRingCtrl`` bit 1 swaps them. In the text below P is ``RegRingInterval``, N is ``RegRingThreshold``, R is the repeat count and S the repeat spacing of ``RegRingRepeat``, and W is ``RegRingWindow``. All engine timers count the 1 µs tick of the time base, so a timer of T µs ends between T - 1 and T µs after it starts. A ring has at most 16 switches, the manager included.
 
-While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) blocks ports 0 and 1 for one cycle and starts the engine from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0.
+While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) starts it from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0. A client starts in the cycle after the write's access phase, and so does a manager unless the restart hold below delays it. Ports 0 and 1 are Blocking from that cycle up to and including the cycle in which the engine starts, and follow the engine from the next cycle.
 
 Disabling the engine (bit 0 from 1 to 0) stops it in the cycle after the write's access phase. The counts, flushes and interrupt causes that it decided up to and including that access phase still take effect, and nothing that it would have done later does. A round that lost both its frames counts them in two consecutive cycles, so a disable that falls between the two counts one. A frame that the generator has already taken is written into the buffer whole and counted as sent, and it leaves on each ring port it was taken for unless that port is Disabled when the frame reaches the head of its queue. A frame still waiting for the generator is dropped and not counted, and so is every repeat that has not been taken. From the cycle after the write, ports 0 and 1 take their ``RegPortState`` states (the reset value blocks both), held ports and returned marks are forgotten, and both drop windows are closed, so a data frame that ends after the write is not dropped in a window. From the first read after the write, ``RegRingStatus``, ``RegRingSeq`` and ``RegRingMiss`` read 0 and the round-trip registers read their reset values. ``RegRingCnt`` keeps its counts, which only a write or a core reset clears. Note that the written states apply at once, so software that disables a manager on a closed ring should leave one ring port Blocking in ``RegPortState``.
+
+Restart hold
+~~~~~~~~~~~~
+
+A manager that stops leaves test frames and topology changes on the ring, and when it starts again its sequences begin at 0. An old frame still on the ring then looks newer than the restarted ones at a client, where it can act as a topology change and release a held port. We therefore keep a manager from starting until the ring has been quiet for the restart hold H, set in ``RegRingHold`` in microseconds. The reset value of 2,400 µs allows 150 µs for each of the 16 switches of the largest ring.
+
+The engine counts the quiet time in 1 µs ticks. The count starts again from 0 at the end of a core reset and whenever ``RegRingCtrl`` bit 0 goes from 1 to 0, and it stops at 65,535. An enable in the client role starts the engine at once. An enable in the manager role starts it only when the count is at least H, and until then the manager is held:
+
+* ``RegRingStatus`` reads 0x40 (state disabled, bit 6 set), ``RegRingSeq`` and ``RegRingMiss`` read 0 and the round-trip registers read their reset values;
+* ports 0 and 1 are Blocking, or Disabled while their link is down;
+* the engine sends nothing, flushes nothing, opens no drop window, counts nothing and raises no interrupt.
+
+The engine starts in the first cycle in which the count is at least H, exactly as an enable written in the cycle before would start it, and from then on the count and H have no effect until the next disable. H is compared in every cycle, so a lower value written during a hold takes effect at once, and writing 0 starts a held manager in the cycle after the write's access phase. Clearing the enable during a hold ends it without a start and restarts the count. For the other registers a held manager counts as enabled, so the role and the ring protocol registers cannot be written. For example, with H = 2,400 a manager disabled at time 0 and enabled again at 1,000 µs is held until between 2,399 and 2,400 µs and then starts, and one enabled 2,400 µs or more after the disable starts at once. A manager enabled right after a core reset is held for 2,400 µs. Software that knows that the whole ring has just been powered up, so that no earlier frame can be on it, may write 0 to ``RegRingHold`` and start at once.
 
 Port states
 ~~~~~~~~~~~
@@ -733,7 +751,9 @@ A ring-control frame is urgent when it is a link-down report, a topology change 
 
 A link that goes down does not cut the data frame in transmission on its port. The MAC sends the rest of the frame into the failed link and counts it as sent, and the frame is not sent again. A client still queues the ring-control frames it relays on a Disabled port, and they are discarded as they reach the head of the queue. An urgent one cuts the data frame only if the MAC takes a word before that discard, so the frame may end with the complemented FCS or be sent whole. A data frame cut in this way, or cut before the link went down and not sent again by then, is discarded and counted in the port's discard counter, because the port is not Forwarding when the frame is tried again.
 
-A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent cuts that frame short, as an urgent frame cuts a data frame, and takes its place. The cut frame is not sent again and is counted as a discard. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames take their place as a relayed one would, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round. A replaced frame takes a few cycles to be released, and a frame that would replace another in the same place during those cycles is refused and counted as a tail drop instead. Ring-control frames reach one port at least one 64-byte frame time apart, so this can only happen to a frame of the engine's own that meets a relayed one.
+A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent cuts that frame short, as an urgent frame cuts a data frame, and takes its place. The cut frame is not sent again and is counted as a discard. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames take their place as a relayed one would, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round.
+
+A replaced frame leaves through the port's release register, which it shares with the frames that the port has finished sending and the queue heads it discards. Each place keeps up to two replaced frames until they are handed to that register. A frame replaced in cycle t waits from cycle t + 1 until the cycle in which it is handed over, which is the cycle in which it is counted as a discard and the cycle before the port requests its release. It is handed over in the first cycle from t + 1 in which no release request of the port is pending, the reader has no finished frame to release, and no replaced frame ahead of it waits. The replaced frames of the test place go first, oldest first, then those of the other place, and a queue head to be discarded waits while any replaced frame waits. A frame offered in any cycle is accepted or refused as if no replaced frame waited, unless both registers of its place hold a waiting frame at the start of that cycle (one handed over in that cycle still counts). In that case a frame that would replace another in the place is refused and counted as a tail drop, while a frame that would take a free place or cut a test frame being sent is accepted as usual. For example, a test frame that replaces a waiting one in cycle t while a release request is pending until cycle t + 4 leaves its replaced frame waiting in cycles t + 1 to t + 5. A second test frame offered in any of those cycles replaces the waiting test frame and is accepted, and a third one offered while both replaced frames still wait is refused. In the switch a place receives relayed frames at least one 64-byte frame time (430 cycles) apart and engine frames at most one per test round or per repeat, while a replaced frame waits only for the port's own release and the releases that the queue manager serves before it, so no frame is refused this way there.
 
 Test rounds
 ~~~~~~~~~~~
@@ -748,7 +768,7 @@ For example, with P = 100 µs and N = 3, a cable cut just after round k passed i
 
 The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency). On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
 
-The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. Software keeps a manager's engine disabled for at least 150 µs for every switch in the ring (600 µs on a ring of four) before enabling it again, so that none of its earlier test frames or topology changes is still on the ring. From the enable until a round returns in both directions, the manager takes every link-down report as stale (and counts it so), and that round is kept as the round that last closed the ring.
+The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes every link-down report as stale (and counts it so), and that round is kept as the round that last closed the ring.
 
 Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence.
 
@@ -767,18 +787,24 @@ Opening takes one cycle. The secondary goes to Forwarding, ports 0 and 1 are flu
 
 While the ring is open, rounds go on as before. The ring closes when a round that started after the opening returns in both directions while both manager ring ports are up. If such a return and a link-down report that is not stale arrive in one cycle, the report wins and the ring stays open. The secondary goes to Blocking in that cycle, and in the next cycle ports 0 and 1 are flushed, both drop windows open, the topology-change sequence steps, the state becomes closed, and the state-change interrupt cause is set. The topology change marked closed (not urgent) is sent R times, at once and then every S µs. The sequence of that round is kept as the round that last closed the ring.
 
-A link-up report reaching the manager makes the first round that the 140 µs spacing allows urgent. If the ring is closed, the return of that round in both directions sends a topology change marked closed with a new sequence, R times, which releases the held ports. If the ring is open and that round ends with neither frame back, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. If it returns in both directions, the ring closes as above.
+A link-up report reaching the manager makes the first round that the 140 µs spacing allows urgent. If the ring is closed, the return of that round in both directions sends a topology change marked closed with a new sequence, R times, which releases the held ports.
+
+A closed manager answers each report once. It ignores a link-up report whose bytes 18 and 19 (the topology-change sequence noted at the return) are older than its own topology-change sequence, and asks for no round. Such a report was written before the manager's latest topology change marked closed, which releases its port, either itself or through the test frames that carry its sequence. The repeats of a report that has been answered are ignored in this way, and so is a new report from a port that returned before that change. A report that carries the manager's sequence, or one that is not older, asks for an urgent round however many copies of it came before. The origin, bytes 16 and 17 and the port in byte 20 are not compared. When the manager decides a topology change marked closed, from the open state or on a link-up round, it also withdraws the urgent round that link-up reports have asked for and that has not started, because the change releases every port reported so far. Reports are counted as received whether or not they are ignored. An open manager and one in one-way loss take every link-up report as above.
+
+If the ring is open and that round ends with neither frame back, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. If it returns in both directions, the ring closes as above.
 
 A manager that receives a test frame whose origin is not its station address counts it, sets ``RegRingStatus`` bit 2 and, if the bit was clear, the other-manager interrupt cause. While the bit is set its secondary is Blocking and the manager does not open. The bit clears once N × P µs pass without such a frame. A manager consumes every ring-control frame it receives. It flushes ports 0 and 1 on every topology change it receives.
 
 Clients
 ~~~~~~~
 
-A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. On a test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
+A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. On a test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted topology-change sequence is older than the frame's bytes 18 and 19, whether or not it acts as a topology change. A port whose closing change was lost is then released by the next test round, even when the client has already seen that sequence in a frame marked open (a test frame sent in one-way loss). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
 
 * marked closed with a sequence newer than the one noted for a held port: the port is released;
-* marked with the release flag and bytes 18 and 19 newer than the test sequence noted for a held port: the port is released;
+* marked with the release flag and bytes 18 and 19 newer than the test sequence noted for a held port, or marked with the release flag once that port has been held for 16,384 test rounds: the port is released;
 * marked open with a sequence newer than the one noted at a link failure: that failure's link-down reports stop.
+
+A held port counts the test rounds that the client sees from the moment its sequences were noted, that is the test frames from another station whose sequence is newer than the latest seen, and the count stops at 16,384. It starts again from 0 whenever the port's sequences are noted, at the return and on a test frame with the restart flag. A noted test sequence that old can compare either way, while the failed round of a release that reaches the client is certainly newer than the note, so from then on any release frees the port. The noted topology-change sequence needs no such count, because it moves only with the manager's changes and a port is released by the first change marked closed after its note.
 
 When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the topology-change sequence, and sends link-down reports on the other ring port, R times every S µs, until a topology change marked open with a newer sequence arrives. A port that was held stops being held. A client that receives a link-down report from another station flushes ports 0 and 1.
 
@@ -835,5 +861,5 @@ The Murphi model in ``model/`` found further cases, and the ring engine follows 
 * Sequence numbers compare serially, and no frame may live for half the sequence space.
 * A test frame being handed to the MAC is cut short by a newer test frame queued behind it. An urgent test frame catches up with a late test frame of the round before, and if it arrived while that frame was being handed over it used to be dropped. Two such drops, one in each direction, end an urgent round with no frame back on an intact ring, which opens it into a loop, and one such drop does the same on a ring with a one-way fault not yet found. We keep the newer frame because test frames never overtake each other on one link, and the cut frame is late anyway.
 * The drop windows and purges rule out duplicates only when the first copy of each topology change reaches the neighbour. When that copy is lost (a bit error, or a one-way fault on that link), a data frame that the neighbour queued before the change can come back to its source through the secondary after the window has closed and before a repeat purges the neighbour. We accept this, because keeping the windows open over all R repeats would drop the ring's data traffic for R × S µs after every change.
-* A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the manager stays disabled until its old frames have left the ring. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes every link-down report as stale from the enable until a round returns in both directions, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round. A link that is down at the enable is then found by the loss of test frames, not by a report.
+* A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the engine holds an enabled manager until the ring has been quiet for the restart hold. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes every link-down report as stale from the enable until a round returns in both directions, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round. A link that is down at the enable is then found by the loss of test frames, not by a report.
 
