@@ -231,18 +231,19 @@ endtask
 // 2. A multicast from S0's station 2 waits on S1's port 0 towards S0's secondary behind a
 // full-size broadcast when cable 3 is cut at S0's end only. The first opening change is spoiled
 // on its way into S1, so S1 does not purge, and the multicast reaches S0 again after the window
-// has closed. The specification accepts one such copy and nothing after the repeat that purges
-// S1. S0's station 3 is blocked and its CPU filters the group, so the copy can reach only the
-// source station, where the scoreboard takes one copy in a change and no second.
+// has closed. The specification accepts this one returned copy, so the scoreboard takes one
+// second copy at each of S0's own sinks between the cut and the frame that purges S1, and every
+// other second copy, at S0 after that or at any other switch, fails the duplicate checks of the
+// stations. S0's CPU filters the group, so the copy shows at its two stations only.
 task automatic test_ring_model_lost_change();
+  localparam realtime ReturnMargin = 20_000.0;
   case_sent last;
   lrs_frame big, probe;
   realtime sent, latency, round_at, cut_at, purge_at, at;
-  int copies, spoiled, topo_seq, at_source;
-  bit cut[NumSwitches];
+  int copies, spoiled, topo_seq, at_source, at_neighbour;
+  string own_sinks[$];
 
   case_watch_start();
-  env[0].write(RegPortState, 32'h0000_0266);
 
   // latency from injection at S1's station to the SFD on S1's port 0
   big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1518);
@@ -273,6 +274,8 @@ task automatic test_ring_model_lost_change();
   sb.change_begin();
   case_spoil(1, 0, CaseChange, 1 << FlagOpen, 1 << FlagOpen, $realtime + 200_000.0, 1);
   cut_at = $realtime;
+  for (int p = 2; p < 5; p++) own_sinks.push_back(env[0].sink_name[p]);
+  sb.return_begin(own_sinks, cut_at);
   case_cut(3, -1.0, 0.0);
   case_wait_state(0, CaseOpen, 50.0, "after cable 3 failed at S0's end", at);
   wait_us(300.0);
@@ -295,32 +298,39 @@ task automatic test_ring_model_lost_change();
       break;
     end
   end
-  if (purge_at < 0.0) tb_error("S0 sent nothing after its spoiled opening change that purges S1");
+  if (purge_at < 0.0) begin
+    tb_error("S0 sent nothing after its spoiled opening change that purges S1");
+    sb.return_end(cut_at);
+  end else begin
+    // A copy that S1 had handed to its MAC before the purge still reaches S0's stations after
+    // the store and forward of one 64-byte frame at each end.
+    sb.return_end(purge_at + ReturnMargin);
+  end
 
   // one copy leaves S1 again before the purge, none after
   copies = model_copies(1, 0, probe.uid, cut_at);
   at_source = station[0][0].count(probe.uid);
-  $display("ring_model_lost_change: multicast %0d sent again %0d times by S1, %0d copies at its source, purge at %0.2f us",
-           probe.uid, copies, at_source, purge_at / 1000.0);
+  at_neighbour = station[0][1].count(probe.uid);
+  $display("ring_model_lost_change: multicast %0d sent again %0d times by S1, %0d copies at its source and %0d at S0's station 3, %0d returned copies taken, purge at %0.2f us",
+           probe.uid, copies, at_source, at_neighbour, sb.returns_taken, purge_at / 1000.0);
   if (copies != 1)
     tb_error($sformatf("S1 sent the queued multicast %0d times after the cut, expected the one queued copy",
                        copies));
   if (purge_at >= 0.0 && model_copies(1, 0, probe.uid, purge_at) != 0)
     tb_error("S1 sent the multicast after the frame that purged it");
-  if (at_source > 1)
-    tb_error($sformatf("the multicast came back to its source %0d times", at_source));
-  if (station[0][1].count(probe.uid) != 0 || cpu[0].count(probe.uid) != 0)
-    tb_error("S0's blocked station or its CPU received the multicast");
+  if (at_source != 1 || at_neighbour != 2)
+    tb_error($sformatf("the returned multicast reached S0's stations %0d and %0d times, expected once at its source and twice at station 3, so the case was not reached",
+                       at_source, at_neighbour));
+  if (cpu[0].count(probe.uid) != 0) tb_error("S0's CPU received the filtered multicast");
 
   // repair
   restore_ring_cable(3);
   case_wait_state(0, CaseClosed, 800.0, "after the repair", at);
   model_expect_released(3, 400.0, "after the repair");
-  env[0].write(RegPortState, 32'h0000_02A6);
   case_settle(1_000.0, "after the repair");
   sb.change_end();
-  if (station[0][0].count(probe.uid) != at_source)
-    tb_error("the multicast reached its source again after the purge");
+  if (station[0][0].count(probe.uid) != at_source || station[0][1].count(probe.uid) != at_neighbour)
+    tb_error("the multicast reached S0's stations again after the purge");
   case_check_spoiled(1, 0, spoiled);
   model_end_probes();
 endtask
