@@ -1506,10 +1506,20 @@ task automatic case_lost_changes(bit check_flush);
   wait_us(500.0);
   sb.change_end();
 
-  // A link-up report repeated while the ports are still held makes the closed manager send one
-  // more closing change, so there can be more than R of them.
+  // The closed manager answers a link-up report and its repeats once, so the close is one
+  // change sent R times, whatever repeats of the reports arrive while the ports are still held.
   closing = case_count(0, 1, CaseChange, 0, repaired, 8'h01, 8'h00);
-  if (closing < 3 || case_spoiled[1][0] != closing ||
+  if (closing != int'(env[0].model.ring_repeats))
+    tb_error($sformatf("S0 sent %0d closing changes on its secondary after the repair, expected one change sent R = %0d times",
+                       closing, env[0].model.ring_repeats));
+  foreach (case_log[0][1].frames[i]) begin
+    case_sent entry = case_log[0][1].frames[i];
+    case_sent first = case_first(0, 1, CaseChange, 0, repaired, 8'h01, 8'h00);
+    if (case_match(entry, CaseChange, 0, repaired, 8'h01, 8'h00) && entry.seq != first.seq)
+      tb_error($sformatf("S0 sent closing change %0d at %0.2f us after closing change %0d",
+                         entry.seq, entry.at / 1000.0, first.seq));
+  end
+  if (case_spoiled[1][0] != closing ||
       case_spoiled[2][1] != case_count(3, 0, CaseChange, 0, repaired, 8'h01, 8'h00))
     tb_error($sformatf("S0 sent %0d closing changes on its secondary and S3 relayed %0d, but %0d and %0d were spoiled on the way to S1 and S2",
                        closing, case_count(3, 0, CaseChange, 0, repaired, 8'h01, 8'h00),
