@@ -8,6 +8,8 @@
 // arrives or R reports have gone. A test frame with the restart flag resets the sequences seen
 // and noted to its own, so a manager that starts again from sequence 0 is followed, and moves
 // the reports still being repeated to just before its round, so they stay stale after it.
+// A held port counts the rounds it has seen, and once the count is full any release frees it,
+// because its noted test sequence can then compare either way.
 module lrs_ring_client
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -45,16 +47,21 @@ module lrs_ring_client
   // The assertions read the reset in their disable iff, which is not a synchronous use.
 
   localparam int unsigned RepeatW = 4;
+  localparam int unsigned AgeW = $clog2(StaleAgeRounds) + 1;
 
   typedef logic [NumRingPorts-1:0] ports_t;
   typedef logic [RepeatW-1:0] repeat_t;
   typedef logic [1:0] pend_t;
+  typedef logic [AgeW-1:0] age_t;
+
+  localparam age_t AgeMax = age_t'(StaleAgeRounds);
 
   typedef struct packed {
     ports_t                         link;
     ports_t                         held;
     ring_seq_t [NumRingPorts-1:0]   noted_test;
     ring_seq_t [NumRingPorts-1:0]   noted_topo;
+    age_t [NumRingPorts-1:0]        held_age;
     ring_seq_t                      last_test;
     ring_seq_t                      last_topo;
     logic                           open_seen;
@@ -77,6 +84,7 @@ module lrs_ring_client
       link: '1,
       noted_test: '0,
       noted_topo: '0,
+      held_age: '0,
       down_left: '0,
       down_test: '0,
       down_topo: '0,
@@ -169,6 +177,7 @@ module lrs_ring_client
   logic      rx_down;
   logic      rx_up;
   logic      rx_other;
+  logic      rx_closed;
   logic      test_restart;
   logic      test_newer;
   logic      test_change;
@@ -184,6 +193,7 @@ module lrs_ring_client
   assign rx_down = in_valid_q && !in_own_q && (in_kind_q == RING_LINK_DOWN);
   assign rx_up = in_valid_q && !in_own_q && (in_kind_q == RING_LINK_UP);
   assign rx_other = !in_port_q;
+  assign rx_closed = (rx_test || rx_topo) && !in_flags_q[FlagOpen];
 
   // A test frame that carries a newer topology-change sequence acts as that change.
   assign test_restart = rx_test && in_flags_q[FlagRestart];
@@ -194,11 +204,14 @@ module lrs_ring_client
   assign change_seq = rx_topo ? in_seq_q : in_topo_q;
   assign change_newest = change && seq_newer(change_seq, client_q.last_topo);
 
+  // A test frame marked closed releases whether or not it is a newer change, so a port whose
+  // closing change was lost is freed even after the client took that sequence from an open frame.
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
-      release_port[p] = change && client_q.held[p] &&
-          ((!change_open && seq_newer(change_seq, client_q.noted_topo[p])) ||
-           (rx_topo && in_flags_q[FlagRelease] && seq_newer(in_topo_q, client_q.noted_test[p])));
+      release_port[p] = client_q.held[p] &&
+          ((rx_closed && seq_newer(change_seq, client_q.noted_topo[p])) ||
+           (rx_topo && in_flags_q[FlagRelease] &&
+            (seq_newer(in_topo_q, client_q.noted_test[p]) || client_q.held_age[p] == AgeMax)));
       stop_down[p] = change && change_open
           && (client_q.down_left[p] != '0 || client_q.down_pend[p] != '0) &&
           seq_newer(change_seq, client_q.down_topo[p]);
@@ -249,6 +262,9 @@ module lrs_ring_client
     client_d.events[RCNT_UP_RECEIVED] = rx_up;
 
     for (int p = 0; p < NumRingPorts; p++) begin
+      if (test_newer && client_q.held[p] && client_q.held_age[p] != AgeMax) begin
+        client_d.held_age[p] = client_q.held_age[p] + 1'b1;
+      end
       if (release_port[p]) begin
         client_d.held[p] = 1'b0;
         client_d.up_pend[p] = '0;
@@ -272,6 +288,7 @@ module lrs_ring_client
         if (client_d.held[p]) begin
           client_d.noted_test[p] = in_seq_q;
           client_d.noted_topo[p] = in_topo_q;
+          client_d.held_age[p]   = '0;
         end
         if (client_d.down_left[p] != '0 || client_d.down_pend[p] != '0) begin
           client_d.down_test[p] = in_seq_q - 1'b1;
@@ -310,6 +327,7 @@ module lrs_ring_client
         client_d.held[p] = 1'b1;
         client_d.noted_test[p] = client_d.last_test;
         client_d.noted_topo[p] = client_d.last_topo;
+        client_d.held_age[p] = '0;
         client_d.up_pend[p] = pend_add(client_d.up_pend[p]);
         client_d.irq.state_change = 1'b1;
         up_start[p] = 1'b1;
@@ -416,12 +434,13 @@ module lrs_ring_client
   assign irq_o = client_q.irq;
 
   always_comb begin
-    status_o = '0;
-    status_o.state = !enable_i ? RING_DISABLED : client_q.open_seen ? RING_OPEN : RING_CLOSED;
+    status_o = RingStatusOff;
+    if (enable_i) begin
+      status_o.state = client_q.open_seen ? RING_OPEN : RING_CLOSED;
+    end
     status_o.held = client_q.held;
     status_o.test_seq = client_q.last_test;
     status_o.topo_seq = client_q.last_topo;
-    status_o.rtt_min = '1;
   end
 
   // checks
@@ -438,6 +457,11 @@ module lrs_ring_client
                 clk_i, rst_ni)
     `LRS_ASSERT(UpRepeatTimed, enable_i && client_q.held[p] |-> up_running[p] || up_expire[p],
                 clk_i, rst_ni)
+    `LRS_ASSERT(AgeBounded, client_q.held_age[p] <= AgeMax, clk_i, rst_ni)
+    `LRS_ASSERT(ClosedTestReleases,
+                enable_i && rx_test && !in_flags_q[FlagOpen] && client_q.held[p]
+                && seq_newer(in_topo_q, client_q.noted_topo[p]) |=> !client_q.held[p], clk_i,
+                rst_ni)
   end
   `LRS_ASSERT(ChangeFlushesAndOpens,
               enable_i && change |=> flush_o && window_open_o == ports_t'(1 << $past(rx_other)),
