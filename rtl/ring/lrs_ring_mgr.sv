@@ -7,7 +7,8 @@
 // drop windows. Received frames pass a register stage first, and every output is a register.
 // Test frames carry the restart flag from the enable until a round comes back both ways, and
 // until then every link-down report is stale, so a link that is down at the enable is found by
-// test-frame loss.
+// test-frame loss. A closed manager ignores a link-up report noted before its latest change,
+// which releases that port already.
 module lrs_ring_mgr
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -183,6 +184,7 @@ module lrs_ring_mgr
   logic       [ 7:0] in_about;
   logic       [31:0] in_carried;
   logic       [31:0] in_tstamp;
+  ring_seq_t         in_topo;
   logic              in_current;
   logic              in_older;
   logic              close_now;
@@ -213,6 +215,7 @@ module lrs_ring_mgr
       .about_o             (in_about),
       .carried_o           (in_carried),
       .tstamp_o            (in_tstamp),
+      .topo_o              (in_topo),
       .current_o           (in_current),
       .older_o             (in_older)
   );
@@ -243,6 +246,7 @@ module lrs_ring_mgr
   logic   test_foreign;
   logic   report_stale;
   logic   report_live;
+  logic   report_up_answered;
   ports_t return_dir;
   logic   both_back;
 
@@ -268,6 +272,7 @@ module lrs_ring_mgr
   assign restart_close = both_back && mgr_q.restart;
   assign close_from_test = probe_close || restart_close;
   assign report_live = rx_down && !report_stale;
+  assign report_up_answered = (mgr_q.ring == RING_CLOSED) && seq_newer(mgr_q.topo_seq, in_topo);
 
   // other-manager hold
   logic other;
@@ -431,7 +436,9 @@ module lrs_ring_mgr
     mgr_d.events[RCNT_STALE_REPORT]  = report_stale;
     if (rx_up) begin
       mgr_d.events[RCNT_UP_RECEIVED] = 1'b1;
-      mgr_d.probe_want = 1'b1;
+      if (!report_up_answered) begin
+        mgr_d.probe_want = 1'b1;
+      end
     end
 
     // own ring ports
@@ -480,6 +487,10 @@ module lrs_ring_mgr
       mgr_d.closing_round = mgr_q.test_seq;
     end else if (mgr_q.closing) begin
       mgr_d.closing = 1'b0;
+    end
+    // A closing change releases every port reported so far, so no report still needs its round.
+    if (close_now || probe_close) begin
+      mgr_d.probe_want = 1'b0;
     end
     if (close_now) begin
       mgr_d.ring = RING_CLOSED;
@@ -668,6 +679,7 @@ module lrs_ring_mgr
   assign status_o.miss_dir = mgr_q.miss_dir;
 
   // checks
+`ifndef SYNTHESIS
   logic both_forward;
   logic blocks_expected;
   logic topo_waits;
@@ -737,7 +749,12 @@ module lrs_ring_mgr
   `LRS_ASSERT(CountApartFromReturn, !(mgr_q.end_count && test_return), clk_i, rst_ni)
   `LRS_ASSERT(RepeatTimed, enable_i && mgr_q.topo_left != '0 |-> repeat_running || repeat_expire,
               clk_i, rst_ni)
+  `LRS_ASSERT(AnsweredUpAsksNothing, rx_up && report_up_answered && !mgr_q.probe_want
+                                     |=> !enable_i || !mgr_q.probe_want, clk_i, rst_ni)
+  `LRS_ASSERT(ClosingWithdrawsProbe, enable_i && (close_now || probe_close)
+                                     |=> !enable_i || !mgr_q.probe_want, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(OutputsKnown, {tx_valid_o, flush_o, window_open_o, events_o, irq_o, state_o},
                     clk_i, rst_ni)
+`endif
 
 endmodule

@@ -14,7 +14,7 @@ module lrs_ring_mgr_rx
     input  logic                rx_valid_i,
     input  logic                rx_port_i,
     input  logic                rx_own_i,
-    // The manager reads neither the flags nor the topology sequence of what it receives.
+    // The manager reads no flags of what it receives.
     // verilator lint_off UNUSEDSIGNAL
     input  ring_fields_t        rx_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -33,6 +33,7 @@ module lrs_ring_mgr_rx
     output logic         [ 7:0] about_o,
     output logic         [31:0] carried_o,
     output logic         [31:0] tstamp_o,
+    output ring_seq_t           topo_o,
     output logic                current_o,             // sequence of the round under way
     output logic                older_o                // sequence older than the close round
 );
@@ -56,6 +57,7 @@ module lrs_ring_mgr_rx
   logic       [ 7:0] about_q;
   logic       [31:0] carried_q;
   logic       [31:0] tstamp_q;
+  ring_seq_t         topo_q;
   logic              match_q;
   logic       [ 2:0] older_q;
   logic              round_moved_q;
@@ -71,6 +73,7 @@ module lrs_ring_mgr_rx
       about_q <= '0;
       carried_q <= '0;
       tstamp_q <= '0;
+      topo_q <= '0;
       match_q <= 1'b0;
       older_q <= '0;
     end else begin
@@ -83,6 +86,7 @@ module lrs_ring_mgr_rx
         about_q <= rx_i.port;
         carried_q <= rx_i.tstamp;
         tstamp_q <= rx_tstamp_i;
+        topo_q <= rx_i.topo_seq;
         match_q <= (rx_i.seq == test_seq_i);
         older_q[OLDER_CLOSE] <= seq_newer(close_round_i, rx_i.seq);
         older_q[OLDER_CLOSING] <= seq_newer(closing_round_i, rx_i.seq);
@@ -115,6 +119,7 @@ module lrs_ring_mgr_rx
   assign about_o = about_q;
   assign carried_o = carried_q;
   assign tstamp_o = tstamp_q;
+  assign topo_o = topo_q;
   assign current_o = match_q && !round_moved_q;
 
   always_comb begin
