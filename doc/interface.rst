@@ -666,7 +666,7 @@ The engine counts the quiet time in 1 µs ticks. The count starts again from 0 a
 * ports 0 and 1 are Blocking, or Disabled while their link is down;
 * the engine sends nothing, flushes nothing, opens no drop window, counts nothing and raises no interrupt.
 
-The engine starts in the first cycle in which the count is at least H, exactly as an enable written in the cycle before would start it, and from then on the count and H have no effect until the next disable. H is compared in every cycle, so a lower value written during a hold takes effect at once, and writing 0 starts a held manager in the cycle after the write's access phase. Clearing the enable during a hold ends it without a start and restarts the count. For the other registers a held manager counts as enabled, so the role and the ring protocol registers cannot be written. For example, with H = 2,400 a manager disabled at time 0 and enabled again at 1,000 µs is held until between 2,399 and 2,400 µs and then starts, and one enabled 2,400 µs or more after the disable starts at once. A manager enabled right after a core reset is held for 2,400 µs. Software that knows that the whole ring has just been powered up, so that no earlier frame can be on it, may write 0 to ``RegRingHold`` and start at once.
+The count is compared with H in every cycle, except in the cycle in which the enable falls, and the engine starts in the cycle after the first compare that finds the count at least H, exactly as an enable written in the cycle before would start it. From then on the count and H have no effect until the next disable. A lower value written during a hold therefore takes effect at once, and writing 0 starts a held manager in the second cycle after the write's access phase. Clearing the enable during a hold ends it without a start and restarts the count. For the other registers a held manager counts as enabled, so the role and the ring protocol registers cannot be written. For example, with H = 2,400 a manager disabled at time 0 and enabled again at 1,000 µs is held until between 2,399 and 2,400 µs and then starts, and one enabled 2,400 µs or more after the disable starts at once. A manager enabled right after a core reset is held for 2,400 µs. Software that knows that the whole ring has just been powered up, so that no earlier frame can be on it, may write 0 to ``RegRingHold`` and start at once.
 
 Port states
 ~~~~~~~~~~~

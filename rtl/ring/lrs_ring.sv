@@ -1,7 +1,10 @@
 // Ring engine
 //
 // The engine runs as manager or client, as the role bit selects, and the other role is held in
-// its reset state. The outputs of the active role are passed on unchanged.
+// its reset state. The outputs of the active role are passed on unchanged. An enabled manager
+// starts only once the ring has been quiet for the disable_edge hold since the last disable or core
+// reset, and until then the engine shows the disabled status with the hold bit and blocks both
+// ring ports.
 module lrs_ring
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -44,12 +47,49 @@ module lrs_ring
   logic rx_own;
   assign rx_own = (rx_i.origin == cfg_i.station);
 
+  // quiet time since the last disable or core reset
+  // The compare with the hold is registered, because the enable it gates fans out over the whole
+  // manager. The hold is compared in every cycle, and once the engine runs it no longer matters.
+  logic                 enable_q;
+  logic                 disable_edge;
+  logic [RingHoldW-1:0] quiet_q;
+  logic                 quiet_done_q;
+  logic                 running_q;
+
+  assign disable_edge = enable_q && !cfg_i.enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q     <= 1'b0;
+      quiet_q      <= '0;
+      quiet_done_q <= 1'b0;
+    end else begin
+      enable_q     <= cfg_i.enable;
+      quiet_done_q <= !disable_edge && (quiet_q >= cfg_i.hold_us);
+      if (disable_edge) begin
+        quiet_q <= '0;
+      end else if (tick_us_i && quiet_q != '1) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+    end
+  end
+
   // roles
   logic manager_enable;
   logic client_enable;
+  logic holding;
 
-  assign manager_enable = cfg_i.enable && cfg_i.manager;
-  assign client_enable  = cfg_i.enable && !cfg_i.manager;
+  assign manager_enable = cfg_i.enable && cfg_i.manager && (running_q || quiet_done_q);
+  assign client_enable = cfg_i.enable && !cfg_i.manager;
+  assign holding = cfg_i.enable && cfg_i.manager && !manager_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= manager_enable || client_enable;
+    end
+  end
 
   logic                            mgr_tx_valid;
   ring_tx_req_t                    mgr_tx;
@@ -117,14 +157,32 @@ module lrs_ring
 
   // The idle role holds its reset state, so its pulses and requests are all low. A request still
   // waiting when the engine is disabled is withdrawn in that cycle, so it is never taken uncounted.
-  assign tx_valid_o = cfg_i.enable && (cfg_i.manager ? mgr_tx_valid : client_tx_valid);
+  assign tx_valid_o = cfg_i.manager ? (manager_enable && mgr_tx_valid)
+      : (client_enable && client_tx_valid);
   assign tx_o = cfg_i.manager ? mgr_tx : client_tx;
-  assign state_o = cfg_i.manager ? mgr_state : client_state;
   assign flush_o = mgr_flush || client_flush;
   assign window_open_o = cfg_i.enable ? (mgr_window | client_window) : '0;
+
+  // The register file follows these states from the enable on, so both ring ports are blocked
+  // here until the cycle after the engine starts.
+  always_comb begin
+    state_o = cfg_i.manager ? mgr_state : client_state;
+    if (cfg_i.enable && !running_q) begin
+      state_o = {NumRingPorts{PORT_BLOCKING}};
+    end
+  end
+
   // A role clears its status one cycle after the enable falls, so the reset values are shown here
   // from the write itself.
-  assign status_o = !cfg_i.enable ? RingStatusOff : cfg_i.manager ? mgr_status : client_status;
+  ring_status_t held_status;
+
+  always_comb begin
+    held_status = RingStatusOff;
+    held_status.hold = 1'b1;
+  end
+
+  assign status_o = !cfg_i.enable ? RingStatusOff : holding ? held_status
+      : cfg_i.manager ? mgr_status : client_status;
   assign events_o = mgr_events | client_events;
   assign irq_o = mgr_irq | client_irq;
 
@@ -144,6 +202,15 @@ module lrs_ring
               rst_ni)
   `LRS_ASSERT(IdleRoleQuiet, roles_apart, clk_i, rst_ni)
   `LRS_ASSERT(StatusZeroWhileDisabled, !cfg_i.enable |-> status_o == RingStatusOff, clk_i, rst_ni)
+  `LRS_ASSERT(HoldQuiet, holding && $past(holding) |-> outputs_quiet && status_o == held_status,
+              clk_i, rst_ni)
+  `LRS_ASSERT(HoldBlocks, holding |-> state_o == {NumRingPorts{PORT_BLOCKING}}, clk_i, rst_ni)
+  `LRS_ASSERT(HoldOnlyManager, holding |-> cfg_i.manager, clk_i, rst_ni)
+  `LRS_ASSERT(StartAfterQuiet, manager_enable && !running_q |-> quiet_done_q, clk_i, rst_ni)
+  `LRS_ASSERT(RunningStays, running_q && cfg_i.enable |-> manager_enable || client_enable, clk_i,
+              rst_ni)
+  `LRS_ASSERT(QuietRestarts, disable_edge |=> quiet_q == '0 && !quiet_done_q, clk_i, rst_ni)
+  `LRS_ASSERT(QuietDoneFollows, quiet_done_q |-> $past(quiet_q >= cfg_i.hold_us), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_valid_i,
                                   tx_ready_i}, clk_i, rst_ni)
 
