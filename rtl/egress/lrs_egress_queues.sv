@@ -9,7 +9,8 @@
 // ring-control queue of a ring port has one place for a test frame and one for any other frame,
 // both in flops. A frame keeps its place while it is sent, urgent frames leave first, and a frame
 // that arrives for a waiting place may replace the frame there. A test frame that arrives while
-// another is sent takes its place at once, and the reader cuts and releases the one sent.
+// another is sent takes its place at once, and the reader cuts and releases the one sent. Each
+// place keeps two replaced frames, oldest first, until the release register takes them.
 module lrs_egress_queues
   import lrs_pkg::*;
 #(
@@ -102,17 +103,23 @@ module lrs_egress_queues
   logic                                         ring_test_first_q;
   logic                                         test_victim_q;
   cell_t                                        test_victim_head_q;
+  logic                                         test_victim_back_q;
+  cell_t                                        test_victim_back_head_q;
   logic                                         other_victim_q;
   cell_t                                        other_victim_head_q;
+  logic                                         other_victim_back_q;
+  cell_t                                        other_victim_back_head_q;
+  logic                                         test_victims_full;
+  logic                                         other_victims_full;
   logic                                         ring_test_waiting;
   logic                                         ring_other_waiting;
   logic                                         ring_enq;
   logic                                         ring_deq;
   logic                                         ring_head_test;
   logic                                         replace_test;
-  logic                                         cut_test;
   logic                                         replace_other;
   logic                                         take_test_victim;
+  logic                                         take_other_victim;
 
   // entry as held by the port
   always_comb begin
@@ -145,8 +152,11 @@ module lrs_egress_queues
     deq_data_sel = deq_sel[NumDataQueues-1:0];
   end
 
-  // A frame that would replace another is refused while the frame replaced before in the same
-  // place still waits for its release, so one victim register per place is enough.
+  // A frame that would replace another is refused only while two frames replaced before in the
+  // same place still wait for their release.
+  assign test_victims_full  = test_victim_q && test_victim_back_q;
+  assign other_victims_full = other_victim_q && other_victim_back_q;
+
   always_comb begin
     logic [SumW-1:0] sum;
     room = 1'b0;
@@ -158,10 +168,10 @@ module lrs_egress_queues
     end
     if (enq_sel[RingQueue]) begin
       if (enq_i.ring_test) begin
-        room = HasRing && !(ring_test_waiting && test_victim_q);
+        room = HasRing && !(ring_test_waiting && test_victims_full);
       end else begin
         room = HasRing && (!ring_other_valid_q || (ring_other_waiting && !ring_other_q.urgent
-            && enq_i.urgent && !other_victim_q));
+            && enq_i.urgent && !other_victims_full));
       end
     end
   end
@@ -296,7 +306,6 @@ module lrs_egress_queues
   assign ring_enq = HasRing && enq_commit_i && enq_sel[RingQueue];
   assign ring_deq = HasRing && deq_i && deq_sel[RingQueue];
   assign replace_test = ring_enq && enq_i.ring_test && ring_test_waiting;
-  assign cut_test = ring_enq && enq_i.ring_test && ring_test_sending_q && !ring_done_i;
   assign replace_other = ring_enq && !enq_i.ring_test && ring_other_valid_q;
 
   always_comb begin
@@ -358,28 +367,54 @@ module lrs_egress_queues
     end
   end
 
-  // replaced frames, released unsent
-  assign take_test_victim = victim_take_i && test_victim_q;
+  // replaced frames, released unsent, the test place first and each place oldest first
+  assign take_test_victim  = victim_take_i && test_victim_q;
+  assign take_other_victim = victim_take_i && !test_victim_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       test_victim_q <= 1'b0;
       test_victim_head_q <= '0;
-      other_victim_q <= 1'b0;
-      other_victim_head_q <= '0;
+      test_victim_back_q <= 1'b0;
+      test_victim_back_head_q <= '0;
     end else begin
       if (take_test_victim) begin
-        test_victim_q <= 1'b0;
-      end else if (victim_take_i) begin
-        other_victim_q <= 1'b0;
+        test_victim_q <= test_victim_back_q;
+        test_victim_head_q <= test_victim_back_head_q;
+        test_victim_back_q <= 1'b0;
       end
       if (replace_test) begin
-        test_victim_q <= 1'b1;
-        test_victim_head_q <= ring_test_q.head;
+        if (take_test_victim ? !test_victim_back_q : !test_victim_q) begin
+          test_victim_q <= 1'b1;
+          test_victim_head_q <= ring_test_q.head;
+        end else begin
+          test_victim_back_q <= 1'b1;
+          test_victim_back_head_q <= ring_test_q.head;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_victim_q <= 1'b0;
+      other_victim_head_q <= '0;
+      other_victim_back_q <= 1'b0;
+      other_victim_back_head_q <= '0;
+    end else begin
+      if (take_other_victim) begin
+        other_victim_q <= other_victim_back_q;
+        other_victim_head_q <= other_victim_back_head_q;
+        other_victim_back_q <= 1'b0;
       end
       if (replace_other) begin
-        other_victim_q <= 1'b1;
-        other_victim_head_q <= ring_other_q.head;
+        if (take_other_victim ? !other_victim_back_q : !other_victim_q) begin
+          other_victim_q <= 1'b1;
+          other_victim_head_q <= ring_other_q.head;
+        end else begin
+          other_victim_back_q <= 1'b1;
+          other_victim_back_head_q <= ring_other_q.head;
+        end
       end
     end
   end
@@ -400,7 +435,7 @@ module lrs_egress_queues
       || (ring_other_valid_q && ring_other_q.notify);
 
   // The frame cut here is now held by the reader alone, which releases it.
-  assign ring_test_cut_o = cut_test;
+  assign ring_test_cut_o = ring_enq && enq_i.ring_test && ring_test_sending_q && !ring_done_i;
 
   // queue heads for the scheduler
   always_comb begin
@@ -450,9 +485,9 @@ module lrs_egress_queues
               ring_deq && deq_send_i |-> !ring_test_sending_q && !ring_other_sending_q, clk_i,
               rst_ni)
   `LRS_ASSERT(NoRingEnqAndDeq, !(ring_enq && ring_deq), clk_i, rst_ni)
-  `LRS_ASSERT(TestCutFreesPlace, cut_test |=> ring_test_valid_q && !ring_test_sending_q, clk_i,
-              rst_ni)
-  `LRS_ASSERT(TestCutNoVictim, cut_test |-> !replace_test, clk_i, rst_ni)
+  `LRS_ASSERT(TestCutFreesPlace, ring_test_cut_o |=> ring_test_valid_q && !ring_test_sending_q,
+              clk_i, rst_ni)
+  `LRS_ASSERT(TestCutNoVictim, ring_test_cut_o |-> !replace_test, clk_i, rst_ni)
   `LRS_ASSERT(NoOtherOverSent, ring_enq && !enq_i.ring_test |-> !ring_other_sending_q, clk_i,
               rst_ni)
   `LRS_ASSERT(ReplaceOnlyNonUrgent, replace_other |-> enq_i.urgent && !ring_other_q.urgent, clk_i,
@@ -463,15 +498,26 @@ module lrs_egress_queues
     `LRS_ASSERT(RingQueueUnused, !ring_test_valid_q && !ring_other_valid_q && !victim_valid_o,
                 clk_i, rst_ni)
   end
-  `LRS_ASSERT(OneTestVictim, replace_test |-> !test_victim_q, clk_i, rst_ni)
-  `LRS_ASSERT(OneOtherVictim, replace_other |-> !other_victim_q, clk_i, rst_ni)
+  `LRS_ASSERT(TestVictimRoom, replace_test |-> !test_victims_full, clk_i, rst_ni)
+  `LRS_ASSERT(OtherVictimRoom, replace_other |-> !other_victims_full, clk_i, rst_ni)
+  `LRS_ASSERT(TestVictimsInOrder, test_victim_back_q |-> test_victim_q, clk_i, rst_ni)
+  `LRS_ASSERT(OtherVictimsInOrder, other_victim_back_q |-> other_victim_q, clk_i, rst_ni)
   `LRS_ASSERT(VictimTakenOnce, victim_take_i |-> victim_valid_o, clk_i, rst_ni)
   `LRS_ASSERT(VictimNotHead,
               test_victim_q && ring_test_valid_q |-> test_victim_head_q != ring_test_q.head, clk_i,
               rst_ni)
+  `LRS_ASSERT(VictimBackNotHead, test_victim_back_q && ring_test_valid_q
+                                 |-> test_victim_back_head_q != ring_test_q.head, clk_i, rst_ni)
+  `LRS_ASSERT(VictimsApart, test_victims_full |-> test_victim_head_q != test_victim_back_head_q,
+              clk_i, rst_ni)
   `LRS_ASSERT(VictimNotHeadOther,
               other_victim_q && ring_other_valid_q |-> other_victim_head_q != ring_other_q.head,
               clk_i, rst_ni)
+  `LRS_ASSERT(VictimBackNotHeadOther, other_victim_back_q && ring_other_valid_q
+                                      |-> other_victim_back_head_q != ring_other_q.head, clk_i,
+              rst_ni)
+  `LRS_ASSERT(VictimsApartOther,
+              other_victims_full |-> other_victim_head_q != other_victim_back_head_q, clk_i, rst_ni)
   for (genvar q = 0; q < NumDataQueues; q++) begin : gen_data_checks
     `LRS_ASSERT(StaleWithinFrames, stale_q[q] <= frames_q[q], clk_i, rst_ni)
     `LRS_ASSERT(FramesMatchDepth, (frames_q[q] == '0) == (depth_q[q] == '0), clk_i, rst_ni)
