@@ -666,7 +666,7 @@ The engine counts the quiet time in 1 µs ticks. The count starts again from 0 a
 * ports 0 and 1 are Blocking, or Disabled while their link is down;
 * the engine sends nothing, flushes nothing, opens no drop window, counts nothing and raises no interrupt.
 
-The engine starts in the first cycle in which the count is at least H, exactly as an enable written in the cycle before would start it, and from then on the count and H have no effect until the next disable. H is compared in every cycle, so a lower value written during a hold takes effect at once, and writing 0 starts a held manager in the cycle after the write's access phase. Clearing the enable during a hold ends it without a start and restarts the count. For the other registers a held manager counts as enabled, so the role and the ring protocol registers cannot be written. For example, with H = 2,400 a manager disabled at time 0 and enabled again at 1,000 µs is held until between 2,399 and 2,400 µs and then starts, and one enabled 2,400 µs or more after the disable starts at once. A manager enabled right after a core reset is held for 2,400 µs. Software that knows that the whole ring has just been powered up, so that no earlier frame can be on it, may write 0 to ``RegRingHold`` and start at once.
+The count is compared with H in every cycle, except in the cycle in which the enable falls, and the engine starts in the cycle after the first compare that finds the count at least H, exactly as an enable written in the cycle before would start it. From then on the count and H have no effect until the next disable. A lower value written during a hold therefore takes effect at once, and writing 0 starts a held manager in the second cycle after the write's access phase. Clearing the enable during a hold ends it without a start and restarts the count. For the other registers a held manager counts as enabled, so the role and the ring protocol registers cannot be written. For example, with H = 2,400 a manager disabled at time 0 and enabled again at 1,000 µs is held until between 2,399 and 2,400 µs and then starts, and one enabled 2,400 µs or more after the disable starts at once. A manager enabled right after a core reset is held for 2,400 µs. Software that knows that the whole ring has just been powered up, so that no earlier frame can be on it, may write 0 to ``RegRingHold`` and start at once.
 
 Port states
 ~~~~~~~~~~~
@@ -753,7 +753,7 @@ A link that goes down does not cut the data frame in transmission on its port. T
 
 A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent cuts that frame short, as an urgent frame cuts a data frame, and takes its place. The cut frame is not sent again and is counted as a discard. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames take their place as a relayed one would, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round.
 
-A replaced frame leaves through the port's release register, which it shares with the frames that the port has finished sending and the queue heads it discards. Each place keeps up to two replaced frames until they are handed to that register. A frame replaced in cycle t waits from cycle t + 1 until the cycle in which it is handed over, which is the cycle in which it is counted as a discard and the cycle before the port requests its release. It is handed over in the first cycle from t + 1 in which no release request of the port is pending, the reader has no finished frame to release, and no replaced frame ahead of it waits. The replaced frames of the test place go first, oldest first, then those of the other place, and a queue head to be discarded waits while any replaced frame waits. A frame offered in any cycle is accepted or refused as if no replaced frame waited, unless both registers of its place hold a waiting frame at the start of that cycle (one handed over in that cycle still counts). In that case a frame that would replace another in the place is refused and counted as a tail drop, while a frame that would take a free place or cut a test frame being sent is accepted as usual. For example, a test frame that replaces a waiting one in cycle t while a release request is pending until cycle t + 4 leaves its replaced frame waiting in cycles t + 1 to t + 5. A second test frame offered in any of those cycles replaces the waiting test frame and is accepted, and a third one offered while both replaced frames still wait is refused. In the switch a place receives relayed frames at least one 64-byte frame time (430 cycles) apart and engine frames at most one per test round or per repeat, while a replaced frame waits only for the port's own release and the releases that the queue manager serves before it, so no frame is refused this way there.
+A replaced frame leaves through the port's release register, which it shares with the frames that the port has finished sending and the queue heads it discards. Each place keeps up to two replaced frames until they are handed to that register. A frame replaced in cycle t waits from cycle t + 1 until the cycle in which it is handed over, which is the cycle in which it is counted as a discard and the cycle before the port requests its release. It is handed over in the first cycle from t + 1 in which no release request of the port is pending, the reader has no finished frame to release, and no replaced frame ahead of it waits. The replaced frames of the test place go first, oldest first, then those of the other place, and a queue head to be discarded waits while any replaced frame waits. A frame offered in any cycle is accepted or refused as if no replaced frame waited, unless both registers of its place hold a waiting frame at the start of that cycle (one handed over in that cycle still counts). In that case a frame that would replace another in the place is refused and counted as a tail drop, while a frame that would take a free place or cut a test frame being sent is accepted as usual. For example, a test frame that replaces a waiting one in cycle t while a release request is pending until cycle t + 4 leaves its replaced frame waiting in cycles t + 1 to t + 5. A second test frame offered in any of those cycles replaces the waiting test frame and is accepted, and a third one offered while both replaced frames still wait is refused. In the switch a test place is replaced at most once per 64-byte frame time (430 cycles), because only a client relays test frames and only a manager makes them, and the place for other frames at most once per frame it sends, because the urgent frame that replaces cannot be replaced in turn. A replaced frame waits only for the port's own release and the releases that the queue manager serves before it, so no frame is refused this way there.
 
 Test rounds
 ~~~~~~~~~~~
