@@ -56,7 +56,7 @@ Top-level tests
 Ring tests
 ----------
 
-The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame.
+The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` sets a hold of its own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame.
 
 .. list-table::
    :header-rows: 1
@@ -91,7 +91,7 @@ The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3
      - ``ring_manager_port_reset``, ``ring_secondary_reset``
    * - A data frame aborted by an urgent frame, resent once intact, or discarded after a flush (S6)
      - ``ring_abort_resend``
-   * - Every repeat of a closing topology change lost (R2)
+   * - Every repeat of a closing topology change lost (R2): the closed manager answers the link-up reports and their repeats with exactly one change, sent R = 3 times
      - ``ring_lost_changes``
    * - Flooded traffic across cuts, flaps and repairs (R6)
      - ``ring_duplicates``
@@ -125,8 +125,16 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_one_way_own_port``
    * - Both manager ring ports returning in one cycle, and the primary returning ahead of the secondary
      - ``ring_both_return``
+   * - Restart hold of 150 µs (P = 50 µs). A manager enabled just after the core reset, one enabled 20 µs after a disable, and one whose enable was cleared during its hold and written again, each start between H - 1 and H µs after the end of the reset or the last disable, within 8 core cycles. While held, ``RegRingStatus`` reads 0x40, ``RegRingSeq`` and ``RegRingMiss`` read 0, both ring ports block broadcasts from either side, and the manager sends and counts nothing. A 0 written to ``RegRingHold`` during a hold, and an enable after the hold has passed, start it at once. Round 1 carries the restart flag each time.
+     - ``ring_restart_hold``
+   * - Frames from the CPU never hold a drop window: six directed full-size CPU frames leave a client's port around a relayed change, and the window closes W µs after the relay (P = 1 ms, W = 100 µs)
+     - ``ring_cpu_window``
+   * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs)
+     - ``ring_second_return``
+   * - Identical link-up copies queued behind each other: a copy waits behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once and is counted too (S = 124 µs)
+     - ``ring_queued_copies``
 
-Two rules are not reached by any ring test. Identical copies queued behind one another need a repeat that falls due in the same core cycle as a link failure, which the pins cannot place, and the limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval.
+Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place.
 
 Each counterexample of the ring protocol model is a ring test:
 
@@ -155,7 +163,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_one_way_second_break``
    * - Two urgent test frames dropped behind late test frames being sent open an intact ring
      - ``ring_model_test_cut``
-   * - A frame queued before a topology change whose first copy was lost comes back to its source (accepted, at most once)
+   * - A frame queued before a topology change whose first copy was lost comes back to its source. The scoreboard takes one returned copy at each sink of the source switch, between the loss and the frame that purges the neighbour, and every other second copy fails a station's duplicate check.
      - ``ring_model_lost_change``
    * - A test frame sent before a manager restart releases a held port at a client
      - ``ring_model_restart_hold``

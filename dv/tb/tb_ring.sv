@@ -27,6 +27,7 @@ module tb_ring;
   logic [NumSwitches-1:0][3:0] rmii_rst_n;
   longint unsigned             cycles;
   longint unsigned             max_cycles;
+  realtime                     core_reset_end[NumSwitches];  // last rising edge of rst_n
 
   // Power-on reset falls just after time zero, so the asynchronous resets see an edge and clear
   // the registers at once, also when they start from random values.
@@ -247,6 +248,7 @@ module tb_ring;
     repeat (core_cycles) @(posedge clk[0]);
     rmii_rst_n = '1;
     rst_n = '1;
+    foreach (core_reset_end[s]) core_reset_end[s] = $realtime;
     repeat (core_cycles) @(posedge clk[0]);
   endtask
 
@@ -254,6 +256,7 @@ module tb_ring;
     rst_n[sw] = 1'b0;
     repeat (core_cycles) @(posedge clk[sw]);
     rst_n[sw] = 1'b1;
+    core_reset_end[sw] = $realtime;
   endtask
 
   task automatic reset_rmii(int sw, int port, int ref_cycles = 20);
@@ -288,6 +291,7 @@ module tb_ring;
   `include "tests_ring.svh"
   `include "tests_ring_rules.svh"
   `include "tests_ring_model_cases.svh"
+  `include "tests_ring_reach.svh"
 
   initial begin
     string name;
@@ -299,6 +303,7 @@ module tb_ring;
     $display("TEST %s started", name);
     if (rule_test(name)) run_rule_test(name);
     else if (model_case_test(name)) run_model_case_test(name);
+    else if (reach_test(name)) run_reach_test(name);
     else run_test(name);
     finish_test(name);
   end
