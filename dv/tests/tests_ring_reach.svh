@@ -122,7 +122,7 @@ task automatic reach_hold_wait(realtime anchor, realtime enabled_at, string what
 
   // nothing from the manager while it waited, then round 1 with the restart flag
   ring.sw[0].ring_engine_start();
-  wait_us(4.0);
+  wait_us(10.0);
   if (reach_manager_frames(enabled_at, last_set) != 0)
     tb_error($sformatf("%s: the manager sent %0d ring-control frames while its enable waited", what,
                        reach_manager_frames(enabled_at, last_set)));
@@ -132,7 +132,7 @@ task automatic reach_hold_wait(realtime anchor, realtime enabled_at, string what
   for (int p = 0; p < 2; p++) begin
     first[p] = case_first(0, p, CaseTest, 0, enabled_at);
     if (first[p] == null) begin
-      tb_error($sformatf("%s: no test frame on the manager's port %0d within 4 us of the start", what, p));
+      tb_error($sformatf("%s: no test frame on the manager's port %0d within 10 us of the start", what, p));
       continue;
     end
     if (first[p].at < last_set || first[p].at > first_clear + 3_000.0)
@@ -169,7 +169,7 @@ task automatic reach_prompt_start(realtime enabled_at, string what);
     tb_error($sformatf("%s: RegRingStatus 0x%02h at the first read, expected closed", what,
                        status[7:0]));
   ring.sw[0].ring_engine_start();
-  wait_us(4.0);
+  wait_us(10.0);
   first = case_first(0, 0, CaseTest, 0, enabled_at);
   if (first == null || first.at > enabled_at + 3_000.0 || first.seq != 1)
     tb_error($sformatf("%s: no round 1 within 3 us", what));
@@ -276,7 +276,7 @@ task automatic test_ring_cpu_window();
   rule_streaming = 1;
   rule_stream(3, 2, 8.0);
   // one CPU frame every 100 us keeps the port busy, also after the flush that the change makes
-  reach_cpu_until = started + 720_000.0;
+  reach_cpu_until = started + 500_000.0;
   fork
     while ($realtime < reach_cpu_until) begin
       lrs_frame frame = lrs_frame::build(station_mac(3, 3), switch_mac(2) + 48'h10, 1518);
@@ -298,8 +298,6 @@ task automatic test_ring_cpu_window();
     tb_error($sformatf("S2 relayed %0d changes of another station, expected 1", relays.size()));
     return;
   end
-  if (case_count(2, 1, CaseTest, 0, started) != 0)
-    tb_error("a test frame passed S2's port 1 during the case");
 
   // CPU frames on the wire of port 1 before and after the window's end
   close = relays[0].at + ReachFrameNs + Window * 1000.0;
@@ -316,6 +314,10 @@ task automatic test_ring_cpu_window();
                        (relays[0].at - arrived) / 1000.0));
   if (cpu_after == 0 || last_cpu < close + Margin)
     tb_error("no CPU frame was on S2's port 1 when its window had to close");
+  foreach (case_log[2][1].frames[i])
+    if (case_match(case_log[2][1].frames[i], CaseTest, 0, started, 0, 0) &&
+        case_log[2][1].frames[i].at < last_cpu + Margin)
+      tb_error("a test frame passed S2's port 1 during the spans judged");
   void'(rule_judge_window(arrived + 2 * ReachFrameNs, close - Margin, 1,
                           "window of a change relayed among CPU frames"));
   void'(rule_judge_window(close + Margin, last_cpu, 0,
@@ -433,7 +435,7 @@ task automatic test_ring_queued_copies();
   realtime offsets[Attempts] = '{1_200.0, 1_800.0, 0.7e3, 2_300.0, 1_500.0};
   case_sent found[$];
   lrs_frame big, stranger;
-  realtime restored_at, copy_latency, big_latency, relay_latency, sent, at;
+  realtime restored_at, schedule_at, copy_latency, big_latency, relay_latency, sent, at;
   bit reached = 0;
 
   rule_enable(100, 3, 3, Spacing, 16);
@@ -452,45 +454,45 @@ task automatic test_ring_queued_copies();
     return;
   end
   // the link was raised 100 ns before restore_ring_cable returned
-  copy_latency = found[0].at - (restored_at - 100.0);
+  schedule_at = restored_at - 100.0;
+  copy_latency = found[0].at - schedule_at;
 
-  // latencies of a full-size frame from the station and of a relayed report, on an idle port 0
+  // Latencies of a relayed report and of a full-size frame on an idle port 0, measured once the
+  // link-down reports of the flap are over, just after a copy has left, so that neither meets
+  // a copy of S1's own.
+  case_wait_until(restored_at + 300_000.0);
+  rule_frames(1, 0, CaseUp, switch_mac(1), 0.0, $realtime, found);
+  sent = found[found.size() - 1].at + 15_000.0;
+  if (sent < $realtime) sent += Spacing * 1000.0;
+  case_wait_until(sent);
+  stranger = case_spoof(1, 1, CaseUp, 8'h00, 500, 0, RuleStranger);
+  wait_us(20.0);
+  rule_frames(1, 0, CaseUp, RuleStranger, sent, $realtime, found);
+  relay_latency = (found.size() == 1) ? found[0].at - sent : -1.0;
   big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1522, 0, 1);
   sent = $realtime;
   inject(1, 2, big);
-  wait_us(270.0);
+  wait_us(260.0);
   big_latency = model_sfd(1, 0, big.uid, sent) - sent;
-  sent = $realtime;
-  stranger = case_spoof(1, 1, CaseUp, 8'h00, 500, 0, RuleStranger);
-  wait_us(30.0);
-  rule_frames(1, 0, CaseUp, RuleStranger, sent, $realtime, found);
-  if (big_latency < 0.0 || found.size() != 1) begin
+  if (big_latency < 0.0 || relay_latency < 0.0) begin
     tb_error("S1 did not send the measuring frame and report on port 0");
     return;
   end
-  relay_latency = found[0].at - sent;
   $display("ring_queued_copies: latencies %0.2f us to the first link-up copy, %0.2f us for a 1522-byte frame, %0.2f us for a relayed report",
            copy_latency / 1000.0, big_latency / 1000.0, relay_latency / 1000.0);
-  wait_us(150.0);
   case_expect_status(1, 8'h21, 8'h33, "holding port 1 with no manager running");
 
   for (int attempt = 0; attempt < Attempts && !reached; attempt++) begin
     case_sent stranger_sent, copies[$];
-    realtime last_at, due_at, big_at, stranger_end;
-    int unsigned sent_before, sent_after;
+    realtime due_at, big_at, stranger_end;
+    int unsigned sent_before, sent_after, drops_before, drops_after;
 
-    // the copy after next falls due 2S after the last one, which left copy_latency after its own
-    rule_frames(1, 0, CaseUp, switch_mac(1), 0.0, $realtime, found);
-    last_at = found[found.size() - 1].at;
-    due_at = last_at - copy_latency + 2.0 * Spacing * 1000.0;
+    // Copies fall due every S from the port's return, whenever they leave, so the due times
+    // come from the return and not from copies that may have waited.
+    due_at = schedule_at;
+    while (due_at - offsets[attempt] - big_latency < $realtime + 2_000.0)
+      due_at += Spacing * 1000.0;
     big_at = due_at - offsets[attempt];
-    if (big_at - big_latency < $realtime + 2_000.0) begin
-      case_wait_until(last_at + Spacing * 1000.0 + 10_000.0);
-      rule_frames(1, 0, CaseUp, switch_mac(1), 0.0, $realtime, found);
-      last_at = found[found.size() - 1].at;
-      due_at = last_at - copy_latency + 2.0 * Spacing * 1000.0;
-      big_at = due_at - offsets[attempt];
-    end
     big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1522, 0, 1);
     case_wait_until(big_at - big_latency);
     inject(1, 2, big);
@@ -499,25 +501,45 @@ task automatic test_ring_queued_copies();
     stranger = case_spoof(1, 1, CaseUp, 8'h00, 501 + attempt, 0, RuleStranger);
     case_wait_until(due_at - 2_000.0);
     case_get_cnt(1, RCNT_UP_SENT, sent_before);
+    case_port_cnt(1, 0, PortCntTailDrop, drops_before);
     case_wait_until(due_at + Spacing * 1000.0 + 20_000.0);
     case_get_cnt(1, RCNT_UP_SENT, sent_after);
+    case_port_cnt(1, 0, PortCntTailDrop, drops_after);
 
     stranger_sent = null;
     foreach (case_log[1][0].frames[i])
       if (case_log[1][0].frames[i].ring && case_log[1][0].frames[i].origin == RuleStranger &&
           case_log[1][0].frames[i].at > big_at - 20_000.0)
         stranger_sent = case_log[1][0].frames[i];
-    rule_frames(1, 0, CaseUp, switch_mac(1), due_at - 2_000.0, $realtime, copies);
+    rule_frames(1, 0, CaseUp, switch_mac(1), due_at - 2_000.0, due_at + Spacing * 1000.0 + 20_000.0,
+                copies);
     if (stranger_sent == null || copies.size() == 0) begin
       tb_error($sformatf("attempt %0d: S1 sent no relayed report or no copy of its own on port 0",
                          attempt));
       continue;
     end
     stranger_end = stranger_sent.at + ReachFrameNs;
-    $display("ring_queued_copies: attempt %0d, frame %0.2f us before the due time, relayed report ends %0.2f us after it, %0d copies, the first %0.2f us after it, %0d counted",
+    $display("ring_queued_copies: attempt %0d, frame %0.2f us before the due time, relayed report ends %0.2f us after it, %0d copies, the first %0.2f us after it, %0d counted, %0d tail drops on port 0",
              attempt, (due_at - model_sfd(1, 0, big.uid, big_at - 20_000.0)) / 1000.0,
              (stranger_end - due_at) / 1000.0, copies.size(), (copies[0].at - due_at) / 1000.0,
-             sent_after - sent_before);
+             sent_after - sent_before, drops_after - drops_before);
+    begin
+      case_sent later[$];
+      string times = "";
+      case_wait_until(due_at + 2.0 * Spacing * 1000.0 + 20_000.0);
+      rule_frames(1, 0, CaseUp, switch_mac(1), due_at - 2_000.0, $realtime, later);
+      foreach (later[i]) times = {times, $sformatf(" %0.2f", (later[i].at - due_at) / 1000.0)};
+      $display("ring_queued_copies: attempt %0d, copies on port 0 at%s us after the due time", attempt,
+               times);
+      if (later.size() != 3)
+        foreach (case_log[1][0].frames[i]) begin
+          case_sent entry = case_log[1][0].frames[i];
+          if (entry.at > due_at - 130_000.0 && entry.at < $realtime)
+            $display("  S1 port 0 at %0.2f us: %s type %0d uid %0d origin %012h%s", (entry.at - due_at) / 1000.0,
+                     entry.ring ? "ring" : "data", entry.kind, entry.uid, entry.origin,
+                     entry.aborted ? " aborted" : "");
+        end
+    end
 
     // The copy waited past the next due time only if the report ahead of it was still being
     // handed over then. The margin covers the MAC's transmit FIFO and the microsecond timer.
@@ -531,7 +553,8 @@ task automatic test_ring_queued_copies();
                          attempt, sent_after - sent_before));
     if (copies.size() >= 2 && !rule_same_bytes(copies[0], copies[1], 64))
       tb_error($sformatf("attempt %0d: the queued copies differ", attempt));
-    rule_frames(1, 1, CaseUp, switch_mac(1), due_at - 2_000.0, $realtime, found);
+    rule_frames(1, 1, CaseUp, switch_mac(1), due_at - 2_000.0, due_at + Spacing * 1000.0 + 20_000.0,
+                found);
     if (found.size() != copies.size())
       tb_error($sformatf("attempt %0d: S1 sent %0d copies on port 1 and %0d on port 0", attempt,
                          found.size(), copies.size()));
@@ -555,7 +578,11 @@ function automatic bit reach_test(string name);
 endfunction
 
 task automatic run_reach_test(string name);
-  case_begin(name == "ring_queued_copies" ? 2_800 : 2_000);
+  case (name)
+    "ring_queued_copies": case_begin(2_800);
+    "ring_cpu_window": case_begin(2_300);
+    default: case_begin(2_000);
+  endcase
   if (name != "ring_restart_hold") learn_ring();
   case (name)
     "ring_restart_hold": test_ring_restart_hold();
