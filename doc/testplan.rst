@@ -127,7 +127,7 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_both_return``
    * - Restart hold of 150 µs (P = 50 µs). A manager enabled just after the core reset, one enabled 20 µs after a disable, and one whose enable was cleared during its hold and written again, each start between H - 1 and H µs after the end of the reset or the last disable, within 8 core cycles. While held, ``RegRingStatus`` reads 0x40, ``RegRingSeq`` and ``RegRingMiss`` read 0, both ring ports block broadcasts from either side, and the manager sends and counts nothing. A 0 written to ``RegRingHold`` during a hold, and an enable after the hold has passed, start it at once. Round 1 carries the restart flag each time.
      - ``ring_restart_hold``
-   * - Frames from the CPU never hold a drop window: six directed full-size CPU frames leave a client's port around a relayed change, and the window closes W µs after the relay (P = 1 ms, W = 100 µs)
+   * - Frames from the CPU never hold a drop window: a client's CPU sends a directed full-size frame to a ring port every 100 µs, around a change relayed there, and the window closes W µs after the relay while CPU frames are still leaving (P = 1 ms, W = 100 µs)
      - ``ring_cpu_window``
    * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs)
      - ``ring_second_return``
