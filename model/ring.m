@@ -37,6 +37,7 @@ const
   FaultWindowAtEnd: false;
   FaultShortUrgentRound: false;
   FaultSentTestStays: false;
+  FaultClosedTestNeedsChange: false;
 
 type
   Station: 0..2;
@@ -57,7 +58,8 @@ type
 
   -- test: tseq, cseq, open (ring state not closed), urgent, restart
   -- change: cseq, open, round (release only)
-  -- link reports: origin, concerned, tseq (last test seen at the event)
+  -- link reports: origin, concerned, tseq (last test seen at the event),
+  -- and for a link-up report cseq (the change noted at the return)
   Frame: record
     kind: Kind;
     open: boolean;
@@ -404,10 +406,13 @@ begin
   AnnounceChange();
 end;
 
+-- The closing change releases every port reported so far, so the round
+-- that reports asked for is withdrawn.
 procedure CloseRing();
 begin
   mode := Closed;
   closeRound := 0;
+  probeWanted := false;
   undefine oneEnd;
   if port[0][1] != Disabled then port[0][1] := Blocking; end;
   FollowMarks();
@@ -510,8 +515,10 @@ begin
     case Open:
     end;
 
+  -- A closed manager answers a report once. One noted before its latest
+  -- change is released by that change or by the test frames carrying it.
   case LinkUp:
-    if !FaultNoProbe then probeWanted := true; end;
+    if !FaultNoProbe & !(mode = Closed & Newer(0, f.cseq)) then probeWanted := true; end;
   end;
 end;
 
@@ -645,11 +652,13 @@ begin
     acts := Newer(f.cseq, lastChange[c]);
     if acts & !FaultTestCarryNoFlush then
       TakeChange(c, p, f, relayed);
-      if !f.open & !FaultNoTestRelease then
-        for q: Port do
-          if held[c][q] then
-            if Newer(f.cseq, notedChange[c][q]) then Release(c, q); end;
-          end;
+    end;
+    -- a closed test frame releases whether or not it acts as a change,
+    -- because the client may have taken its change from an open frame
+    if !f.open & !FaultNoTestRelease & (acts | !FaultClosedTestNeedsChange) then
+      for q: Port do
+        if held[c][q] then
+          if Newer(f.cseq, notedChange[c][q]) then Release(c, q); end;
         end;
       end;
     end;
@@ -778,6 +787,7 @@ begin
   f.kind := LinkUp;
   f.origin := c;
   f.concerned := p;
+  if !isundefined(notedChange[c][p]) then f.cseq := notedChange[c][p]; end;
   return f;
 end;
 
@@ -930,9 +940,10 @@ ruleset l: Link do
   end;
 end;
 
--- The engine stays disabled until none of its old test frames or topology
--- changes is left on the ring. Otherwise an old test frame acts as a newer
--- change at a client that has taken the restarted sequences.
+-- The restart hold keeps the engine from starting until none of its old
+-- test frames or topology changes is left on the ring. Otherwise an old test
+-- frame acts as a newer change at a client that has taken the restarted
+-- sequences.
 rule "manager enabled again"
   restarts < MaxRestarts &
   !exists st: Station do exists p: Port do
