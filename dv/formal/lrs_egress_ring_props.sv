@@ -2,7 +2,8 @@
 //
 // Three trackers each follow one accepted ring-control frame by its head cell through the states
 // that the specification gives it: waiting, being sent, replaced and waiting for its release, and
-// gone. A test frame being sent is gone from the queue as soon as a newer test frame takes its
+// gone. A replaced frame waits in either of the two victim registers of its place. A test frame
+// being sent is gone from the queue as soon as a newer test frame takes its
 // place, because the reader then holds it alone. Each tracked frame must sit in exactly the matching place of the queue, and a gone frame
 // in none. In the proof a tracker picks its frame freely, and in simulation it takes the next
 // frame that arrives while it is free.
@@ -33,8 +34,12 @@ module lrs_egress_ring_props
     input logic                      ring_test_first_q,
     input logic                      test_victim_q,
     input cell_t                     test_victim_head_q,
+    input logic                      test_victim_back_q,
+    input cell_t                     test_victim_back_head_q,
     input logic                      other_victim_q,
     input cell_t                     other_victim_head_q,
+    input logic                      other_victim_back_q,
+    input cell_t                     other_victim_back_head_q,
     input logic                      ring_test_cut_o,
     input logic                      live_q,
     input logic                      has_ring
@@ -52,10 +57,11 @@ module lrs_egress_ring_props
   cell_t ring_head;
 
   assign ring_enq = enq_commit_i && enq_i.queue == QUEUE_RING;
-  // A test frame is refused only while a replaced test frame waits for its release and another
-  // waits to be sent, never because a test frame is being sent.
-  assign test_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && enq_i.ring_test && !enq_accept_o
-      && !(test_victim_q && ring_test_valid_q && !ring_test_sending_q);
+  // A test frame is refused only while two replaced test frames wait for their release and
+  // another waits to be sent, never because a test frame is being sent.
+  assign test_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && enq_i.ring_test
+      && !enq_accept_o
+      && !(test_victim_q && test_victim_back_q && ring_test_valid_q && !ring_test_sending_q);
   assign ring_deq = deq_i && deq_queue_i == QUEUE_RING;
   assign ring_head = head_o[QUEUE_RING].head;
 
@@ -222,16 +228,20 @@ module lrs_egress_ring_props
         end
         REPLACED: begin
           if (test_q[i]) begin
-            lost |= !(test_victim_q && test_victim_head_q == head_q[i]);
+            lost |= !((test_victim_q && test_victim_head_q == head_q[i])
+                || (test_victim_back_q && test_victim_back_head_q == head_q[i]));
           end else begin
-            lost |= !(other_victim_q && other_victim_head_q == head_q[i]);
+            lost |= !((other_victim_q && other_victim_head_q == head_q[i])
+                || (other_victim_back_q && other_victim_back_head_q == head_q[i]));
           end
         end
         GONE: begin
           copied |= (ring_test_valid_q && ring_test_q.head == head_q[i])
               || (ring_other_valid_q && ring_other_q.head == head_q[i])
               || (test_victim_q && test_victim_head_q == head_q[i])
-              || (other_victim_q && other_victim_head_q == head_q[i]);
+              || (test_victim_back_q && test_victim_back_head_q == head_q[i])
+              || (other_victim_q && other_victim_head_q == head_q[i])
+              || (other_victim_back_q && other_victim_back_head_q == head_q[i]);
         end
         default: begin
         end
@@ -245,7 +255,9 @@ module lrs_egress_ring_props
   assign head_in_use = (ring_test_valid_q && ring_test_q.head == enq_i.head)
       || (ring_other_valid_q && ring_other_q.head == enq_i.head)
       || (test_victim_q && test_victim_head_q == enq_i.head)
-      || (other_victim_q && other_victim_head_q == enq_i.head);
+      || (test_victim_back_q && test_victim_back_head_q == enq_i.head)
+      || (other_victim_q && other_victim_head_q == enq_i.head)
+      || (other_victim_back_q && other_victim_back_head_q == enq_i.head);
 
 `ifdef FORMAL
   // input rules of the queues, as lrs_egress_queues states them
@@ -329,7 +341,22 @@ module lrs_egress_ring_props
       assert (!other_victim_q
           || !((ring_test_valid_q && other_victim_head_q == ring_test_q.head)
           || (ring_other_valid_q && other_victim_head_q == ring_other_q.head)
-          || (test_victim_q && other_victim_head_q == test_victim_head_q)));
+          || (test_victim_q && other_victim_head_q == test_victim_head_q)
+          || (test_victim_back_q && other_victim_head_q == test_victim_back_head_q)));
+      lemma_test_victims_in_order : assert (!test_victim_back_q || test_victim_q);
+      lemma_other_victims_in_order : assert (!other_victim_back_q || other_victim_q);
+      lemma_test_back_apart :
+      assert (!test_victim_back_q
+          || !((ring_test_valid_q && test_victim_back_head_q == ring_test_q.head)
+          || (ring_other_valid_q && test_victim_back_head_q == ring_other_q.head)
+          || test_victim_back_head_q == test_victim_head_q));
+      lemma_other_back_apart :
+      assert (!other_victim_back_q
+          || !((ring_test_valid_q && other_victim_back_head_q == ring_test_q.head)
+          || (ring_other_valid_q && other_victim_back_head_q == ring_other_q.head)
+          || other_victim_back_head_q == other_victim_head_q
+          || (test_victim_q && other_victim_back_head_q == test_victim_head_q)
+          || (test_victim_back_q && other_victim_back_head_q == test_victim_back_head_q)));
     end
   end
 `else
@@ -363,7 +390,7 @@ module lrs_egress_ring_props
   else $error("%m: test frame cut that was not being sent, or not cut when replaced");
   a_ring_test_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !test_refused)
-  else $error("%m: test frame refused outside the release window of a replaced one");
+  else $error("%m: test frame refused while fewer than two replaced test frames wait");
 `endif
 
 endmodule
