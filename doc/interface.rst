@@ -753,7 +753,7 @@ A link that goes down does not cut the data frame in transmission on its port. T
 
 A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent cuts that frame short, as an urgent frame cuts a data frame, and takes its place. The cut frame is not sent again and is counted as a discard. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames take their place as a relayed one would, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round.
 
-A replaced frame leaves through the port's release register, which it shares with the frames that the port has finished sending and the queue heads it discards. Each place keeps up to two replaced frames until they are handed to that register. A frame replaced in cycle t (the enqueue cycle of the frame that replaces it) waits from cycle t + 1 until the cycle in which it is handed over, which is the cycle in which it is counted as a discard and the cycle before the port requests its release. It is handed over in the first cycle from t + 1 in which no release request of the port is pending, the reader has no finished frame to release, and no replaced frame ahead of it waits. The replaced frames of the test place go first, oldest first, then those of the other place, and a queue head to be discarded waits while any replaced frame waits. A frame offered in any cycle is accepted or refused as if no replaced frame waited, unless both registers of its place hold a waiting frame at the start of that cycle (one handed over in that cycle still counts). In that case a frame that would replace another in the place is refused and counted as a tail drop, while a frame that would take a free place or cut a test frame being sent is accepted as usual. For example, a test frame that replaces a waiting one in cycle t while a release request is pending until cycle t + 4 leaves its replaced frame waiting in cycles t + 1 to t + 5. A second test frame offered in any of those cycles replaces the waiting test frame and is accepted, and a third one offered while both replaced frames still wait is refused. In the switch a test place is replaced at most once per 64-byte frame time (430 cycles), because only a client relays test frames and only a manager makes them, and the place for other frames at most once per frame it sends, because the urgent frame that replaces cannot be replaced in turn. A replaced frame waits only for the port's own release and the releases that the queue manager serves before it, so no frame is refused this way there.
+A replaced frame leaves through the port's release register, which it shares with the frames that the port has finished sending and the queue heads it discards. Each place keeps up to two replaced frames until they are handed to that register. A frame replaced in cycle t (the enqueue cycle of the frame that replaces it) waits from cycle t + 1 until the cycle in which it is handed over, which is the cycle in which it is counted as a discard and the cycle before the port requests its release. It is handed over in the first cycle from t + 1 in which no release request of the port is pending, the reader has no finished frame to release, and no replaced frame ahead of it waits. The replaced frames of the test place go first, oldest first, then those of the other place, and a queue head to be discarded waits while any replaced frame waits. A frame offered in any cycle is accepted or refused as if no replaced frame waited, unless both registers of its place hold a waiting frame at the start of that cycle (one handed over in that cycle still counts). In that case a frame that would replace another in the place is refused and counted as a tail drop, while a frame that would take a free place or cut a test frame being sent is accepted as usual. For example, a test frame that replaces a waiting one in cycle t, while a release request of the port is pending up to cycle t + 4 and the reader has nothing to release, leaves its replaced frame waiting in cycles t + 1 to t + 5, and it is handed over in cycle t + 5. A second test frame offered in any of those cycles replaces the waiting test frame and is accepted, and a third one offered while both replaced frames still wait is refused. In the switch a test place is replaced at most once per 64-byte frame time (430 cycles), because only a client relays test frames and only a manager makes them, and the place for other frames at most once per frame it sends, because the urgent frame that replaces cannot be replaced in turn. A replaced frame waits only for the port's own release and the releases that the queue manager serves before it, so no frame is refused this way there.
 
 Test rounds
 ~~~~~~~~~~~
