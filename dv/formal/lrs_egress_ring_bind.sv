@@ -10,6 +10,7 @@ bind lrs_egress_queues lrs_egress_ring_props u_ring_props (
     .deq_send_i          (deq_send_i),
     .ring_done_i         (ring_done_i),
     .victim_take_i       (victim_take_i),
+    .victim_valid_o      (victim_valid_o),
     .victim_head_o       (victim_head_o),
     .head_o              (head_o),
     .busy_o              (busy_o),

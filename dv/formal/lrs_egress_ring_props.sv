@@ -21,6 +21,7 @@ module lrs_egress_ring_props
     input logic                      deq_send_i,
     input logic                      ring_done_i,
     input logic                      victim_take_i,
+    input logic                      victim_valid_o,
     input cell_t                     victim_head_o,
     input qentry_t   [NumQueues-1:0] head_o,
     input logic      [NumQueues-1:0] busy_o,
@@ -48,7 +49,7 @@ module lrs_egress_ring_props
     GONE
   } track_e;
 
-  logic ring_enq, ring_deq, test_refused;
+  logic ring_enq, ring_deq, test_refused, other_refused;
   cell_t ring_head;
 
   assign ring_enq = enq_commit_i && enq_i.queue == QUEUE_RING;
@@ -56,6 +57,12 @@ module lrs_egress_ring_props
   // waits to be sent, never because a test frame is being sent.
   assign test_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && enq_i.ring_test && !enq_accept_o
       && !(test_victim_q && ring_test_valid_q && !ring_test_sending_q);
+  // A frame of another type is refused only while its place is taken, except that an urgent one
+  // takes the place of a waiting frame that is not urgent once the frame replaced before it there
+  // has been released.
+  assign other_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && !enq_i.ring_test
+      && !enq_accept_o && !(ring_other_valid_q && !(!ring_other_sending_q && !ring_other_q.urgent
+      && enq_i.urgent && !other_victim_q));
   assign ring_deq = deq_i && deq_queue_i == QUEUE_RING;
   assign ring_head = head_o[QUEUE_RING].head;
 
@@ -241,6 +248,15 @@ module lrs_egress_ring_props
     three_frames = frames > 2;
   end
 
+  // A replaced frame is offered for release until it is taken.
+  logic victim_hidden;
+  always_comb begin
+    victim_hidden = 1'b0;
+    for (int i = 0; i < Trackers; i++) begin
+      victim_hidden |= state_q[i] == REPLACED && !victim_valid_o;
+    end
+  end
+
   // The buffer never hands out a cell that a queued frame still holds.
   assign head_in_use = (ring_test_valid_q && ring_test_q.head == enq_i.head)
       || (ring_other_valid_q && ring_other_q.head == enq_i.head)
@@ -269,6 +285,8 @@ module lrs_egress_ring_props
       ring_not_copied : assert (!copied);
       ring_cut_sent_test : assert (!bad_cut);
       ring_test_taken : assert (!test_refused);
+      ring_other_taken : assert (!other_refused);
+      ring_victim_offered : assert (!victim_hidden);
     end
   end
 
@@ -364,6 +382,12 @@ module lrs_egress_ring_props
   a_ring_test_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !test_refused)
   else $error("%m: test frame refused outside the release window of a replaced one");
+  a_ring_other_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !other_refused)
+  else $error("%m: ring frame of another type refused while the rules give it a place");
+  a_ring_victim_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !victim_hidden)
+  else $error("%m: replaced ring frame not offered for release");
 `endif
 
 endmodule
