@@ -1,17 +1,16 @@
 # Queue manager cells at 4 cells, one writer and two releasing ports
 [tasks]
-bounded
+proof
 reuse
 
 [options]
-bounded: mode bmc
-bounded: depth 20
+proof: mode prove
+proof: depth 2
 reuse: mode cover
 reuse: depth 20
 
 [engines]
-bounded: abc bmc3
-reuse: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I . lrs_pkg.sv lrs_fifo.sv lrs_ram_sp.sv lrs_buf_arb.sv lrs_qm.sv lrs_qm_cell_props.sv lrs_qm_cell_bind.sv lrs_qm_fv.sv --top lrs_qm_fv

@@ -19,7 +19,7 @@ JOBS = [
      ["ring_one_test", "ring_two_frames", "ring_urgent_first", "ring_accept_rules",
       "ring_leave_once", "ring_not_lost", "ring_not_copied", "ring_cut_sent_test",
       "ring_test_taken", "ring_other_taken", "ring_victim_offered"]),
-    ("qm_cells", "qm_cells.sby", "bounded", "bounded",
+    ("qm_cells", "qm_cells.sby", "proof", "proof",
      ["cell_granted_free", "cell_count_kept"]),
     ("qm_cells_reuse", "qm_cells.sby", "reuse", "cover", ["cell_reused"]),
     ("ring_mgr", "ring_mgr.sby", None, "proof", ["ring_one_blocks"]),
