@@ -23,6 +23,14 @@ JOBS = [
      ["cell_granted_free", "cell_count_kept"]),
     ("qm_cells_reuse", "qm_cells.sby", "reuse", "cover", ["cell_reused"]),
     ("ring_mgr", "ring_mgr.sby", None, "proof", ["ring_one_blocks"]),
+    ("ring_client", "ring_client.sby", None, "proof",
+     ["client_held_blocks", "client_held_on_return", "client_release_rules", "client_seq_seen",
+      "client_flush_rules", "client_window_on_change", "client_down_not_early",
+      "client_down_on_time", "client_down_fields"]),
+    ("ring_roles", "ring_roles.sby", None, "proof",
+     ["ring_roles_apart", "ring_idle_role_quiet", "ring_held_blocks"]),
+    ("ring_window", "ring_window.sby", None, "proof",
+     ["window_kept_open", "window_closed_on_time", "window_times", "window_retired"]),
 ]
 
 # The reduced package of the queue manager proof: name, full value, reduced value
@@ -111,13 +119,14 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--limit", type=int, default=600, help="seconds per job")
     parser.add_argument("--jobs", nargs="*", help="job names, all by default")
+    parser.add_argument("--parallel", type=int, default=4, help="jobs run at once")
     args = parser.parse_args()
 
     out = (ROOT / args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
     small_package(out)
     jobs = [j for j in JOBS if not args.jobs or j[0] in args.jobs]
-    with ThreadPoolExecutor(max_workers=len(jobs)) as pool:
+    with ThreadPoolExecutor(max_workers=max(1, min(args.parallel, len(jobs)))) as pool:
         results = list(pool.map(lambda j: run_job(j, out, args.limit), jobs))
     passed = True
     for lines in results:

@@ -5,3 +5,4 @@ dv/tb/tb_single.sv
 dv/tb/tb_ring.sv
 +incdir+dv/tests
 +incdir+dv/tb
+-f dv/formal/top_checks.f

@@ -8,3 +8,4 @@ dv/unit/ring/tb_ring_loop.sv
 dv/unit/ring/tb_ring_engine.sv
 dv/formal/lrs_ring_mgr_props.sv
 dv/formal/lrs_ring_mgr_bind.sv
+-f dv/formal/ring_checks.f

@@ -1,0 +1,397 @@
+// Ring client properties, bound into lrs_ring_client
+//
+// A shadow of the client keeps, from the rules of the interface specification, the sequences
+// seen, the ports held with the sequences noted at their return, and for each failed port the
+// link-down copies that have fallen due and not yet gone to the generator. Like the client, it
+// acts on a received frame one cycle after the frame is presented. The properties compare the
+// client's outputs with the shadow.
+module lrs_ring_client_props
+  import lrs_pkg::*;
+  import lrs_ring_pkg::*;
+(
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       enable_i,
+    input ring_cfg_t                                  cfg_i,
+    input logic                                       tick_us_i,
+    input logic         [NumRingPorts-1:0]            link_i,
+    input logic                                       rx_valid_i,
+    input logic                                       rx_port_i,
+    input logic                                       rx_own_i,
+    input ring_fields_t                               rx_i,
+    input logic                                       tx_valid_o,
+    input logic                                       tx_ready_i,
+    input ring_tx_req_t                               tx_o,
+    input port_state_e  [NumRingPorts-1:0]            state_o,
+    input logic                                       flush_o,
+    input logic         [NumRingPorts-1:0]            window_open_o,
+    input ring_status_t                               status_o,
+    // client state, read by the induction lemmas only
+    input logic         [NumRingPorts-1:0]            link_q,
+    input ring_seq_t    [NumRingPorts-1:0]            noted_test_q,
+    input ring_seq_t    [NumRingPorts-1:0]            noted_topo_q,
+    input logic         [NumRingPorts-1:0][3:0]       down_left_q,
+    input logic         [NumRingPorts-1:0][1:0]       down_pend_q,
+    input ring_seq_t    [NumRingPorts-1:0]            down_test_q,
+    input ring_seq_t    [NumRingPorts-1:0]            down_topo_q,
+    input logic         [NumRingPorts-1:0][15:0]      down_count_q,
+    input logic         [NumRingPorts-1:0]            down_expire_q
+);
+
+  typedef logic [NumRingPorts-1:0] ports_t;
+  typedef logic [15:0] ticks_t;
+
+  // frame as the client registers it
+  logic f_valid_q, f_port_q, f_own_q;
+  ring_fields_t f_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_valid_q <= 1'b0;
+      f_port_q  <= 1'b0;
+      f_own_q   <= 1'b0;
+      f_q       <= '0;
+    end else begin
+      f_valid_q <= rx_valid_i && enable_i;
+      if (rx_valid_i) begin
+        f_port_q <= rx_port_i;
+        f_own_q  <= rx_own_i;
+        f_q      <= rx_i;
+      end
+    end
+  end
+
+  // received frame decoded
+  logic f_test, f_topo, f_down, f_change, f_open, f_restart;
+  ring_seq_t f_change_seq;
+
+  // shadow state
+  ports_t s_link_q, s_held_q;
+  ring_seq_t s_seen_test_q, s_seen_topo_q;
+  ring_seq_t [NumRingPorts-1:0] s_noted_test_q, s_noted_topo_q;
+  ports_t s_link_d, s_held_d;
+  ring_seq_t s_seen_test_d, s_seen_topo_d;
+  ring_seq_t [NumRingPorts-1:0] s_noted_test_d, s_noted_topo_d;
+
+  // link-down copies owed per failed port, and their schedule
+  logic [NumRingPorts-1:0][2:0] owed_q, owed_d;
+  logic [NumRingPorts-1:0][3:0] left_q, left_d;
+  ticks_t [NumRingPorts-1:0] ticks_q, ticks_d;
+  ports_t timing_q, timing_d, due_next_q, due_next_d;
+  ring_seq_t [NumRingPorts-1:0] s_down_test_q, s_down_topo_q, s_down_test_d, s_down_topo_d;
+
+  ports_t down_edge, up_edge, release_now, stop_now, due_now, offered, taken;
+  ticks_t spacing;
+
+  assign spacing = (cfg_i.spacing_us == '0) ? ticks_t'(1) : cfg_i.spacing_us;
+
+  always_comb begin
+    f_test = f_valid_q && !f_own_q && f_q.kind == RING_TEST;
+    f_topo = f_valid_q && !f_own_q && f_q.kind == RING_TOPO;
+    f_down = f_valid_q && !f_own_q && f_q.kind == RING_LINK_DOWN;
+    f_change = f_topo || (f_test && seq_newer(f_q.topo_seq, s_seen_topo_q));
+    f_change_seq = f_topo ? f_q.seq : f_q.topo_seq;
+    f_open = f_q.flags[FlagOpen];
+    f_restart = f_test && f_q.flags[FlagRestart];
+    down_edge = s_link_q & ~link_i;
+    up_edge = ~s_link_q & link_i;
+    for (int p = 0; p < NumRingPorts; p++) begin
+      offered[p] = tx_valid_o && tx_o.kind == RING_LINK_DOWN && tx_o.port == 8'(p);
+      taken[p] = offered[p] && tx_ready_i;
+    end
+  end
+
+  always_comb begin
+    s_link_d = link_i;
+    s_held_d = s_held_q;
+    s_seen_test_d = s_seen_test_q;
+    s_seen_topo_d = s_seen_topo_q;
+    s_noted_test_d = s_noted_test_q;
+    s_noted_topo_d = s_noted_topo_q;
+    owed_d = owed_q;
+    left_d = left_q;
+    ticks_d = ticks_q;
+    timing_d = timing_q;
+    due_next_d = '0;
+    s_down_test_d = s_down_test_q;
+    s_down_topo_d = s_down_topo_q;
+
+    // latest sequences seen
+    if (f_test && seq_newer(f_q.seq, s_seen_test_q)) begin
+      s_seen_test_d = f_q.seq;
+    end
+    if (f_change && seq_newer(f_change_seq, s_seen_topo_q)) begin
+      s_seen_topo_d = f_change_seq;
+    end
+
+    // release rules, and link-down reports stopped by a newer open change
+    for (int p = 0; p < NumRingPorts; p++) begin
+      release_now[p] = f_change && s_held_q[p]
+          && ((!f_open && seq_newer(f_change_seq, s_noted_topo_q[p]))
+          || (f_topo && f_q.flags[FlagRelease] && seq_newer(f_q.topo_seq, s_noted_test_q[p])));
+      stop_now[p] = f_change && f_open && (left_q[p] != '0 || owed_q[p] > 3'(offered[p]))
+          && seq_newer(f_change_seq, s_down_topo_q[p]);
+      if (release_now[p]) begin
+        s_held_d[p] = 1'b0;
+      end
+    end
+
+    // restart frame, after the releases it gives
+    if (f_restart) begin
+      s_seen_test_d = f_q.seq;
+      s_seen_topo_d = f_q.topo_seq;
+      for (int p = 0; p < NumRingPorts; p++) begin
+        if (s_held_d[p]) begin
+          s_noted_test_d[p] = f_q.seq;
+          s_noted_topo_d[p] = f_q.topo_seq;
+        end
+        if (!stop_now[p] && (left_q[p] != '0 || owed_q[p] > 3'(offered[p]))) begin
+          s_down_test_d[p] = f_q.seq - 1'b1;
+          s_down_topo_d[p] = f_q.topo_seq;
+        end
+      end
+    end
+
+    // Each copy falls due on the S-th tick after the one before it (the first at the failure),
+    // counting ticks from the cycle after. Copies wait behind the offered one, three at most.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      due_now[p] = due_next_q[p] && left_q[p] != '0 && !stop_now[p] && !down_edge[p];
+      if (timing_q[p] && tick_us_i) begin
+        ticks_d[p] = ticks_q[p] + 1'b1;
+        if (ticks_d[p] == spacing) begin
+          timing_d[p] = 1'b0;
+          due_next_d[p] = 1'b1;
+        end
+      end
+      if (stop_now[p]) begin
+        left_d[p] = '0;
+        owed_d[p] = 3'(offered[p] && !taken[p]);
+        timing_d[p] = 1'b0;
+        due_next_d[p] = 1'b0;
+      end else if (due_now[p]) begin
+        owed_d[p] = ((owed_q[p] + 1'b1 > 3'd3 + 3'(offered[p])) ? owed_q[p] : owed_q[p] + 1'b1)
+            - 3'(taken[p]);
+        left_d[p] = left_q[p] - 1'b1;
+        if (left_d[p] != '0) begin
+          timing_d[p] = 1'b1;
+          ticks_d[p] = '0;
+          due_next_d[p] = 1'b0;
+        end
+      end else begin
+        owed_d[p] = owed_q[p] - 3'(taken[p]);
+      end
+    end
+
+    // own ports
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (down_edge[p]) begin
+        s_held_d[p] = 1'b0;
+        s_down_test_d[p] = s_seen_test_d;
+        s_down_topo_d[p] = s_seen_topo_d;
+        owed_d[p] = 3'(offered[p] && !taken[p]) + 3'(link_i[1-p]);
+        left_d[p] = (link_i[1-p] && cfg_i.repeats > 4'd1) ? cfg_i.repeats - 1'b1 : '0;
+        timing_d[p] = left_d[p] != '0;
+        ticks_d[p] = '0;
+        due_next_d[p] = 1'b0;
+      end
+    end
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (up_edge[p]) begin
+        s_held_d[p] = 1'b1;
+        s_noted_test_d[p] = s_seen_test_d;
+        s_noted_topo_d[p] = s_seen_topo_d;
+      end
+      // copies that fall due while the other port is down are dropped
+      if (!link_i[1-p]) begin
+        owed_d[p] = 3'(offered[p] && !taken[p]);
+      end
+    end
+
+    // a disabled client starts again from its reset state
+    if (!enable_i) begin
+      s_link_d = '1;
+      s_held_d = '0;
+      s_seen_test_d = '0;
+      s_seen_topo_d = '0;
+      s_noted_test_d = '0;
+      s_noted_topo_d = '0;
+      owed_d = '0;
+      left_d = '0;
+      ticks_d = '0;
+      timing_d = '0;
+      due_next_d = '0;
+      s_down_test_d = '0;
+      s_down_topo_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_link_q <= '1;
+      s_held_q <= '0;
+      s_seen_test_q <= '0;
+      s_seen_topo_q <= '0;
+      s_noted_test_q <= '0;
+      s_noted_topo_q <= '0;
+      owed_q <= '0;
+      left_q <= '0;
+      ticks_q <= '0;
+      timing_q <= '0;
+      due_next_q <= '0;
+      s_down_test_q <= '0;
+      s_down_topo_q <= '0;
+    end else begin
+      s_link_q <= s_link_d;
+      s_held_q <= s_held_d;
+      s_seen_test_q <= s_seen_test_d;
+      s_seen_topo_q <= s_seen_topo_d;
+      s_noted_test_q <= s_noted_test_d;
+      s_noted_topo_q <= s_noted_topo_d;
+      owed_q <= owed_d;
+      left_q <= left_d;
+      ticks_q <= ticks_d;
+      timing_q <= timing_d;
+      due_next_q <= due_next_d;
+      s_down_test_q <= s_down_test_d;
+      s_down_topo_q <= s_down_topo_d;
+    end
+  end
+
+  // flush and window expected from the frame and links of the cycle before
+  logic flush_due_q, opens_q;
+  logic [NumRingPorts-1:0] window_due_q;
+  logic offer_new;
+  logic tx_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_due_q <= 1'b0;
+      window_due_q <= '0;
+      tx_valid_q <= 1'b0;
+    end else begin
+      flush_due_q <= enable_i && (f_change || f_down || down_edge != '0);
+      window_due_q <= (enable_i && f_change) ? ports_t'(1 << !f_port_q) : '0;
+      tx_valid_q <= tx_valid_o;
+    end
+  end
+
+  // A request offered in a cycle after one without a request is newly loaded.
+  assign offer_new = tx_valid_o && !tx_valid_q;
+
+  // checks
+  logic held_forwards, held_unreturned, held_released, seq_wrong, flush_wrong, window_wrong;
+  logic [NumRingPorts-1:0] down_early, down_missing, down_fields_wrong;
+
+  always_comb begin
+    held_forwards = 1'b0;
+    held_unreturned = 1'b0;
+    held_released = 1'b0;
+    for (int p = 0; p < NumRingPorts; p++) begin
+      held_forwards |= s_held_q[p] && state_o[p] == PORT_FORWARDING;
+      held_unreturned |= status_o.held[p] && !s_held_q[p];
+      held_released |= s_held_q[p] && !status_o.held[p];
+      down_early[p] = taken[p] && owed_q[p] == '0;
+      down_fields_wrong[p] = offer_new && offered[p]
+          && (tx_o.seq != s_down_test_q[p] || tx_o.topo_seq != s_down_topo_q[p]);
+    end
+    seq_wrong = status_o.test_seq != s_seen_test_q || status_o.topo_seq != s_seen_topo_q;
+    flush_wrong = flush_o != flush_due_q;
+    window_wrong = window_open_o != window_due_q;
+  end
+
+  // A copy owed while the generator is free goes out in the next cycle, port 0's first.
+  logic [NumRingPorts-1:0] down_waiting, down_sent_next;
+  always_comb begin
+    for (int p = 0; p < NumRingPorts; p++) begin
+      down_waiting[p] = enable_i && !tx_valid_o && link_i[1-p] && !stop_now[p]
+          && (owed_q[p] != '0 || due_now[p] || down_edge[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_sent_next <= '0;
+    end else begin
+      down_sent_next <= down_waiting;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumRingPorts; p++) begin
+      down_missing[p] = down_sent_next[p] && !(tx_valid_o && tx_o.kind == RING_LINK_DOWN
+          && (tx_o.port == 8'(p) || (p == 1 && tx_o.port == 8'd0)));
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      client_held_blocks : assert (!held_forwards);
+      client_held_on_return : assert (!held_unreturned);
+      client_release_rules : assert (!held_released);
+      client_seq_seen : assert (!seq_wrong || !enable_i);
+      client_flush_rules : assert (!flush_wrong);
+      client_window_on_change : assert (!window_wrong);
+      client_down_not_early : assert (down_early == '0);
+      client_down_on_time : assert (down_missing == '0);
+      client_down_fields : assert (down_fields_wrong == '0);
+    end
+  end
+
+  // Lemmas for the induction: the shadow agrees with the client's own state.
+  logic shadow_apart;
+  always_comb begin
+    shadow_apart = 1'b0;
+    for (int p = 0; p < NumRingPorts; p++) begin
+      shadow_apart |= s_link_q[p] != link_q[p];
+      shadow_apart |= s_held_q[p] && (s_noted_test_q[p] != noted_test_q[p]
+          || s_noted_topo_q[p] != noted_topo_q[p]);
+      shadow_apart |= left_q[p] != down_left_q[p];
+      shadow_apart |= owed_q[p] != 3'(down_pend_q[p]) + 3'(offered[p]);
+      shadow_apart |= (left_q[p] != '0 || down_pend_q[p] != '0)
+          && (s_down_test_q[p] != down_test_q[p] || s_down_topo_q[p] != down_topo_q[p]);
+      shadow_apart |= down_count_q[p] != (timing_q[p] ? spacing - ticks_q[p] : '0);
+      shadow_apart |= timing_q[p] && ticks_q[p] >= spacing;
+      shadow_apart |= down_expire_q[p] != due_next_q[p];
+      shadow_apart |= owed_q[p] > 3'd4;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      lemma_client_shadow : assert (!shadow_apart);
+    end
+  end
+`else
+  // verilator lint_off SYNCASYNCNET
+  a_client_held_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_forwards)
+  else $error("%m: a held ring port is Forwarding");
+  a_client_held_on_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_unreturned)
+  else $error("%m: a ring port is held that did not return since its last release");
+  a_client_release_rules :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_released)
+  else $error("%m: a held ring port was released without a release rule");
+  a_client_seq_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i |-> !seq_wrong)
+  else $error("%m: status sequences %0d/%0d, latest seen %0d/%0d", status_o.test_seq,
+              status_o.topo_seq, s_seen_test_q, s_seen_topo_q);
+  a_client_flush_rules :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_wrong)
+  else $error("%m: flush %0b where the rules give %0b", flush_o, flush_due_q);
+  a_client_window_on_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !window_wrong)
+  else $error("%m: window open %b where the rules give %b", window_open_o, window_due_q);
+  a_client_down_not_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) down_early == '0)
+  else $error("%m: link-down report taken before it fell due");
+  a_client_down_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) down_missing == '0)
+  else $error("%m: link-down report due but not offered to a free generator");
+  a_client_down_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) down_fields_wrong == '0)
+  else $error("%m: link-down report with sequences other than those noted at the failure");
+`endif
+
+endmodule

@@ -1,0 +1,89 @@
+// Proof harness for the ring engine's two roles
+//
+// Every input is free. The role bit and the enable sit in different registers, the role bit
+// cannot be written while the engine is enabled, and the other settings hold one value within the
+// register ranges.
+module lrs_ring_fv
+  import lrs_pkg::*;
+  import lrs_ring_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            enable_i,
+    input logic                            manager_i,
+    input logic                            tick_us_i,
+    input logic         [            31:0] time_i,
+    input logic         [NumRingPorts-1:0] link_i,
+    input logic                            rx_valid_i,
+    input port_id_t                        rx_port_i,
+    input ring_fields_t                    rx_i,
+    input logic         [            31:0] rx_tstamp_i,
+    input logic                            tx_ready_i
+);
+
+  // read_slang keeps the attribute but leaves the value undriven, so the proof script turns it
+  // into a solver constant with setundef.
+  (* anyconst *) logic [$bits(ring_cfg_t)-1:0] cfg_bits;
+  ring_cfg_t cfg, cfg_fixed;
+
+  assign cfg_fixed = ring_cfg_t'(cfg_bits);
+
+  always_comb begin
+    cfg = cfg_fixed;
+    cfg.enable = enable_i;
+    cfg.manager = manager_i;
+  end
+
+  logic rst_n;
+  logic init_q = 1'b1;
+  logic enable_q, manager_q;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+    enable_q <= enable_i;
+    manager_q <= manager_i;
+  end
+  assign rst_n = !init_q;
+
+  // register ranges and write rules
+  always_comb begin
+    assume (cfg.interval_us >= IntervalMinUs && cfg.interval_us <= IntervalMaxUs);
+    assume (cfg.threshold >= ThresholdMin && cfg.threshold <= ThresholdMax);
+    assume (cfg.repeats >= RepeatsMin);
+    assume (cfg.spacing_us >= SpacingMinUs);
+    if (rst_n) begin
+      assume (!rx_valid_i || rx_port_i < port_id_t'(NumRingPorts));
+      assume (manager_i == manager_q || (!enable_q && !enable_i));
+    end
+  end
+
+  logic tx_valid, flush;
+  ring_tx_req_t tx;
+  port_state_e [NumRingPorts-1:0] state;
+  logic [NumRingPorts-1:0] window_open;
+  ring_status_t status;
+  ring_events_t events;
+  ring_irq_t irq;
+
+  lrs_ring u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .tick_us_i    (tick_us_i),
+      .time_i       (time_i),
+      .link_i       (link_i),
+      .rx_valid_i   (rx_valid_i),
+      .rx_port_i    (rx_port_i),
+      .rx_i         (rx_i),
+      .rx_tstamp_i  (rx_tstamp_i),
+      .tx_valid_o   (tx_valid),
+      .tx_ready_i   (tx_ready_i),
+      .tx_o         (tx),
+      .state_o      (state),
+      .flush_o      (flush),
+      .window_open_o(window_open),
+      .status_o     (status),
+      .events_o     (events),
+      .irq_o        (irq)
+  );
+
+endmodule
