@@ -1,9 +1,10 @@
 # Flush epochs and the all-dead state, one ghost entry
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I . lrs_pkg.sv lrs_fdb_epochs.sv lrs_fdb_epochs_fv.sv --top lrs_fdb_epochs_fv

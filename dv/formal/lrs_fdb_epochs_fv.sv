@@ -164,4 +164,47 @@ module lrs_fdb_epochs_fv
     end
   end
 
+  // Strengthening invariants
+  //
+  // A stale entry, or a stale update still to be written, holds a retired epoch of the port that
+  // the retired counts still cover: d = epoch - entry epoch is between 1 and the total, and an
+  // entry retired before the pass in progress started has not been visited by it yet.
+  localparam int unsigned OldW = EpochW + 1;
+
+  logic [OldW-1:0] old_now, old_next;
+  logic [OldW:0] old_total;
+  epoch_t entry_age, pending_age;
+  logic armed, lemma_bad;
+
+  assign old_now = u_dut.old_now_q[GhostPort];
+  assign old_next = u_dut.old_next_q[GhostPort];
+  assign old_total = (OldW + 1)'(old_now) + (OldW + 1)'(old_next);
+  assign armed = u_dut.armed_q[GhostPort];
+  assign entry_age = epoch_now - entry_epoch_q;
+  assign pending_age = epoch_now - pending_epoch_q;
+
+  function automatic logic covered(epoch_t age);
+    return age != '0 && (OldW + 1)'(age) <= old_total
+        && (OldW'(age) <= old_next || (active_q && !visited_q));
+  endfunction
+
+  always_comb begin
+    lemma_bad = 1'b0;
+    lemma_bad |= old_total > (OldW + 1)'((1 << EpochW) - 1);
+    lemma_bad |= !active_q && (old_now != '0 || visited_q);
+    lemma_bad |= dead_now && old_next != '0;
+    lemma_bad |= armed && !(dead_now && active_q && clean_start_q);
+    lemma_bad |= entry_valid_q && !entry_stale_q && (entry_age != '0 || dead_now);
+    lemma_bad |= pending_q && !pending_stale_q && (pending_age != '0 || dead_now);
+    lemma_bad |= entry_valid_q && entry_stale_q && !dead_now && !covered(entry_age);
+    lemma_bad |= pending_q && pending_stale_q && !dead_now && !covered(pending_age);
+    lemma_bad |= armed && visited_q && (pending_q || (entry_valid_q && entry_stale_q));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      lemma_epochs : assert (!lemma_bad);
+    end
+  end
+
 endmodule
