@@ -25,5 +25,6 @@ bind lrs_ring_client lrs_ring_client_props u_client_props (
     .down_test_q  (client_q.down_test),
     .down_topo_q  (client_q.down_topo),
     .down_count_q ({gen_timer[1].u_down_timer.count_q, gen_timer[0].u_down_timer.count_q}),
-    .down_expire_q(down_expire)
+    .down_expire_q(down_expire),
+    .held_age_q   (client_q.held_age)
 );

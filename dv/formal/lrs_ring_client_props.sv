@@ -1,14 +1,17 @@
 // Ring client properties, bound into lrs_ring_client
 //
 // A shadow of the client keeps, from the rules of the interface specification, the sequences
-// seen, the ports held with the sequences noted at their return, and for each failed port the
+// seen, the ports held with the sequences noted at their return and the test rounds seen since,
+// and for each failed port the
 // link-down copies that have fallen due and not yet gone to the generator. Like the client, it
 // acts on a received frame one cycle after the frame is presented. The properties compare the
 // client's outputs with the shadow.
 module lrs_ring_client_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
-(
+#(
+    parameter int unsigned AgeW = $clog2(StaleAgeRounds) + 1
+) (
     input logic                                       clk_i,
     input logic                                       rst_ni,
     input logic                                       enable_i,
@@ -35,11 +38,15 @@ module lrs_ring_client_props
     input ring_seq_t    [NumRingPorts-1:0]            down_test_q,
     input ring_seq_t    [NumRingPorts-1:0]            down_topo_q,
     input logic         [NumRingPorts-1:0][15:0]      down_count_q,
-    input logic         [NumRingPorts-1:0]            down_expire_q
+    input logic         [NumRingPorts-1:0]            down_expire_q,
+    input logic         [NumRingPorts-1:0][AgeW-1:0]  held_age_q
 );
 
   typedef logic [NumRingPorts-1:0] ports_t;
   typedef logic [15:0] ticks_t;
+  typedef logic [AgeW-1:0] age_t;
+
+  localparam age_t AgeMax = age_t'(StaleAgeRounds);
 
   // frame as the client registers it
   logic f_valid_q, f_port_q, f_own_q;
@@ -62,13 +69,14 @@ module lrs_ring_client_props
   end
 
   // received frame decoded
-  logic f_test, f_topo, f_down, f_change, f_open, f_restart;
+  logic f_test, f_topo, f_down, f_change, f_open, f_restart, f_closed, f_newer;
   ring_seq_t f_change_seq;
 
   // shadow state
   ports_t s_link_q, s_held_q;
   ring_seq_t s_seen_test_q, s_seen_topo_q;
   ring_seq_t [NumRingPorts-1:0] s_noted_test_q, s_noted_topo_q;
+  age_t [NumRingPorts-1:0] s_age_q, s_age_d;
   ports_t s_link_d, s_held_d;
   ring_seq_t s_seen_test_d, s_seen_topo_d;
   ring_seq_t [NumRingPorts-1:0] s_noted_test_d, s_noted_topo_d;
@@ -93,6 +101,8 @@ module lrs_ring_client_props
     f_change_seq = f_topo ? f_q.seq : f_q.topo_seq;
     f_open = f_q.flags[FlagOpen];
     f_restart = f_test && f_q.flags[FlagRestart];
+    f_closed = (f_test || f_topo) && !f_open;
+    f_newer = f_test && seq_newer(f_q.seq, s_seen_test_q);
     down_edge = s_link_q & ~link_i;
     up_edge = ~s_link_q & link_i;
     for (int p = 0; p < NumRingPorts; p++) begin
@@ -108,6 +118,7 @@ module lrs_ring_client_props
     s_seen_topo_d = s_seen_topo_q;
     s_noted_test_d = s_noted_test_q;
     s_noted_topo_d = s_noted_topo_q;
+    s_age_d = s_age_q;
     owed_d = owed_q;
     left_d = left_q;
     ticks_d = ticks_q;
@@ -117,18 +128,24 @@ module lrs_ring_client_props
     s_down_topo_d = s_down_topo_q;
 
     // latest sequences seen
-    if (f_test && seq_newer(f_q.seq, s_seen_test_q)) begin
+    if (f_newer) begin
       s_seen_test_d = f_q.seq;
     end
     if (f_change && seq_newer(f_change_seq, s_seen_topo_q)) begin
       s_seen_topo_d = f_change_seq;
     end
 
-    // release rules, and link-down reports stopped by a newer open change
+    // Release rules, and link-down reports stopped by a newer open change. A test frame marked
+    // closed releases whether or not it acts as a change, and a port held for 16,384 test rounds
+    // is freed by any release.
     for (int p = 0; p < NumRingPorts; p++) begin
-      release_now[p] = f_change && s_held_q[p]
-          && ((!f_open && seq_newer(f_change_seq, s_noted_topo_q[p]))
-          || (f_topo && f_q.flags[FlagRelease] && seq_newer(f_q.topo_seq, s_noted_test_q[p])));
+      if (f_newer && s_held_q[p] && s_age_q[p] != AgeMax) begin
+        s_age_d[p] = s_age_q[p] + 1'b1;
+      end
+      release_now[p] = s_held_q[p]
+          && ((f_closed && seq_newer(f_change_seq, s_noted_topo_q[p]))
+          || (f_topo && f_q.flags[FlagRelease]
+          && (seq_newer(f_q.topo_seq, s_noted_test_q[p]) || s_age_q[p] == AgeMax)));
       stop_now[p] = f_change && f_open && (left_q[p] != '0 || owed_q[p] > 3'(offered[p]))
           && seq_newer(f_change_seq, s_down_topo_q[p]);
       if (release_now[p]) begin
@@ -144,6 +161,7 @@ module lrs_ring_client_props
         if (s_held_d[p]) begin
           s_noted_test_d[p] = f_q.seq;
           s_noted_topo_d[p] = f_q.topo_seq;
+          s_age_d[p] = '0;
         end
         if (!stop_now[p] && (left_q[p] != '0 || owed_q[p] > 3'(offered[p]))) begin
           s_down_test_d[p] = f_q.seq - 1'b1;
@@ -200,6 +218,7 @@ module lrs_ring_client_props
         s_held_d[p] = 1'b1;
         s_noted_test_d[p] = s_seen_test_d;
         s_noted_topo_d[p] = s_seen_topo_d;
+        s_age_d[p] = '0;
       end
       // copies that fall due while the other port is down are dropped
       if (!link_i[1-p]) begin
@@ -215,6 +234,7 @@ module lrs_ring_client_props
       s_seen_topo_d = '0;
       s_noted_test_d = '0;
       s_noted_topo_d = '0;
+      s_age_d = '0;
       owed_d = '0;
       left_d = '0;
       ticks_d = '0;
@@ -233,6 +253,7 @@ module lrs_ring_client_props
       s_seen_topo_q <= '0;
       s_noted_test_q <= '0;
       s_noted_topo_q <= '0;
+      s_age_q <= '0;
       owed_q <= '0;
       left_q <= '0;
       ticks_q <= '0;
@@ -247,6 +268,7 @@ module lrs_ring_client_props
       s_seen_topo_q <= s_seen_topo_d;
       s_noted_test_q <= s_noted_test_d;
       s_noted_topo_q <= s_noted_topo_d;
+      s_age_q <= s_age_d;
       owed_q <= owed_d;
       left_q <= left_d;
       ticks_q <= ticks_d;
@@ -345,7 +367,8 @@ module lrs_ring_client_props
     for (int p = 0; p < NumRingPorts; p++) begin
       shadow_apart |= s_link_q[p] != link_q[p];
       shadow_apart |= s_held_q[p] && (s_noted_test_q[p] != noted_test_q[p]
-          || s_noted_topo_q[p] != noted_topo_q[p]);
+          || s_noted_topo_q[p] != noted_topo_q[p] || s_age_q[p] != held_age_q[p]);
+      shadow_apart |= s_age_q[p] > AgeMax;
       shadow_apart |= left_q[p] != down_left_q[p];
       shadow_apart |= owed_q[p] != 3'(down_pend_q[p]) + 3'(offered[p]);
       shadow_apart |= (left_q[p] != '0 || down_pend_q[p] != '0)

@@ -4,7 +4,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I . lrs_pkg.sv lrs_ring_pkg.sv lrs_ring_timer.sv lrs_ring_client.sv lrs_ring_client_props.sv lrs_ring_client_bind.sv lrs_ring_client_fv.sv --top lrs_ring_client_fv
