@@ -4,7 +4,7 @@ mode prove
 depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I . lrs_pkg.sv lrs_ring_pkg.sv lrs_ram_free.sv lrs_egress_queues.sv lrs_egress_ring_props.sv lrs_egress_ring_bind.sv lrs_egress_queues_fv.sv --top lrs_egress_queues_fv

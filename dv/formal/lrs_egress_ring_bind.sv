@@ -25,6 +25,10 @@ bind lrs_egress_queues lrs_egress_ring_props u_ring_props (
     .test_victim_head_q  (test_victim_head_q),
     .other_victim_q      (other_victim_q),
     .other_victim_head_q (other_victim_head_q),
+    .test_victim_back_q  (test_victim_back_q),
+    .test_victim_back_head_q(test_victim_back_head_q),
+    .other_victim_back_q (other_victim_back_q),
+    .other_victim_back_head_q(other_victim_back_head_q),
     .ring_test_cut_o     (ring_test_cut_o),
     .live_q              (live_q),
     .has_ring            (HasRing)

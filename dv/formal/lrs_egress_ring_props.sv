@@ -36,6 +36,10 @@ module lrs_egress_ring_props
     input cell_t                     test_victim_head_q,
     input logic                      other_victim_q,
     input cell_t                     other_victim_head_q,
+    input logic                      test_victim_back_q,
+    input cell_t                     test_victim_back_head_q,
+    input logic                      other_victim_back_q,
+    input cell_t                     other_victim_back_head_q,
     input logic                      ring_test_cut_o,
     input logic                      live_q,
     input logic                      has_ring
@@ -53,16 +57,19 @@ module lrs_egress_ring_props
   cell_t ring_head;
 
   assign ring_enq = enq_commit_i && enq_i.queue == QUEUE_RING;
-  // A test frame is refused only while a replaced test frame waits for its release and another
-  // waits to be sent, never because a test frame is being sent.
-  assign test_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && enq_i.ring_test && !enq_accept_o
-      && !(test_victim_q && ring_test_valid_q && !ring_test_sending_q);
+  // A test frame is refused only while both replaced test frames of its place wait for their
+  // release and another test frame waits to be sent, never because a test frame is being sent.
+  logic test_victims_full, other_victims_full;
+  assign test_victims_full = test_victim_q && test_victim_back_q;
+  assign other_victims_full = other_victim_q && other_victim_back_q;
+  assign test_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && enq_i.ring_test
+      && !enq_accept_o && !(test_victims_full && ring_test_valid_q && !ring_test_sending_q);
   // A frame of another type is refused only while its place is taken, except that an urgent one
-  // takes the place of a waiting frame that is not urgent once the frame replaced before it there
-  // has been released.
+  // takes the place of a waiting frame that is not urgent unless two frames replaced there before
+  // still wait for their release.
   assign other_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && !enq_i.ring_test
       && !enq_accept_o && !(ring_other_valid_q && !(!ring_other_sending_q && !ring_other_q.urgent
-      && enq_i.urgent && !other_victim_q));
+      && enq_i.urgent && !other_victims_full));
   assign ring_deq = deq_i && deq_queue_i == QUEUE_RING;
   assign ring_head = head_o[QUEUE_RING].head;
 
@@ -229,16 +236,20 @@ module lrs_egress_ring_props
         end
         REPLACED: begin
           if (test_q[i]) begin
-            lost |= !(test_victim_q && test_victim_head_q == head_q[i]);
+            lost |= !((test_victim_q && test_victim_head_q == head_q[i])
+                || (test_victim_back_q && test_victim_back_head_q == head_q[i]));
           end else begin
-            lost |= !(other_victim_q && other_victim_head_q == head_q[i]);
+            lost |= !((other_victim_q && other_victim_head_q == head_q[i])
+                || (other_victim_back_q && other_victim_back_head_q == head_q[i]));
           end
         end
         GONE: begin
           copied |= (ring_test_valid_q && ring_test_q.head == head_q[i])
               || (ring_other_valid_q && ring_other_q.head == head_q[i])
               || (test_victim_q && test_victim_head_q == head_q[i])
-              || (other_victim_q && other_victim_head_q == head_q[i]);
+              || (other_victim_q && other_victim_head_q == head_q[i])
+              || (test_victim_back_q && test_victim_back_head_q == head_q[i])
+              || (other_victim_back_q && other_victim_back_head_q == head_q[i]);
         end
         default: begin
         end
@@ -257,11 +268,27 @@ module lrs_egress_ring_props
     end
   end
 
+  // Replaced frames are released test place first, each place oldest first.
+  logic victim_out_of_order;
+  always_comb begin
+    victim_out_of_order = 1'b0;
+    for (int i = 0; i < Trackers; i++) begin
+      for (int j = 0; j < Trackers; j++) begin
+        if (victim_hit[i] && state_q[i] == REPLACED && state_q[j] == REPLACED && j != i
+            && ((test_q[j] && !test_q[i]) || (test_q[j] == test_q[i] && before_q[j][i]))) begin
+          victim_out_of_order = 1'b1;
+        end
+      end
+    end
+  end
+
   // The buffer never hands out a cell that a queued frame still holds.
   assign head_in_use = (ring_test_valid_q && ring_test_q.head == enq_i.head)
       || (ring_other_valid_q && ring_other_q.head == enq_i.head)
       || (test_victim_q && test_victim_head_q == enq_i.head)
-      || (other_victim_q && other_victim_head_q == enq_i.head);
+      || (other_victim_q && other_victim_head_q == enq_i.head)
+      || (test_victim_back_q && test_victim_back_head_q == enq_i.head)
+      || (other_victim_back_q && other_victim_back_head_q == enq_i.head);
 
 `ifdef FORMAL
   // input rules of the queues, as lrs_egress_queues states them
@@ -287,6 +314,7 @@ module lrs_egress_ring_props
       ring_test_taken : assert (!test_refused);
       ring_other_taken : assert (!other_refused);
       ring_victim_offered : assert (!victim_hidden);
+      ring_victims_in_order : assert (!victim_out_of_order);
     end
   end
 
@@ -327,6 +355,44 @@ module lrs_egress_ring_props
     end
   end
 
+  // Every victim register that holds a frame holds a head cell of its own, and a back register
+  // holds a frame only behind a front one, replaced after it.
+  logic victims_apart, victims_ordered;
+  always_comb begin
+    logic [5:0] used;
+    cell_t [5:0] heads;
+    used = {ring_test_valid_q, ring_other_valid_q, test_victim_q, test_victim_back_q,
+            other_victim_q, other_victim_back_q};
+    heads = {ring_test_q.head, ring_other_q.head, test_victim_head_q, test_victim_back_head_q,
+             other_victim_head_q, other_victim_back_head_q};
+    victims_apart = 1'b1;
+    for (int a = 0; a < 6; a++) begin
+      for (int b = a + 1; b < 6; b++) begin
+        if (used[a] && used[b] && heads[a] == heads[b]) begin
+          victims_apart = 1'b0;
+        end
+      end
+    end
+    victims_ordered = (!test_victim_back_q || test_victim_q)
+        && (!other_victim_back_q || other_victim_q);
+    for (int i = 0; i < Trackers; i++) begin
+      for (int j = 0; j < Trackers; j++) begin
+        if (state_q[i] == REPLACED && state_q[j] == REPLACED && test_q[i] == test_q[j]
+            && (test_q[i] ? (test_victim_q && test_victim_head_q == head_q[i]
+                             && test_victim_back_q && test_victim_back_head_q == head_q[j])
+                          : (other_victim_q && other_victim_head_q == head_q[i]
+                             && other_victim_back_q && other_victim_back_head_q == head_q[j]))
+            && !before_q[i][j]) begin
+          victims_ordered = 1'b0;
+        end
+        if (state_q[i] == REPLACED && state_q[j] inside {WAITING, SENDING} && test_q[i] == test_q[j]
+            && !before_q[i][j]) begin
+          victims_ordered = 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       lemma_heads_distinct : assert (heads_distinct);
@@ -339,15 +405,8 @@ module lrs_egress_ring_props
       lemma_other_place : assert (!ring_other_valid_q || !ring_other_q.ring_test);
       lemma_places_apart :
       assert (!(ring_test_valid_q && ring_other_valid_q) || ring_test_q.head != ring_other_q.head);
-      lemma_test_victim_apart :
-      assert (!test_victim_q
-          || !((ring_test_valid_q && test_victim_head_q == ring_test_q.head)
-          || (ring_other_valid_q && test_victim_head_q == ring_other_q.head)));
-      lemma_other_victim_apart :
-      assert (!other_victim_q
-          || !((ring_test_valid_q && other_victim_head_q == ring_test_q.head)
-          || (ring_other_valid_q && other_victim_head_q == ring_other_q.head)
-          || (test_victim_q && other_victim_head_q == test_victim_head_q)));
+      lemma_victims_apart : assert (victims_apart);
+      lemma_victims_in_order : assert (victims_ordered);
     end
   end
 `else
@@ -388,6 +447,9 @@ module lrs_egress_ring_props
   a_ring_victim_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !victim_hidden)
   else $error("%m: replaced ring frame not offered for release");
+  a_ring_victims_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !victim_out_of_order)
+  else $error("%m: replaced ring frame released ahead of an older one or one of the test place");
 `endif
 
 endmodule
