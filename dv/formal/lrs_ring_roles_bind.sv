@@ -3,8 +3,16 @@ bind lrs_ring lrs_ring_roles_props u_roles_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cfg_i          (cfg_i),
+    .tick_us_i      (tick_us_i),
+    .tx_valid_o     (tx_valid_o),
+    .flush_o        (flush_o),
+    .window_open_o  (window_open_o),
+    .events_o       (events_o),
+    .irq_o          (irq_o),
     .state_o        (state_o),
     .status_o       (status_o),
+    .manager_enable (manager_enable),
+    .client_enable  (client_enable),
     .mgr_tx_valid   (mgr_tx_valid),
     .mgr_flush      (mgr_flush),
     .mgr_window     (mgr_window),
@@ -14,5 +22,9 @@ bind lrs_ring lrs_ring_roles_props u_roles_props (
     .client_flush   (client_flush),
     .client_window  (client_window),
     .client_events  (client_events),
-    .client_irq     (client_irq)
+    .client_irq     (client_irq),
+    .enable_q       (enable_q),
+    .quiet_q        (quiet_q),
+    .quiet_done_q   (quiet_done_q),
+    .running_q      (running_q)
 );

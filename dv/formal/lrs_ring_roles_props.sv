@@ -1,7 +1,8 @@
 // Ring engine role properties, bound into lrs_ring
 //
 // A role acts in a cycle when it offers a frame, flushes, opens a window, counts an event or sets
-// an interrupt cause.
+// an interrupt cause. The checker keeps its own count of the quiet time since the last disable or
+// reset, and from it the cycle in which an enabled manager may start.
 module lrs_ring_roles_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -9,8 +10,16 @@ module lrs_ring_roles_props
     input logic                            clk_i,
     input logic                            rst_ni,
     input ring_cfg_t                       cfg_i,
+    input logic                            tick_us_i,
+    input logic                            tx_valid_o,
+    input logic                            flush_o,
+    input logic         [NumRingPorts-1:0] window_open_o,
+    input ring_events_t                    events_o,
+    input ring_irq_t                       irq_o,
     input port_state_e  [NumRingPorts-1:0] state_o,
     input ring_status_t                    status_o,
+    input logic                            manager_enable,
+    input logic                            client_enable,
     input logic                            mgr_tx_valid,
     input logic                            mgr_flush,
     input logic         [NumRingPorts-1:0] mgr_window,
@@ -20,7 +29,12 @@ module lrs_ring_roles_props
     input logic                            client_flush,
     input logic         [NumRingPorts-1:0] client_window,
     input ring_events_t                    client_events,
-    input ring_irq_t                       client_irq
+    input ring_irq_t                       client_irq,
+    // hold state, read by the induction lemma only
+    input logic                            enable_q,
+    input logic         [   RingHoldW-1:0] quiet_q,
+    input logic                            quiet_done_q,
+    input logic                            running_q
 );
 
   logic mgr_acts, client_acts, mgr_enabled, client_enabled, mgr_was_enabled, client_was_enabled;
@@ -30,8 +44,43 @@ module lrs_ring_roles_props
       || mgr_irq != '0;
   assign client_acts = client_tx_valid || client_flush || client_window != '0
       || client_events != '0 || client_irq != '0;
-  assign mgr_enabled = cfg_i.enable && cfg_i.manager;
-  assign client_enabled = cfg_i.enable && !cfg_i.manager;
+  assign mgr_enabled = manager_enable;
+  assign client_enabled = client_enable;
+
+  // restart hold
+  logic was_enabled_q, quiet_ok_q, started_q, disable_edge, mgr_due, holding, hold_loud;
+  logic [RingHoldW-1:0] quiet_count_q;
+  ring_status_t hold_status;
+
+  assign disable_edge = was_enabled_q && !cfg_i.enable;
+  assign mgr_due = cfg_i.enable && cfg_i.manager && (started_q || quiet_ok_q);
+  assign holding = cfg_i.enable && cfg_i.manager && !mgr_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      was_enabled_q <= 1'b0;
+      quiet_count_q <= '0;
+      quiet_ok_q <= 1'b0;
+      started_q <= 1'b0;
+    end else begin
+      was_enabled_q <= cfg_i.enable;
+      quiet_ok_q <= !disable_edge && quiet_count_q >= cfg_i.hold_us;
+      started_q <= mgr_due || (cfg_i.enable && !cfg_i.manager);
+      if (disable_edge) begin
+        quiet_count_q <= '0;
+      end else if (tick_us_i && quiet_count_q != '1) begin
+        quiet_count_q <= quiet_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    hold_status = RingStatusOff;
+    hold_status.hold = 1'b1;
+  end
+
+  assign hold_loud = holding && (tx_valid_o || flush_o || window_open_o != '0 || events_o != '0
+      || irq_o != '0 || state_o != {NumRingPorts{PORT_BLOCKING}} || status_o != hold_status);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,6 +106,16 @@ module lrs_ring_roles_props
       ring_idle_role_quiet : assert (!(mgr_acts && !mgr_was_enabled)
           && !(client_acts && !client_was_enabled));
       ring_held_blocks : assert (!held_forwards);
+      ring_hold_start : assert (manager_enable == mgr_due);
+      ring_hold_quiet : assert (!hold_loud);
+    end
+  end
+
+  // Lemma for the induction: the hold state matches the checker's.
+  always_comb begin
+    if (rst_ni) begin
+      lemma_hold : assert (enable_q == was_enabled_q && quiet_q == quiet_count_q
+          && quiet_done_q == quiet_ok_q && running_q == started_q);
     end
   end
 `else
@@ -71,6 +130,12 @@ module lrs_ring_roles_props
   a_ring_held_blocks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !held_forwards)
   else $error("%m: a held client port is Forwarding at the engine's outputs");
+  a_ring_hold_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) manager_enable == mgr_due)
+  else $error("%m: manager enable %0b where the restart hold gives %0b", manager_enable, mgr_due);
+  a_ring_hold_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !hold_loud)
+  else $error("%m: a held manager acts, or its ports or status differ from the hold's");
 `endif
 
 endmodule
