@@ -1,10 +1,19 @@
-// Ring manager port-state property, bound into lrs_ring_mgr
+// Ring manager properties, bound into lrs_ring_mgr
+//
+// A manager opens both drop windows together, with a flush, whenever it decides a topology change
+// (its sequence steps). A flush without windows comes only from a topology change received two
+// cycles before, after the input register and the decision.
 module lrs_ring_mgr_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
 (
     input logic                            clk_i,
     input logic                            rst_ni,
+    input logic                            enable_i,
+    input logic                            rx_valid_i,
+    input ring_fields_t                    rx_i,
+    input logic                            flush_o,
+    input logic         [NumRingPorts-1:0] window_open_o,
     input port_state_e  [NumRingPorts-1:0] state_o,
     input ring_status_t                    status_o
 );
@@ -14,10 +23,37 @@ module lrs_ring_mgr_props
   assign ring_shut = status_o.state == RING_CLOSED || status_o.state == RING_ONE_WAY;
   assign both_forward = state_o[0] == PORT_FORWARDING && state_o[1] == PORT_FORWARDING;
 
+  // received topology changes, as far as the decision
+  logic topo_seen_q, topo_acted_q, was_enabled_q;
+  ring_seq_t topo_seq_q;
+  logic window_split, change_unmarked, flush_unexplained;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      topo_seen_q <= 1'b0;
+      topo_acted_q <= 1'b0;
+      was_enabled_q <= 1'b0;
+      topo_seq_q <= '0;
+    end else begin
+      topo_seen_q <= enable_i && rx_valid_i && rx_i.kind == RING_TOPO;
+      topo_acted_q <= enable_i && topo_seen_q;
+      topo_seq_q <= status_o.topo_seq;
+      was_enabled_q <= enable_i;
+    end
+  end
+
+  assign window_split = window_open_o != '0 && window_open_o != '1;
+  assign change_unmarked = enable_i && was_enabled_q && status_o.topo_seq != topo_seq_q
+      && !(flush_o && window_open_o == '1);
+  assign flush_unexplained = flush_o && window_open_o == '0 && !topo_acted_q;
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
       ring_one_blocks : assert (!(ring_shut && both_forward));
+      mgr_windows_together : assert (!window_split);
+      mgr_change_opens : assert (!change_unmarked);
+      mgr_flush_cause : assert (!flush_unexplained);
     end
   end
 `else
@@ -25,6 +61,15 @@ module lrs_ring_mgr_props
   a_ring_one_blocks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_shut |-> !both_forward)
   else $error("%m: both ring ports forward while the ring is closed or in one-way loss");
+  a_mgr_windows_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !window_split)
+  else $error("%m: manager opens one drop window alone");
+  a_mgr_change_opens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !change_unmarked)
+  else $error("%m: topology-change sequence stepped without a flush and both windows");
+  a_mgr_flush_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_unexplained)
+  else $error("%m: manager flush without windows and without a received topology change");
 `endif
 
 endmodule
