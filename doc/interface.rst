@@ -660,13 +660,13 @@ Restart hold
 
 A manager that stops leaves test frames and topology changes on the ring, and when it starts again its sequences begin at 0. An old frame still on the ring then looks newer than the restarted ones at a client, where it can act as a topology change and release a held port. We therefore keep a manager from starting until the ring has been quiet for the restart hold H, set in ``RegRingHold`` in microseconds. The reset value of 2,400 µs allows 150 µs for each of the 16 switches of the largest ring.
 
-The engine counts the quiet time in 1 µs ticks. The count is 0 at the end of a core reset and again in the cycle in which ``RegRingCtrl`` bit 0 goes from 1 to 0, from which it counts on, and it stops at 65,535. An enable in the client role starts the engine at once. An enable in the manager role starts it only when the count is at least H, and until then the manager is held:
+The engine counts the quiet time in 1 µs ticks. The count starts again from 0 at the end of a core reset and whenever ``RegRingCtrl`` bit 0 goes from 1 to 0, and it stops at 65,535. An enable in the client role starts the engine at once. An enable in the manager role starts it only when the count is at least H, and until then the manager is held:
 
 * ``RegRingStatus`` reads 0x40 (state disabled, bit 6 set), ``RegRingSeq`` and ``RegRingMiss`` read 0 and the round-trip registers read their reset values;
 * ports 0 and 1 are Blocking, or Disabled while their link is down;
 * the engine sends nothing, flushes nothing, opens no drop window, counts nothing and raises no interrupt.
 
-The count is compared with H in every cycle, and the engine starts in the cycle after the first compare that finds the count at least H, exactly as an enable written in the cycle before would start it. From then on the count and H have no effect until the next disable. A lower value written during a hold therefore takes effect at once, and writing 0 starts a held manager in the second cycle after the write's access phase. Clearing the enable during a hold ends it without a start and restarts the count. For the other registers a held manager counts as enabled, so the role and the ring protocol registers cannot be written. For example, with H = 2,400 a manager disabled at time 0 and enabled again at 1,000 µs is held until between 2,399 and 2,400 µs and then starts, and one enabled 2,400 µs or more after the disable starts at once. A manager enabled right after a core reset is held for 2,400 µs. Software that knows that the whole ring has just been powered up, so that no earlier frame can be on it, may write 0 to ``RegRingHold`` and start at once.
+The count is compared with H in every cycle, except in the cycle in which the enable falls, and the engine starts in the cycle after the first compare that finds the count at least H, exactly as an enable written in the cycle before would start it. An enable that returns in the cycle right after the fall therefore waits one cycle even with H = 0, which APB writes, at least two cycles apart, never give. From then on the count and H have no effect until the next disable. A lower value written during a hold therefore takes effect at once, and writing 0 starts a held manager in the second cycle after the write's access phase. Clearing the enable during a hold ends it without a start and restarts the count. For the other registers a held manager counts as enabled, so the role and the ring protocol registers cannot be written. For example, with H = 2,400 a manager disabled at time 0 and enabled again at 1,000 µs is held until between 2,399 and 2,400 µs and then starts, and one enabled 2,400 µs or more after the disable starts at once. A manager enabled right after a core reset is held for 2,400 µs. Software that knows that the whole ring has just been powered up, so that no earlier frame can be on it, may write 0 to ``RegRingHold`` and start at once.
 
 Port states
 ~~~~~~~~~~~

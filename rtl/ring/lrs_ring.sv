@@ -53,13 +53,10 @@ module lrs_ring
   logic                 enable_q;
   logic                 disable_edge;
   logic [RingHoldW-1:0] quiet_q;
-  logic [RingHoldW-1:0] quiet;
   logic                 quiet_done_q;
   logic                 running_q;
 
-  // The count reads 0 from the cycle in which the enable falls.
   assign disable_edge = enable_q && !cfg_i.enable;
-  assign quiet = disable_edge ? '0 : quiet_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -68,11 +65,11 @@ module lrs_ring
       quiet_done_q <= 1'b0;
     end else begin
       enable_q     <= cfg_i.enable;
-      quiet_done_q <= (quiet >= cfg_i.hold_us);
-      if (tick_us_i && quiet != '1) begin
-        quiet_q <= quiet + 1'b1;
-      end else begin
-        quiet_q <= quiet;
+      quiet_done_q <= !disable_edge && (quiet_q >= cfg_i.hold_us);
+      if (disable_edge) begin
+        quiet_q <= '0;
+      end else if (tick_us_i && quiet_q != '1) begin
+        quiet_q <= quiet_q + 1'b1;
       end
     end
   end
@@ -212,8 +209,8 @@ module lrs_ring
   `LRS_ASSERT(StartAfterQuiet, manager_enable && !running_q |-> quiet_done_q, clk_i, rst_ni)
   `LRS_ASSERT(RunningStays, running_q && cfg_i.enable |-> manager_enable || client_enable, clk_i,
               rst_ni)
-  `LRS_ASSERT(QuietRestarts, disable_edge |=> quiet_q <= RingHoldW'(1), clk_i, rst_ni)
-  `LRS_ASSERT(QuietDoneFollows, quiet_done_q |-> $past(quiet >= cfg_i.hold_us), clk_i, rst_ni)
+  `LRS_ASSERT(QuietRestarts, disable_edge |=> quiet_q == '0 && !quiet_done_q, clk_i, rst_ni)
+  `LRS_ASSERT(QuietDoneFollows, quiet_done_q |-> $past(quiet_q >= cfg_i.hold_us), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_valid_i,
                                   tx_ready_i}, clk_i, rst_ni)
 
