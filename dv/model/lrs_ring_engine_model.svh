@@ -39,8 +39,15 @@ typedef struct {
   int         port;
 } ring_model_cancel_t;
 
+// waiting copies of a report that go out with new sequences, all but the one offered
+typedef struct {
+  ring_tx_req_t from;
+  ring_tx_req_t to;
+} ring_model_reseq_t;
+
 typedef struct {
   ring_state_e state;
+  bit          hold;
   bit          other_manager;
   bit          one_way;
   logic [1:0]  held;
@@ -62,13 +69,20 @@ class lrs_ring_engine_model;
   longint now;
   int ticks;
 
+  // restart hold
+  localparam int QuietMax = 65_535;
+  bit want;  // the enable as written
+  bit holding;  // a manager enabled and waiting for the hold
+  int quiet;  // ticks since the last disable or core reset
+
   // expected outputs, taken by the testbench as they appear
   ring_model_frame_t frames[$];
   ring_model_pulse_t pulses[$];
   ring_model_cancel_t cancels[$];
   ring_model_pulse_t slack_updates[$];
+  ring_model_reseq_t reseqs[$];
 
-  // copies requested and not yet taken by the generator, by content
+  // copies requested and not yet taken by the generator, by report (see limit_key)
   int waiting[longint];
   logic [1:0] waiting_mask[longint];
   localparam int MaxCopies = 4;
@@ -114,10 +128,13 @@ class lrs_ring_engine_model;
   bit topo_open;  // a copy whose send sets the slack is waiting
   ring_tx_req_t topo_req;
   bit close_step;  // closing finishes in the next cycle
+  longint close_step_at;
   bit at_enable;
 
   // client
+  localparam int HeldRoundsMax = 16_384;
   ring_seq_t noted_test[2], noted_topo[2];
+  int held_rounds[2];  // test rounds seen since the port's sequences were noted
   int up_next[2];
   bit down_active[2];
   bit down_soft[2];  // stopped by a test frame acting as a change, later sends optional
@@ -129,6 +146,9 @@ class lrs_ring_engine_model;
     cfg = '0;
     enabled = 0;
     up = '0;
+    want = 0;
+    holding = 0;
+    quiet = 0;
     reset_state();
   endfunction
 
@@ -183,16 +203,32 @@ class lrs_ring_engine_model;
 
     // A copy due while equal ones wait queues behind them. One beyond four is dropped uncounted.
     if (f.required) begin
-      if (!waiting.exists(key_of(f.req))) waiting[key_of(f.req)] = 0;
-      if (waiting[key_of(f.req)] >= MaxCopies) return;
-      waiting[key_of(f.req)]++;
-      waiting_mask[key_of(f.req)] = ports;
+      if (!waiting.exists(limit_key(f.req))) waiting[limit_key(f.req)] = 0;
+      if (waiting[limit_key(f.req)] >= MaxCopies) return;
+      waiting[limit_key(f.req)]++;
+      waiting_mask[limit_key(f.req)] = ports;
     end
     frames.push_back(f);
   endfunction
 
   function longint key_of(ring_tx_req_t r);
     return longint'({r.kind, r.flags, r.seq, r.topo_seq, r.port});
+  endfunction
+
+  // The copies of one report share the limit of four even after a restart frame has changed the
+  // sequences of those behind the offered one, so reports are counted by kind and port, and
+  // topology changes by kind, since a newer change drops the copies of the older one.
+  function longint limit_key(ring_tx_req_t r);
+    ring_tx_req_t k;
+    k = '0;
+    k.kind = r.kind;
+    if (r.kind == RING_TEST) begin
+      k.flags = r.flags;
+      k.seq = r.seq;
+      k.topo_seq = r.topo_seq;
+    end
+    if (r.kind != RING_TOPO) k.port = r.port;
+    return key_of(k);
   endfunction
 
   function logic [7:0] sent_counter(ring_type_e kind);
@@ -237,9 +273,9 @@ class lrs_ring_engine_model;
       r.seq = req.seq;
       r.topo_seq = req.topo_seq;
       r.port = req.port;
-      if (waiting.exists(key_of(r))) begin
-        waiting[key_of(r)]--;
-        if (waiting[key_of(r)] <= 0) waiting.delete(key_of(r));
+      if (waiting.exists(limit_key(r))) begin
+        waiting[limit_key(r)]--;
+        if (waiting[limit_key(r)] <= 0) waiting.delete(limit_key(r));
       end
     end
     if (!enabled) return;
@@ -269,6 +305,7 @@ class lrs_ring_engine_model;
 
   function void reset_state();
     status.state = RING_DISABLED;
+    status.hold = 0;
     status.other_manager = 0;
     status.one_way = 0;
     status.held = '0;
@@ -316,6 +353,7 @@ class lrs_ring_engine_model;
     at_enable = 0;
     noted_test = '{'0, '0};
     noted_topo = '{'0, '0};
+    held_rounds = '{0, 0};
     up_next = '{0, 0};
     down_active = '{0, 0};
     down_soft = '{0, 0};
@@ -325,28 +363,54 @@ class lrs_ring_engine_model;
     down_topo = '{'0, '0};
   endfunction
 
-  // Configuration other than the enable must only change while disabled.
+  // Configuration other than the enable and the hold must only change while disabled. A manager
+  // starts only once the quiet count has reached the hold, which is compared in every cycle.
   function void configure(ring_cfg_t new_cfg, longint at);
     bit was;
     now = at;
-    was = enabled;
+    was = want;
+    want = new_cfg.enable;
     cfg = new_cfg;
     primary = cfg.swap ? 1 : 0;
     secondary = 1 - primary;
-    if (cfg.enable && !was) begin
-      reset_state();
-      enabled = 1;
-      status.state = RING_CLOSED;
-      // A port counts as up at the enable, so one that is down then fails at once.
-      begin
-        logic [1:0] actual;
-        actual = up;
-        up = 2'b11;
-        at_enable = 1;
-        link(actual, at);
-        at_enable = 0;
+    if (want && !was) begin
+      if (!cfg.manager || quiet >= int'(cfg.hold_us)) start_engine();
+      else holding = 1;
+    end else if (!want && was) begin
+      quiet = 0;
+      holding = 0;
+      if (enabled) begin
+        enabled = 0;
+        reset_state();
       end
-    end else if (!cfg.enable && was) begin
+    end else if (holding && quiet >= int'(cfg.hold_us)) begin
+      start_engine();
+    end
+  endfunction
+
+  function void start_engine();
+    holding = 0;
+    reset_state();
+    enabled = 1;
+    status.state = RING_CLOSED;
+    // A port counts as up at the enable, so one that is down then fails at once.
+    begin
+      logic [1:0] actual;
+      actual = up;
+      up = 2'b11;
+      at_enable = 1;
+      link(actual, now);
+      at_enable = 0;
+    end
+  endfunction
+
+  // A core reset clears the enable and starts the quiet count again.
+  function void core_reset(longint at);
+    now = at;
+    want = 0;
+    holding = 0;
+    quiet = 0;
+    if (enabled) begin
       enabled = 0;
       reset_state();
     end
@@ -375,6 +439,11 @@ class lrs_ring_engine_model;
 
   function void tick(longint at);
     now = at;
+    if (quiet < QuietMax) quiet++;
+    if (holding && quiet >= int'(cfg.hold_us)) begin
+      start_engine();
+      return;
+    end
     if (!enabled) return;
     ticks++;
     in_tick = 1;
@@ -390,11 +459,13 @@ class lrs_ring_engine_model;
     else client_receive(port, f);
   endfunction
 
-  // Called every cycle after the other calls, for steps that finish one cycle later.
+  // Called every cycle after the other calls, for steps that finish one cycle later. A close
+  // decided in one cycle is finished in the next, after that cycle's links and frames, which can
+  // still call it off.
   function void cycle_end(longint at);
     now = at;
     if (!enabled) return;
-    if (close_step) begin
+    if (close_step && now > close_step_at) begin
       close_step = 0;
       finish_close();
     end
@@ -405,6 +476,7 @@ class lrs_ring_engine_model;
   // ---------------------------------------------------------------------------------------
 
   function port_state_e port_state(int p);
+    if (holding && up[p]) return PORT_BLOCKING;
     if (!enabled || !up[p]) return PORT_DISABLED;
     if (cfg.manager) begin
       if (returned[p]) return PORT_BLOCKING;
@@ -419,6 +491,7 @@ class lrs_ring_engine_model;
   function ring_model_status_t view();
     ring_model_status_t v;
     v = status;
+    v.hold = holding;
     if (cfg.manager && enabled) v.held = {returned[1], returned[0]};
     return v;
   endfunction
@@ -662,11 +735,14 @@ class lrs_ring_engine_model;
     return r;
   endfunction
 
+  // A closing change releases every port reported so far, so it withdraws the urgent round that
+  // link-up reports asked for.
   function void finish_close();
     status.state = RING_CLOSED;
     status.one_way = 0;
     last_close = closing_seq;
     rounds_since_close = 0;
+    linkup_wanted = 0;
     status.topo_seq = status.topo_seq + 1'b1;
     pulse(RING_PULSE_IRQ, RingIrqState);
     count(RCNT_CLOSED);
@@ -737,13 +813,19 @@ class lrs_ring_engine_model;
         if (restart || (rounds_since_close < StaleAgeRounds && seq_newer(last_close, f.seq))) begin
           count(RCNT_STALE_REPORT);
         end else begin
-          if (status.state == RING_CLOSED && !status.other_manager) open_ring();
+          // A report that meets the close step wins, and the ring stays open.
+          if (close_step) begin
+            close_step = 0;
+            update_returned();
+          end else if (status.state == RING_CLOSED && !status.other_manager) open_ring();
           else if (status.state == RING_ONE_WAY) link_down_indication({f.origin, f.port});
         end
       end
+      // A closed manager ignores a report noted before its latest change.
       RING_LINK_UP: begin
         count(RCNT_UP_RECEIVED);
-        linkup_wanted = 1;
+        if (status.state != RING_CLOSED || !seq_newer(status.topo_seq, f.topo_seq))
+          linkup_wanted = 1;
       end
       default: ;
     endcase
@@ -774,10 +856,12 @@ class lrs_ring_engine_model;
                    !close_step) begin
         // The secondary blocks in this cycle, the rest follows in the next one.
         close_step  = 1;
+        close_step_at = now;
         closing_seq = round_seq;
         update_returned();
       end else if (status.state == RING_CLOSED && round_linkup) begin
         rounds_since_close = 0;
+        linkup_wanted = 0;
         status.topo_seq = status.topo_seq + 1'b1;
         start_topo(8'h00, status.topo_seq, status.topo_seq, 1'b0);
       end
@@ -840,6 +924,7 @@ class lrs_ring_engine_model;
     status.held[p] = 1;
     noted_test[p]  = status.test_seq;
     noted_topo[p]  = status.topo_seq;
+    held_rounds[p] = 0;
     pulse(RING_PULSE_IRQ, RingIrqState);
     send_link_up(p);
   endfunction
@@ -863,7 +948,9 @@ class lrs_ring_engine_model;
     for (int h = 0; h < 2; h++) begin
       if (!status.held[h]) continue;
       if (!open && seq_newer(seq, noted_topo[h])) release_port(h);
-      else if (release_flag && seq_newer(ref_seq, noted_test[h])) release_port(h);
+      else if (release_flag && (seq_newer(ref_seq, noted_test[h]) ||
+                                held_rounds[h] >= HeldRoundsMax))
+        release_port(h);
     end
     for (int f = 0; f < 2; f++) begin
       if (down_active[f] && open && seq_newer(seq, down_topo[f])) begin
@@ -884,8 +971,20 @@ class lrs_ring_engine_model;
       RING_TEST: begin
         bit acts;
         acts = seq_newer(f.topo_seq, status.topo_seq);
-        if (seq_newer(f.seq, status.test_seq)) status.test_seq = f.seq;
+        if (seq_newer(f.seq, status.test_seq)) begin
+          status.test_seq = f.seq;
+          for (int h = 0; h < 2; h++)
+            if (status.held[h] && held_rounds[h] < HeldRoundsMax) held_rounds[h]++;
+        end
         if (acts) client_change(port, f.flags[FlagOpen], 1'b0, f.topo_seq, '0, 1'b1);
+
+        // A test frame marked closed releases the ports noted before its change, whether or not
+        // it acts as that change.
+        if (!f.flags[FlagOpen]) begin
+          for (int h = 0; h < 2; h++)
+            if (status.held[h] && seq_newer(f.topo_seq, noted_topo[h])) release_port(h);
+        end
+
         // A restarted manager's sequences are taken even when older, and noted again for the
         // held ports.
         if (f.flags[FlagRestart]) begin
@@ -893,15 +992,21 @@ class lrs_ring_engine_model;
           status.topo_seq = f.topo_seq;
           for (int h = 0; h < 2; h++) begin
             if (status.held[h]) begin
-              noted_test[h] = f.seq;
-              noted_topo[h] = f.topo_seq;
+              noted_test[h]  = f.seq;
+              noted_topo[h]  = f.topo_seq;
+              held_rounds[h] = 0;
             end
           end
-          // reports still repeating stay stale after the round that returns
+          // Reports still repeating stay stale after the round that returns, and so do their
+          // copies waiting behind the one offered to the generator.
           for (int d = 0; d < 2; d++) begin
             if (down_active[d]) begin
+              ring_model_reseq_t r;
+              r.from = down_req(d);
               down_test[d] = f.seq - 1'b1;
               down_topo[d] = f.topo_seq;
+              r.to = down_req(d);
+              if (r.to != r.from) reseqs.push_back(r);
             end
           end
         end

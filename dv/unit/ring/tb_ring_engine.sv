@@ -9,6 +9,7 @@ module tb_ring_engine;
   // verilator lint_off BLKSEQ
 
   // The microsecond tick comes every 4 cycles instead of 64, so a 100 us interval is 400 cycles.
+  // Tests that run for tens of thousands of rounds set tick_cycles to 1 for their long stretches.
   localparam int TickCycles = 4;
 
   // The engine may act up to Early cycles before the model and Late cycles after it. Its timers
@@ -16,7 +17,7 @@ module tb_ring_engine;
   // its first round may come up to 2 us after the enable, and it may add a few pipeline cycles.
   localparam int Early = TickCycles + 4;
   localparam int Late = 2 * TickCycles + 8;
-  localparam longint WatchdogCycles = 3_000_000;
+  localparam longint WatchdogCycles = 5_000_000;
 
   localparam mac_addr_t Manager = 48'h02_00_00_00_00_0A;
   localparam mac_addr_t Client = 48'h02_00_00_00_00_0B;
@@ -42,9 +43,10 @@ module tb_ring_engine;
   // microsecond tick, shared with the ring
   logic tick = 1'b0;
   int   tick_phase = 0;
+  int   tick_cycles = TickCycles;
   always @(negedge clk) begin
-    tick = (tick_phase == TickCycles - 1);
-    tick_phase = (tick_phase == TickCycles - 1) ? 0 : tick_phase + 1;
+    tick = (tick_phase >= tick_cycles - 1);
+    tick_phase = (tick_phase >= tick_cycles - 1) ? 0 : tick_phase + 1;
   end
 
   function automatic void fail(string text);
@@ -214,7 +216,7 @@ module tb_ring_engine;
   endtask
 
   task automatic wait_us(longint n);
-    wait_cycles(n * TickCycles);
+    wait_cycles(n * tick_cycles);
   endtask
 
   // drive at the falling edge so the engine and the checker see a whole cycle
@@ -329,7 +331,7 @@ module tb_ring_engine;
 
   task automatic wait_state(ring_state_e s, longint limit_us, string what);
     longint limit;
-    limit = cycle + limit_us * TickCycles;
+    limit = cycle + limit_us * tick_cycles;
     while (status.state != s && cycle < limit) @(posedge clk);
     check(status.state == s, $sformatf(
           "%s: state %s, expected %s", what, status.state.name(), s.name()));
@@ -363,6 +365,7 @@ module tb_ring_engine;
   `include "tb_ring_manager_tests.svh"
   `include "tb_ring_client_tests.svh"
   `include "tb_ring_rule_tests.svh"
+  `include "tb_ring_limit_tests.svh"
 
   // ---------------------------------------------------------------------------------------
   // Ring of four
@@ -372,12 +375,19 @@ module tb_ring_engine;
   logic loop_done;
   int loop_errors, loop_checks;
 
+  // The ring's clock stops after the first reset until the ring starts, so that its checkers cost
+  // nothing during the long tests. It runs through the reset because the simulator sees no reset
+  // edge at time zero. Both changes are made at a falling edge.
+  logic loop_clock_on = 1'b1;
+  logic loop_clk;
+  assign loop_clk = clk & loop_clock_on;
+
   tb_ring_loop #(
       .TickCycles(TickCycles),
       .Early     (Early),
       .Late      (Late)
   ) loop (
-      .clk_i    (clk),
+      .clk_i    (loop_clk),
       .rst_ni   (rst_n),
       .cycle_i  (cycle),
       .tick_us_i(tick),
@@ -408,11 +418,16 @@ module tb_ring_engine;
     at_negedge();
     rst_n = 1'b1;
     wait_cycles(5);
+    at_negedge();
+    loop_clock_on = 1'b0;
 
-    run_manager_tests();
-    run_client_tests();
-    run_rule_tests();
+    if (!$test$plusargs("only_limit")) run_manager_tests();
+    if (!$test$plusargs("only_limit")) run_client_tests();
+    if (!$test$plusargs("only_limit")) run_rule_tests();
+    run_limit_tests();
 
+    at_negedge();
+    loop_clock_on = 1'b1;
     loop_start = 1'b1;
     wait (loop_done === 1'b1);
 

@@ -73,7 +73,8 @@ module tb_ring_node
 
   // monitor, inputs first in the order the engine takes them
   always @(posedge clk_i) begin
-    chk.on_config(cfg_i, cycle_i);
+    if (!rst_ni) chk.on_reset(cycle_i);
+    else chk.on_config(cfg_i, cycle_i);
     chk.on_link(link_i, cycle_i);
     if (rx_valid_i) chk.on_rx(int'(rx_port_i), rx_i, rx_tstamp_i, cycle_i);
     if (tick_us_i) chk.on_tick(cycle_i);

@@ -31,6 +31,7 @@ package tb_ring_pkg;
   typedef struct {
     ring_model_status_t status;
     bit                 enabled;
+    bit                 holding;
     bit                 fresh;     // enabled in this cycle or the one before
     bit                 manager;
     port_state_e        ports[2];
@@ -172,6 +173,18 @@ package tb_ring_pkg;
       end
     endfunction
 
+    // A core reset stops the engine as a disable would, and clears the enable.
+    function void on_reset(longint at);
+      ring_cfg_t c;
+      now = at;
+      if (model.want) begin
+        c = model.cfg;
+        c.enable = 1'b0;
+        on_config(c, at);
+      end
+      model.core_reset(at);
+    endfunction
+
     function void on_link(logic [1:0] up, longint at);
       now = at;
       if (up != model.up) model.link(up, at);
@@ -188,7 +201,7 @@ package tb_ring_pkg;
         if (frames[i].done || !frames[i].f.required) continue;
         if (!(frames[i].f.req.kind inside {RING_LINK_DOWN, RING_LINK_UP})) continue;
         if ((frames[i].f.may_mask & model.up) != 0) continue;
-        key = model.key_of(frames[i].f.req);
+        key = model.limit_key(frames[i].f.req);
         if (seen.exists(key)) begin
           frames[i].done = 1;
         end else begin
@@ -217,6 +230,7 @@ package tb_ring_pkg;
         model.pulses.delete();
         model.cancels.delete();
         model.slack_updates.delete();
+        model.reseqs.delete();
         return;
       end
       while (model.frames.size() > 0) begin
@@ -291,11 +305,35 @@ package tb_ring_pkg;
       return 1;
     endfunction
 
+    function bit same_fields(ring_tx_req_t a, ring_tx_req_t b);
+      return a.kind == b.kind && a.flags == b.flags && a.seq == b.seq &&
+          a.topo_seq == b.topo_seq && a.port == b.port;
+    endfunction
+
+    // Waiting copies of a report take new sequences, except the one offered in this cycle. The
+    // engine offers the copy ahead of the others, so the earliest one is kept when it is offered.
+    function void apply_reseq(ring_model_reseq_t r, logic valid, ring_tx_req_t req);
+      bit keep;
+      keep = valid && same_fields(req, r.from);
+      foreach (frames[i]) begin
+        if (frames[i].done || !same_fields(frames[i].f.req, r.from)) continue;
+        if (keep) begin
+          keep = 0;
+          continue;
+        end
+        if (trace)
+          $display("%s %0d: model takes new sequences for %s", name, now, req_str(frames[i].f.req));
+        frames[i].f.req.seq = r.to.seq;
+        frames[i].f.req.topo_seq = r.to.topo_seq;
+      end
+    endfunction
+
     // Called every cycle with the request interface. Returns 1 once the generator may take it.
     function bit tx_cycle(logic valid, logic ready, ring_tx_req_t req, longint at);
       now = at;
       topo_presented = valid && req.kind == RING_TOPO;
       if (!active) return valid && !ready;
+      while (model.reseqs.size() > 0) apply_reseq(model.reseqs.pop_front(), valid, req);
       foreach (frames[i]) begin
         if (!frames[i].done && frames[i].f.due <= now && !valid) frames[i].idle_wait++;
       end
@@ -317,7 +355,7 @@ package tb_ring_pkg;
       if (!model.enabled) begin
         if (ready)
           fail($sformatf(
-               "request %s taken %0d cycles after the disable", req_str(req), now - disabled_at));
+               "request %s taken while the engine is disabled or held", req_str(req)));
         request_open = 0;
         request_match = -1;
         request_given_up = 0;
@@ -464,6 +502,7 @@ package tb_ring_pkg;
       int slot;
       m.status = model.view();
       m.enabled = model.enabled;
+      m.holding = model.holding;
       m.fresh = model.enabled && (views < 2 || !model_views[int'((views - 1) % History)].enabled ||
                                   !model_views[int'((views - 2) % History)].enabled);
       m.manager = model.cfg.manager;
@@ -477,13 +516,14 @@ package tb_ring_pkg;
       views++;
     endfunction
 
-    localparam int NumFields = 17;
+    localparam int NumFields = 18;
 
     // Returns 1 when the field is to be compared, and sets same when the engine agrees.
     function bit field_check(dut_view_t d, model_view_t m, int f, output bit same);
       same = 0;
-      // a disabled engine shows the reset values, and its port states are not used
-      if (!m.enabled && f >= 15) return 0;
+      // A disabled engine shows the reset values, and its port states are not used. A held
+      // manager blocks its ports.
+      if (!m.enabled && !m.holding && f >= 16) return 0;
       case (f)
         // The engine starts closed, so it may show closed for a cycle before a port that is down
         // at the enable opens the ring.
@@ -502,9 +542,10 @@ package tb_ring_pkg;
         12: same = d.status.rtt_min[1] == m.status.rtt_min[1];
         13: same = d.status.rtt_max[0] == m.status.rtt_max[0];
         14: same = d.status.rtt_max[1] == m.status.rtt_max[1];
+        15: same = d.status.hold == m.status.hold;
         default: begin
           int p;
-          p = f - 15;
+          p = f - 16;
           if (m.ports[p] == PORT_DISABLED || !d.up[p]) return 0;
           same = d.ports[p] == m.ports[p];
         end
@@ -564,12 +605,13 @@ package tb_ring_pkg;
             d.status.rtt_max[f-13],
             m.status.rtt_max[f-13]
         );
+        15: return $sformatf("restart hold: engine %0d, model %0d", d.status.hold, m.status.hold);
         default:
         return $sformatf(
             "port %0d state: engine %s, model %s",
-            f - 15,
-            d.ports[f-15].name(),
-            m.ports[f-15].name()
+            f - 16,
+            d.ports[f-16].name(),
+            m.ports[f-16].name()
         );
       endcase
     endfunction
