@@ -14,6 +14,7 @@ module tb_egress_env
   localparam int unsigned StallCycles = 20000;
   localparam int unsigned PaceCycles = 20;
   localparam int BurstLengths[5] = '{16, 17, 32, 40, 23};
+  localparam int WindowGrantDelays[5] = '{0, 1, 3, 6, 12};
 
   // DUT ports
   logic                            rst_n;
@@ -93,6 +94,13 @@ module tb_egress_env
   tb_frame         offered;
   int              replaced_pending;
   int              replaced_other_pending;
+  // Replaced frames of the test place (0) and the other place (1) not yet handed to the release
+  // register. Outside the release-window phase they are dropped from here at their release.
+  tb_frame         victims                          [2][$];
+  bit              window_exact;
+  int              handed_heads                     [$];
+  int              handed_at;
+  int              handed_head;
   int              discards_expected;
   int              discards_seen;
   bit              last_sent_notify;
@@ -107,6 +115,7 @@ module tb_egress_env
   int              walk_due;
   cell_t           walk_value;
   int              rel_delay;
+  int              rel_max_delay;
   int              pace_due;
   bit              in_frame;
   bit              live;
@@ -129,6 +138,9 @@ module tb_egress_env
   int              slow_walk_percent;
   int              urgent_percent;
   int              force_urgent;
+  bit              force_data;
+  int              stream_left;
+  int              stream_other_at;
   bit              force_test;
   bit              force_test_urgent;
   int              last_sent_id;
@@ -194,6 +206,13 @@ module tb_egress_env
   int              n_paced_cuts;
   int              n_notify_busy;
   int              n_notify_sending;
+  int              n_window_offers;
+  int              n_window_refused;
+  int              n_window_one_waiting;
+  int              n_window_handed;
+  int              n_window_handed_other;
+  int              n_window_refused_handover;
+  int              n_window_pending_blocks;
 
   assign errors_o = errors;
 
@@ -246,16 +265,22 @@ module tb_egress_env
     return 0;
   endfunction
 
-  // A test frame always gets in, outside the release window of a replaced one. It takes the place
-  // of a waiting test frame or cuts the one being sent. Another frame gets in while its place is
-  // free, or when it is urgent and the frame waiting there is not.
+  // A test frame takes the place of a waiting test frame, cuts the one being sent or takes the free
+  // place. Another frame gets in while its place is free, or when it is urgent and the frame
+  // waiting there is not. A frame that would replace another is refused while both replaced-frame
+  // registers of its place hold a waiting frame. Outside the release-window phase the stimulus
+  // offers no replacement until the frame replaced before has been released, and the answer is
+  // taken from that rule.
   function automatic bit ring_accept(enq_t e);
     tb_frame in_flight = ring_in_flight();
     tb_frame waiting = waiting_other();
-    if (e.ring_test) return !(ring_tests() != 0 && replaced_pending != 0);
+    if (e.ring_test) begin
+      if (ring_tests() == 0) return 1;
+      return window_exact ? victims[0].size() < 2 : replaced_pending == 0;
+    end
     if (in_flight != null && !in_flight.ring_test) return 0;
     if (waiting == null) return 1;
-    return e.urgent && !waiting.urgent;
+    return e.urgent && !waiting.urgent && victims[1].size() < 2;
   endfunction
 
   function automatic bit model_accept(enq_t e);
@@ -308,7 +333,13 @@ module tb_egress_env
     held = null;
     replaced_pending = 0;
     replaced_other_pending = 0;
+    victims[0].delete();
+    victims[1].delete();
+    handed_heads.delete();
+    handed_at = -1;
     force_test = 0;
+    force_data = 0;
+    stream_left = 0;
     discards_expected = 0;
     discards_seen = 0;
     last_sent_notify = 0;
@@ -371,6 +402,59 @@ module tb_egress_env
       f.lookup_flushes = flushes - 1 - (flush_now ? 0 : $urandom_range(14));
     end
     f.epoch  = epoch - epoch_t'(flushes - f.lookup_flushes);
+    f.ncells = (f.len + CellBytes - 1) / CellBytes;
+    if (free_cells.size() < f.ncells) return null;
+    for (int i = 0; i < f.ncells; i++) begin
+      pick = $urandom_range(free_cells.size() - 1);
+      f.cells.push_back(free_cells[pick]);
+      free_cells.delete(pick);
+    end
+    f.head = cell_t'(f.cells[0]);
+    for (int i = 0; i + 1 < f.ncells; i++) next_of[f.cells[i]] = cell_t'(f.cells[i+1]);
+    for (int w = 0; w < f.nwords(); w++) begin
+      f.words.push_back($urandom);
+      mem[f.cells[w/CellWords]*CellWords+w%CellWords] = f.words[w];
+    end
+    return f;
+  endfunction
+
+  // one-cell ring-control frame of the given place and urgency
+  function automatic tb_frame make_ring(bit test, bit urgent);
+    tb_frame f;
+    int pick;
+    if (free_cells.size() == 0) return null;
+    f = new();
+    f.id = next_id++;
+    f.queue = QUEUE_RING;
+    f.len = 60;
+    f.ring_test = test;
+    f.urgent = urgent;
+    f.notify = bit'($urandom_range(1));
+    f.tstamp = test;
+    f.lookup_flushes = flushes;
+    f.epoch = epoch;
+    f.ncells = 1;
+    pick = $urandom_range(free_cells.size() - 1);
+    f.cells.push_back(free_cells[pick]);
+    free_cells.delete(pick);
+    f.head = cell_t'(f.cells[0]);
+    for (int w = 0; w < f.nwords(); w++) begin
+      f.words.push_back($urandom);
+      mem[f.cells[0]*CellWords+w] = f.words[w];
+    end
+    return f;
+  endfunction
+
+  // full-size data frame for queue 0, looked up in the current epoch
+  function automatic tb_frame make_data();
+    tb_frame f;
+    int pick;
+    f = new();
+    f.id = next_id++;
+    f.queue = QUEUE_DATA0;
+    f.len = max_len;
+    f.lookup_flushes = flushes;
+    f.epoch = epoch;
     f.ncells = (f.len + CellBytes - 1) / CellBytes;
     if (free_cells.size() < f.ncells) return null;
     for (int i = 0; i < f.ncells; i++) begin
@@ -460,7 +544,7 @@ module tb_egress_env
     // release
     rel_gnt = 0;
     if (rel_req) begin
-      if (rel_delay < 0) rel_delay = $urandom_range(3);
+      if (rel_delay < 0) rel_delay = $urandom_range(rel_max_delay);
       if (rel_delay == 0) begin
         rel_gnt   = 1;
         rel_delay = -1;
@@ -506,7 +590,16 @@ module tb_egress_env
     // enqueue offer, or unrelated values that must not matter
     offered   = null;
     enq_offer = 0;
-    if (force_urgent != 0 && HasRing) begin
+    if (stream_left > 0 && HasRing) begin
+      // a test frame in every cycle, with a frame of the other place and an urgent one between
+      if (stream_left == stream_other_at) offered = make_ring(0, 0);
+      else if (stream_left == stream_other_at - 3) offered = make_ring(0, 1);
+      else offered = make_ring(1, 0);
+      stream_left--;
+    end else if (force_data) begin
+      offered = make_data();
+      force_data = 0;
+    end else if (force_urgent != 0 && HasRing) begin
       offered = make_frame(1);
       if (offered != null && model_accept(enq_of(offered))) force_urgent--;
     end else if (force_test && HasRing) begin
@@ -755,6 +848,14 @@ module tb_egress_env
            ));
     end
     if (tail_drop !== (enq_offer && !model_accept_now)) fail("tail drop mismatch");
+    if (window_exact && offered != null && offered.queue == QUEUE_RING && offered.ring_test) begin
+      n_window_offers++;
+      if (!model_accept_now) n_window_refused++;
+      if (model_accept_now && ring_tests() != 0 && victims[0].size() == 1) n_window_one_waiting++;
+      if (!model_accept_now && victims[0].size() == 2 && victims[0][0].replaced_cycle < cycle &&
+          !rel_req)
+        n_window_refused_handover++;
+    end
     if (offered != null) begin
       if (enq_commit) begin
         // A test frame being sent loses its place and is cut from the next cycle, unless its last
@@ -771,6 +872,8 @@ module tb_egress_env
               f = queues[QUEUE_RING][i];
               queues[QUEUE_RING].delete(i);
               f.replaced = 1;
+              f.replaced_cycle = cycle;
+              victims[offered.ring_test ? 0 : 1].push_back(f);
               unreleased[int'(f.head)] = f;
               if (offered.ring_test) replaced_pending++;
               else replaced_other_pending++;
@@ -875,12 +978,58 @@ module tb_egress_env
         if (unreleased[int'(rel_head)].replaced) begin
           if (unreleased[int'(rel_head)].ring_test) replaced_pending--;
           else replaced_other_pending--;
+          for (int p = 0; p < 2; p++) begin
+            foreach (victims[p][i]) begin
+              if (victims[p][i].head == rel_head) begin
+                victims[p].delete(i);
+                break;
+              end
+            end
+          end
+          if (handed_heads.size() != 0 && handed_heads[0] == int'(rel_head))
+            void'(handed_heads.pop_front());
+          else if (window_exact) fail($sformatf("replaced frame %0d released out of order", rel_head));
         end
         free_frame(unreleased[int'(rel_head)]);
         unreleased.delete(int'(rel_head));
         n_releases++;
       end
       last_progress = cycle;
+    end
+
+    // In the release-window phase the reader holds a data frame that it cannot finish, so the
+    // release register serves only replaced frames. The oldest waiting one of the test place, else
+    // of the other place, is handed over in the first cycle after its replacement in which no
+    // release request is pending, and it is counted as a discard in that cycle and requested in
+    // the next.
+    if (window_exact) begin
+      tb_frame next;
+      int place;
+      next = null;
+      place = -1;
+      for (int p = 0; p < 2 && next == null; p++) begin
+        if (victims[p].size() != 0 && victims[p][0].replaced_cycle < cycle) begin
+          next  = victims[p][0];
+          place = p;
+        end
+      end
+      if (handed_at == cycle - 1 && !(rel_req && int'(rel_head) == handed_head)) begin
+        fail($sformatf("replaced frame %0d not requested for release in the cycle after its handover",
+                       handed_head));
+      end
+      if (next != null && rel_req) n_window_pending_blocks++;
+      if (discard !== (next != null && !rel_req)) begin
+        fail($sformatf("release window: discard %0b, expected %0b (%0d and %0d replaced frames waiting, release request %0b)",
+                       discard, next != null && !rel_req, victims[0].size(), victims[1].size(),
+                       rel_req));
+      end else if (next != null && !rel_req) begin
+        void'(victims[place].pop_front());
+        handed_heads.push_back(int'(next.head));
+        handed_head = int'(next.head);
+        handed_at = cycle;
+        n_window_handed++;
+        if (place == 1) n_window_handed_other++;
+      end
     end
 
     // Discards are counted when the frame goes to the release register, so a replaced frame is
@@ -1058,6 +1207,40 @@ module tb_egress_env
     end
   endtask
 
+  // Test frames are offered in every cycle while a data frame that the consumer never takes keeps
+  // the reader busy, so every test frame after the first replaces a waiting one. The release grant
+  // comes 0 to grant_delay cycles after each request, which sets how long replaced frames wait.
+  // A frame of the other place and an urgent one that replaces it are offered among them.
+  task automatic release_window_round(int grant_delay);
+    int start;
+    wait_drained(100000);
+    tx_mode = TX_HOLD;
+    rel_max_delay = grant_delay;
+    force_data = 1;
+    start = cycle;
+    while (!(sent.size() != 0 && sent[0].queue == QUEUE_DATA0 && tx_valid === 1'b1)
+           && cycle - start < 2000) begin
+      @(negedge clk_i);
+    end
+    if (cycle - start >= 2000) begin
+      fail("no data frame held at the consumer for the release window");
+      return;
+    end
+    window_exact = 1;
+    stream_other_at = 30;
+    stream_left = 64;
+    while (stream_left > 0) @(negedge clk_i);
+    start = cycle;
+    while (victims[0].size() + victims[1].size() != 0 && cycle - start < 5000) @(negedge clk_i);
+    repeat (grant_delay + 4) @(negedge clk_i);
+    if (victims[0].size() + victims[1].size() != 0) fail("replaced frames never handed over");
+    window_exact = 0;
+    rel_max_delay = 3;
+    tx_mode = TX_RANDOM;
+    tx_percent = 50;
+    wait_drained(100000);
+  endtask
+
   task automatic require(string what, int count);
     if (count == 0) fail($sformatf("never exercised: %s", what));
   endtask
@@ -1071,6 +1254,8 @@ module tb_egress_env
     tx_mode = TX_RANDOM;
     tx_percent = 60;
     max_grant_delay = 10;
+    rel_max_delay = 3;
+    window_exact = 0;
     enq_percent = 0;
     stale_percent = 0;
     ring_percent = 0;
@@ -1188,6 +1373,11 @@ module tb_egress_env
 
       // test frame cut by a newer test frame, urgent and not, early and part-way out
       for (int round = 0; round < 8; round++) test_cut_round(round[0], round[1]);
+
+      // a test frame offered in every cycle of the releases of replaced frames
+      enq_percent = 0;
+      ring_percent = 0;
+      foreach (WindowGrantDelays[i]) release_window_round(WindowGrantDelays[i]);
     end
 
     // paced consumer at line rate
@@ -1266,6 +1456,14 @@ module tb_egress_env
       require("non-urgent frame refused while a non-test frame is sent", n_other_refused_sending);
       require("waiting non-urgent frame replaced by an urgent one", n_urgent_replaced);
       require("cut with a paced consumer after words went out", n_paced_cuts);
+      require("release window: test frame offered", n_window_offers);
+      require("release window: replacement refused with both registers waiting", n_window_refused);
+      require("release window: replacement accepted with one register waiting",
+              n_window_one_waiting);
+      require("release window: refused in the cycle of a handover", n_window_refused_handover);
+      require("release window: handover held back by a pending release", n_window_pending_blocks);
+      require("release window: replaced frame of the other place handed over",
+              n_window_handed_other);
     end else begin
       if (n_cuts != 0 || n_replaced != 0 || n_urgent_replaced != 0 || n_room_high != 0
           || n_notify_busy != 0) begin
@@ -1293,6 +1491,8 @@ module tb_egress_env
              n_urgent_first, n_urgent_replaced, n_other_refused_sending);
     $display("port %0d: %0d test cuts (%0d before any word, %0d urgent), %0d sent whole", Port,
              n_test_cuts, n_test_cut_silent, n_test_cut_urgent, n_test_sent_whole);
+    $display("port %0d: release window %0d offers, %0d refused, %0d with one waiting, %0d handed over",
+             Port, n_window_offers, n_window_refused, n_window_one_waiting, n_window_handed);
     done_o = 1;
   end
 

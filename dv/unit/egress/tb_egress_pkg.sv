@@ -23,6 +23,7 @@ package tb_egress_pkg;
     bit               superseded;
     int               cuts;
     int               cut_cycle;
+    int               replaced_cycle;
 
     function int nwords();
       return (len + 3) / 4;
