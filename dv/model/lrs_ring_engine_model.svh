@@ -74,6 +74,8 @@ class lrs_ring_engine_model;
   bit want;  // the enable as written
   bit holding;  // a manager enabled and waiting for the hold
   int quiet;  // ticks since the last disable or core reset
+  bit reached;  // the compare of the cycle before found quiet at least the hold
+  bit fell;  // the enable fell, or a core reset, in this cycle, which makes no compare
 
   // expected outputs, taken by the testbench as they appear
   ring_model_frame_t frames[$];
@@ -149,6 +151,8 @@ class lrs_ring_engine_model;
     want = 0;
     holding = 0;
     quiet = 0;
+    reached = 0;
+    fell = 0;
     reset_state();
   endfunction
 
@@ -364,7 +368,9 @@ class lrs_ring_engine_model;
   endfunction
 
   // Configuration other than the enable and the hold must only change while disabled. A manager
-  // starts only once the quiet count has reached the hold, which is compared in every cycle.
+  // starts in the cycle after a compare finds the quiet count at least the hold. The count is
+  // compared at the end of every cycle but one in which the enable falls or the core is in reset,
+  // so an enable one cycle after a disable or a core reset waits at least a cycle.
   function void configure(ring_cfg_t new_cfg, longint at);
     bit was;
     now = at;
@@ -374,16 +380,17 @@ class lrs_ring_engine_model;
     primary = cfg.swap ? 1 : 0;
     secondary = 1 - primary;
     if (want && !was) begin
-      if (!cfg.manager || quiet >= int'(cfg.hold_us)) start_engine();
+      if (!cfg.manager || reached) start_engine();
       else holding = 1;
     end else if (!want && was) begin
       quiet = 0;
+      fell = 1;
       holding = 0;
       if (enabled) begin
         enabled = 0;
         reset_state();
       end
-    end else if (holding && quiet >= int'(cfg.hold_us)) begin
+    end else if (holding && reached) begin
       start_engine();
     end
   endfunction
@@ -410,6 +417,8 @@ class lrs_ring_engine_model;
     want = 0;
     holding = 0;
     quiet = 0;
+    fell = 1;
+    reached = 0;
     if (enabled) begin
       enabled = 0;
       reset_state();
@@ -440,10 +449,6 @@ class lrs_ring_engine_model;
   function void tick(longint at);
     now = at;
     if (quiet < QuietMax) quiet++;
-    if (holding && quiet >= int'(cfg.hold_us)) begin
-      start_engine();
-      return;
-    end
     if (!enabled) return;
     ticks++;
     in_tick = 1;
@@ -464,6 +469,8 @@ class lrs_ring_engine_model;
   // still call it off.
   function void cycle_end(longint at);
     now = at;
+    reached = !fell && quiet >= int'(cfg.hold_us);
+    fell = 0;
     if (!enabled) return;
     if (close_step && now > close_step_at) begin
       close_step = 0;

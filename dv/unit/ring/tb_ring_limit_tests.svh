@@ -567,8 +567,10 @@ task automatic enable_at_negedge();
 endtask
 
 // H = 300 us. An enable 100 us after the disable is held until the count reaches H, one 400 us
-// after it starts at once, a disable during the wait restarts the count, raising H extends the
-// wait and writing 0 starts at once. A client is never held, and a core reset restarts the count.
+// after it starts at once, a disable during the wait restarts the count, and so does one that
+// lasts a single cycle. Raising H extends the wait, lowering it below the count starts at once and
+// writing 0 starts a held manager. A client is never held, and a core reset restarts the count.
+// Each disable comes 55 us into a round, after its returns.
 task automatic restart_hold();
   longint disabled_at;
   ring_cfg_t c;
@@ -576,7 +578,7 @@ task automatic restart_hold();
   reset_network();
   start(hold_cfg(0));
   wait_test(3);
-  wait_us(40);
+  wait_us(55);
 
   // enable early
   disabled_at = cycle + 1;
@@ -587,16 +589,24 @@ task automatic restart_hold();
   expect_held(195, "enabled 100 us after the disable");
   expect_start(disabled_at + 300 * TickCycles, "enabled 100 us after the disable");
   wait_test(2);
-  wait_us(40);
+  wait_us(55);
 
   // enable after the hold
-  disabled_at = cycle + 1;
   disable_at_negedge();
   wait_us(400);
   enable_at_negedge();
   expect_start(cycle, "enabled 400 us after the disable");
   wait_test(2);
-  wait_us(40);
+  wait_us(55);
+
+  // disabled for one cycle
+  disabled_at = cycle + 1;
+  disable_at_negedge();
+  enable_at_negedge();
+  expect_held(295, "enabled one cycle after the disable");
+  expect_start(disabled_at + 300 * TickCycles, "enabled one cycle after the disable");
+  wait_test(2);
+  wait_us(55);
 
   // disable during the wait
   disable_at_negedge();
@@ -610,9 +620,9 @@ task automatic restart_hold();
   expect_held(195, "enabled 100 us after a disable during the wait");
   expect_start(disabled_at + 300 * TickCycles, "enabled 100 us after a disable during the wait");
   wait_test(2);
-  wait_us(40);
+  wait_us(55);
 
-  // hold raised during the wait, then lowered below the count, then written 0
+  // hold raised during the wait and lowered again, still above the count
   disabled_at = cycle + 1;
   disable_at_negedge();
   wait_us(50);
@@ -622,11 +632,23 @@ task automatic restart_hold();
   cfg.hold_us = 16'd500;
   expect_held(250, "hold raised to 500 us during the wait");
   at_negedge();
-  cfg.hold_us = 16'd340;
-  expect_start(disabled_at + 340 * TickCycles, "hold lowered to 340 us at 350 us");
+  cfg.hold_us = 16'd420;
+  expect_held(65, "hold lowered to 420 us at 350 us");
+  expect_start(disabled_at + 420 * TickCycles, "hold lowered to 420 us at 350 us");
   wait_test(2);
-  wait_us(40);
-  disabled_at = cycle + 1;
+  wait_us(55);
+
+  // hold lowered below the count, and written 0
+  disable_at_negedge();
+  cfg.hold_us = 16'd1000;
+  wait_us(60);
+  enable_at_negedge();
+  expect_held(40, "hold of 1,000 us");
+  at_negedge();
+  cfg.hold_us = 16'd80;
+  expect_start(cycle, "hold lowered to 80 us at 100 us");
+  wait_test(2);
+  wait_us(55);
   disable_at_negedge();
   cfg.hold_us = 16'd1000;
   wait_us(60);
@@ -634,16 +656,16 @@ task automatic restart_hold();
   expect_held(100, "hold of 1,000 us");
   at_negedge();
   cfg.hold_us = 16'd0;
-  expect_start(cycle + 1, "hold written 0");
+  expect_start(cycle, "hold written 0");
   wait_test(2);
-  wait_us(40);
+  wait_us(55);
 
   // raising the hold while the engine runs stops nothing
   at_negedge();
   cfg.hold_us = 16'd2000;
   wait_test(last_test + 2'd2);
   check(status.state == RING_CLOSED && !status.hold, "raising the hold stopped a running manager");
-  wait_us(40);
+  wait_us(55);
   disable_at_negedge();
   wait_us(20);
 
