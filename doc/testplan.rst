@@ -18,7 +18,7 @@ Unit testbenches
    * - ``tb_qm``
      - Writers, arbiter and queue manager with a behavioural consumer: data integrity, reserve for ring-control cells under a full buffer, truncation, reference counts with releases in one cycle, free count back to 512, reset in mid-traffic
    * - ``tb_egress``
-     - Strict priority and per-queue order, tail drop against thresholds, the ring-control queue's two places with replacement and urgency, urgent cut of a data frame and its resend or discard, discard by port state and by epoch, no underrun at line rate
+     - Strict priority and per-queue order, tail drop against thresholds, the ring-control queue's two places with replacement and urgency, urgent cut of a data frame and its resend or discard, discard by port state and by epoch, no underrun at line rate, and a test frame offered in every cycle while replaced frames wait for the release register (release grants 0 to 12 cycles late), with every acceptance, handover and release request checked cycle by cycle against two replaced-frame registers per place
    * - ``tb_cls``
      - Forwarding masks for every row of the destination table, multicast bins from an independent CRC, ring-control relay and consumption, relay urgency, blocked sources and frames blocked at any moment of their reception, drop windows by overlap, epochs taken from the lookup, destinations purged at enqueue across 20 flushes
    * - ``tb_afifo``
@@ -163,5 +163,31 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_model_restart_reports``
 
 ``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event.
+
+The directed tests below each check one rule of the ring engine section, with every request, pulse and status field compared against the model and the rule's outcome also checked directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Test
+   * - A report naming a round older than the last close is stale after 16,383 rounds and not after 16,384 (P = 50 µs, the tick every second cycle)
+     - ``stale_age``
+   * - A closing return and a fresh link-down report 2 cycles before to 5 cycles after it. The report in the close step (the cycle after the return) wins and the ring stays open, and one after it is judged against the new close.
+     - ``return_report_meeting``
+   * - A port that returns again during the urgent round of its first return asks for another urgent round, which the 140 µs spacing places two rounds later, on either port
+     - ``second_return``
+   * - Link-down reports from before a manager restart are stale until round 1 has returned both ways, and one older than round 1 stays stale after it
+     - ``restart_reports_manager``
+   * - A client repeating link-down reports behind a stalled generator gets a restart frame: the offered copy keeps its sequences and the copies behind it and every later one carry the new ones
+     - ``restart_reports_client``
+   * - A held client port is released by a release naming an older round after 16,384 rounds and not after 16,383, and after 32,770 rounds, when the failed round compares older than the note across the wrap
+     - ``held_wrap``
+   * - A test frame marked closed releases a port noted before its change after the client has seen that change marked open
+     - ``closed_test_release``
+   * - A closed manager answers a link-up report once, ignores its repeats, lets the closing change withdraw a round asked for during the report's round, and answers a report that carries its new sequence
+     - ``link_up_answers``
+   * - Restart hold of 300 µs: an early enable, a late one, a disable of one cycle and one during the wait, the hold raised and lowered during the wait and written 0, raised while running, a client, and an enable right after a core reset
+     - ``restart_hold``
 
 The formal target (``dv/formal``) proves the FDB flush bound, the ring-control queue's places and order, and the manager's single blocking port, and checks the queue manager's cells to a bounded depth. Its checkers are also bound into ``tb_fdb``, ``tb_egress``, ``tb_qm`` and ``tb_ring_engine``.

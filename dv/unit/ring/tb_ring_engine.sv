@@ -9,7 +9,7 @@ module tb_ring_engine;
   // verilator lint_off BLKSEQ
 
   // The microsecond tick comes every 4 cycles instead of 64, so a 100 us interval is 400 cycles.
-  // Tests that run for tens of thousands of rounds set tick_cycles to 1 for their long stretches.
+  // The test that runs for 16,384 rounds sets tick_cycles to 2.
   localparam int TickCycles = 4;
 
   // The engine may act up to Early cycles before the model and Late cycles after it. Its timers
@@ -421,9 +421,9 @@ module tb_ring_engine;
     at_negedge();
     loop_clock_on = 1'b0;
 
-    if (!$test$plusargs("only_limit")) run_manager_tests();
-    if (!$test$plusargs("only_limit")) run_client_tests();
-    if (!$test$plusargs("only_limit")) run_rule_tests();
+    run_manager_tests();
+    run_client_tests();
+    run_rule_tests();
     run_limit_tests();
 
     at_negedge();

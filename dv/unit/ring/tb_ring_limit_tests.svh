@@ -3,13 +3,14 @@
 // Waits until the engine has started round seq and then us microseconds more.
 task automatic wait_round(ring_seq_t seq, int us);
   longint limit;
-  limit = cycle + 200_000 * longint'(tick_cycles) * 100;
+  limit = cycle + WatchdogCycles;
   while (status.test_seq != seq && cycle < limit) @(posedge clk);
   check(status.test_seq == seq, $sformatf("round %0d never started", seq));
   wait_us(us);
 endtask
 
-// Round trips short enough for 50 us rounds with the tick in every cycle
+// The tick every second cycle, with round trips short enough for 50 us rounds. The engine's own
+// assertions need a cycle without a tick between two ticks.
 task automatic fast_time();
   tick_cycles = 2;
   rtt_lo = 4;
@@ -375,6 +376,7 @@ task automatic held_wrap();
   send_rounds(16_383, seq, topo);
   send_release(noted - 1'b1, topo);
   check(status.held == 2'b10, "release naming an older round freed the port after 16,383 rounds");
+  wait_us(20);
   send_rounds(1, seq, topo);
   send_release(noted - 1'b1, topo);
   check(status.held == 2'b00, "release did not free the port after 16,384 rounds");
@@ -500,6 +502,35 @@ task automatic link_up_answers();
   check(counted(RCNT_UP_RECEIVED) - received == 6, $sformatf(
         "%0d link-up reports counted, expected 6", counted(RCNT_UP_RECEIVED) - received));
   wait_us(2 * 150 + 20);
+
+  // On an open ring the first round after the opening is the report's urgent round. Its return
+  // closes the ring, and the close withdraws the round that a second report asked for during it.
+  wait_test(last_test + 1'b1);
+  wait_us(30);
+  inject(1, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 1, Other);
+  wait_state(RING_OPEN, 3, "fresh report");
+  since = cycle;
+  inject(1, RING_LINK_UP, 8'h00, status.test_seq, status.topo_seq, 1, Other);
+  seq = last_test;
+  wait_test(seq + 1'b1);
+  urgent[0] = sent[$].urgent;
+  wait_us(5);
+  check(status.state == RING_OPEN, "open ring closed before the report's round returned");
+  inject(0, RING_LINK_UP, 8'h00, status.test_seq, status.topo_seq, 1, Other);
+  for (int k = 1; k < 3; k++) begin
+    wait_test(seq + 1'b1 + ring_seq_t'(k));
+    urgent[k] = sent[$].urgent;
+  end
+  check(urgent[0] && !urgent[1] && !urgent[2] && status.state == RING_CLOSED, $sformatf(
+        "open ring: urgent flags %0d %0d %0d, state %s, expected 1 0 0 and closed",
+        urgent[0],
+        urgent[1],
+        urgent[2],
+        status.state.name()
+        ));
+  wait_us(2 * 150 + 20);
+  check(topo_closed_since(since) == 3, $sformatf(
+        "open ring: %0d closing changes sent, expected 3", topo_closed_since(since)));
   stop();
 endtask
 
@@ -514,31 +545,32 @@ function automatic ring_cfg_t hold_cfg(int hold_us);
   return c;
 endfunction
 
-// A held manager shows only the hold bit, blocks both ports and sends nothing. Returns the cycle
-// of its first test frame, or -1.
+// A held manager shows only the hold bit, blocks both ports and sends nothing.
 task automatic expect_held(int us, string what);
-  longint limit, bad_at;
-  int taken;
+  longint since, limit, bad_at;
+  string bad_text;
+  since = cycle;
   limit = cycle + longint'(us) * TickCycles;
-  taken = taken_since(cycle);
   bad_at = -1;
   while (cycle < limit) begin
     @(negedge clk);
     if (!(status.hold && status.state == RING_DISABLED && status.test_seq == '0 &&
           status.topo_seq == '0 && status.held == '0 && state[0] == PORT_BLOCKING &&
-          state[1] == PORT_BLOCKING && !tx_valid) && bad_at < 0)
+          state[1] == PORT_BLOCKING && !tx_valid) && bad_at < 0) begin
       bad_at = cycle;
+      bad_text = $sformatf(
+          "hold %0d, state %s, ports %s %s, request %0d",
+          status.hold,
+          status.state.name(),
+          state[0].name(),
+          state[1].name(),
+          tx_valid
+      );
+    end
   end
-  check(bad_at < 0 && taken_since(limit - longint'(us) * TickCycles) == 0, $sformatf(
-        "%s: not held at cycle %0d (hold %0d, state %s, ports %s %s, request %0d)",
-        what,
-        bad_at,
-        status.hold,
-        status.state.name(),
-        state[0].name(),
-        state[1].name(),
-        tx_valid
-        ));
+  check(bad_at < 0 && taken_since(since) == 0, $sformatf(
+        "%s: not held at cycle %0d (%s), %0d requests taken", what, bad_at, bad_text,
+        taken_since(since)));
 endtask
 
 // Waits for the first test frame and checks that it came within a window of the expected start.
@@ -599,9 +631,28 @@ task automatic restart_hold();
   wait_test(2);
   wait_us(55);
 
+  // disabled for one cycle with H = 0, which holds for the cycle of the first compare
+  cfg.hold_us = 16'd0;
+  disable_at_negedge();
+  enable_at_negedge();
+  begin
+    int held_cycles;
+    held_cycles = 0;
+    repeat (4) begin
+      @(posedge clk);
+      held_cycles += int'(status.hold);
+    end
+    check(held_cycles == 1, $sformatf(
+          "enabled one cycle after the disable with no hold: held %0d cycles, expected 1",
+          held_cycles));
+  end
+  wait_test(2);
+  wait_us(55);
+
   // disabled for one cycle
   disabled_at = cycle + 1;
   disable_at_negedge();
+  cfg.hold_us = 16'd300;
   enable_at_negedge();
   expect_held(295, "enabled one cycle after the disable");
   expect_start(disabled_at + 300 * TickCycles, "enabled one cycle after the disable");
@@ -701,25 +752,6 @@ task automatic restart_hold();
 endtask
 
 task automatic run_limit_tests();
-  if ($test$plusargs("only_stale")) begin
-    stale_age();
-    return;
-  end
-  if ($test$plusargs("only_new")) begin
-    held_wrap();
-    closed_test_release();
-    link_up_answers();
-    restart_hold();
-    return;
-  end
-  if ($test$plusargs("only_fast")) begin
-    second_return(0);
-    second_return(1);
-    return_report_meeting();
-    restart_reports_manager();
-    restart_reports_client();
-    return;
-  end
   second_return(0);
   second_return(1);
   return_report_meeting();

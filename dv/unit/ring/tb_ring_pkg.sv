@@ -13,6 +13,7 @@ package tb_ring_pkg;
   localparam int ChanCount = 6;
   localparam int History = 128;
   localparam int MaxMessages = 30;
+  localparam int RxDecideCycles = 2;
 
   typedef struct {
     ring_model_frame_t f;
@@ -165,6 +166,9 @@ package tb_ring_pkg;
           if (c >= ChanWindow && c < ChanIrq) expected[c][i].required = 0;
           if (expected[c][i].timed && expected[c][i].due + late >= at)
             expected[c][i].required = 0;
+          // The engine decides a received frame a cycle or two after it arrives, so a frame that
+          // arrives just before the disable may leave no trace.
+          if (expected[c][i].due + RxDecideCycles >= at) expected[c][i].required = 0;
         end
 
         // An engine timer may also end a tick before the model's, so a pulse seen just before
