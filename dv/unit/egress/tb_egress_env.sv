@@ -1491,8 +1491,9 @@ module tb_egress_env
              n_urgent_first, n_urgent_replaced, n_other_refused_sending);
     $display("port %0d: %0d test cuts (%0d before any word, %0d urgent), %0d sent whole", Port,
              n_test_cuts, n_test_cut_silent, n_test_cut_urgent, n_test_sent_whole);
-    $display("port %0d: release window %0d offers, %0d refused, %0d with one waiting, %0d handed over",
-             Port, n_window_offers, n_window_refused, n_window_one_waiting, n_window_handed);
+    if (HasRing)
+      $display("port %0d: release window %0d offers, %0d refused, %0d with one waiting, %0d handed over",
+               Port, n_window_offers, n_window_refused, n_window_one_waiting, n_window_handed);
     done_o = 1;
   end
 
