@@ -232,7 +232,7 @@ The ring engine's part of the specification was reviewed before its RTL settled,
 Ring engine changes after the top-level runs
 --------------------------------------------
 
-The cases below came from the ring engine's known issues after its first top-level runs, and K4 from working K3's fix through by hand. Each fix changed the specification before the RTL. The tests in the last column are named as planned with the fixes, and a name marked planned has not been written yet.
+The cases below came from the ring engine's known issues after its first top-level runs, and K4 from working K3's fix through by hand. Each fix changed the specification before the RTL, and the tests in the last column were written from the specification afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -247,24 +247,24 @@ The cases below came from the ring engine's known issues after its first top-lev
      - A client port stays held for more than 32,768 rounds on an open ring. Its noted test sequence is then more than half the sequence space behind, every release after a failed link-up round compares as older, and the port stays held until the ring closes.
      - medium
      - A held port counts the test rounds it sees, up to 16,384, and once the count is full any release frees it.
-     - ``tb_ring_engine`` client release after 16,384 rounds (planned)
+     - ``tb_ring_engine`` ``held_wrap``
    * - K2
      - An engine test frame reaches a ring-control queue in the few cycles in which a relayed test frame that it would replace is releasing the frame it replaced. The engine's frame is refused as a tail drop and its direction counts as lost for the round.
      - medium
      - Each place keeps two replaced frames until release, and only a third replacement before the first has gone is refused. The specification gives the outcome of an offer in every cycle of a release.
-     - ``tb_egress`` offers in every cycle of a release (planned), ``ring_urgent_replace``
+     - ``tb_egress`` release window, ``ring_urgent_replace``
    * - K3
      - In ``ring_lost_changes`` every copy of a closing change is lost on the way to the held ports, and the closed manager answers each repeat of their link-up reports with a new closing change. Five closing changes were seen where three do, and each extra one flushes the ring ports of every switch.
      - medium
      - A closed manager ignores a link-up report whose noted topology-change sequence is older than its own, and withdraws the urgent round that reports asked for when it decides a closing change.
-     - ``ring_lost_changes`` (exactly R closing changes), ``tb_ring_engine`` repeated link-up reports to a closed manager (planned)
+     - ``ring_lost_changes`` (exactly R closing changes), ``tb_ring_engine`` ``link_up_answers``
    * - K4
      - With K3's fix alone, every copy of a closing change is lost at a held client, and the manager enters one-way loss before a test round passes. The client takes the new sequence from a test frame marked open, and the closed test frames that follow are no longer newer, while the manager ignores the port's reports. The port stays held.
      - high
      - A test frame marked closed releases every held port whose noted topology-change sequence is older than the frame's, whether or not it acts as a topology change.
-     - ``tb_ring_engine`` release by a closed test frame after one-way loss (planned)
+     - ``tb_ring_engine`` ``closed_test_release``
    * - K5
      - A manager disabled and enabled again within 150 µs per switch restarts its sequences while its old test frames are still on the ring. An old frame reaches a client after a restart frame, acts as a newer topology change and releases a held port. Software was trusted to wait.
      - high
      - The engine holds an enabled manager until ``RegRingHold`` microseconds have passed since the disable or the core reset, with the hold shown in ``RegRingStatus`` bit 6.
-     - ``tb_ring_engine`` restart hold (planned), top-level ``ring_restart_hold`` (planned)
+     - ``tb_ring_engine`` ``restart_hold``, ``ring_restart_hold``
