@@ -26,5 +26,8 @@ bind lrs_ring_client lrs_ring_client_props u_client_props (
     .down_topo_q  (client_q.down_topo),
     .down_count_q ({gen_timer[1].u_down_timer.count_q, gen_timer[0].u_down_timer.count_q}),
     .down_expire_q(down_expire),
-    .held_age_q   (client_q.held_age)
+    .held_age_q   (client_q.held_age),
+    .up_pend_q    (client_q.up_pend),
+    .up_count_q   ({gen_timer[1].u_up_timer.count_q, gen_timer[0].u_up_timer.count_q}),
+    .up_expire_q  (up_expire)
 );

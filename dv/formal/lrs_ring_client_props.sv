@@ -39,7 +39,10 @@ module lrs_ring_client_props
     input ring_seq_t    [NumRingPorts-1:0]            down_topo_q,
     input logic         [NumRingPorts-1:0][15:0]      down_count_q,
     input logic         [NumRingPorts-1:0]            down_expire_q,
-    input logic         [NumRingPorts-1:0][AgeW-1:0]  held_age_q
+    input logic         [NumRingPorts-1:0][AgeW-1:0]  held_age_q,
+    input logic         [NumRingPorts-1:0][1:0]       up_pend_q,
+    input logic         [NumRingPorts-1:0][15:0]      up_count_q,
+    input logic         [NumRingPorts-1:0]            up_expire_q
 );
 
   typedef logic [NumRingPorts-1:0] ports_t;
@@ -88,6 +91,16 @@ module lrs_ring_client_props
   ports_t timing_q, timing_d, due_next_q, due_next_d;
   ring_seq_t [NumRingPorts-1:0] s_down_test_q, s_down_topo_q, s_down_test_d, s_down_topo_d;
 
+  // link-up copies owed per held port, and their schedule
+  logic [NumRingPorts-1:0][2:0] up_owed_q, up_owed_d;
+  ticks_t [NumRingPorts-1:0] up_ticks_q, up_ticks_d;
+  ports_t up_timing_q, up_timing_d, up_due_next_q, up_due_next_d;
+  ports_t up_offered, up_taken, up_cleared;
+
+  function automatic logic [2:0] owe_one(logic [2:0] owed, logic offered);
+    return (owed + 1'b1 > 3'd3 + 3'(offered)) ? owed : owed + 1'b1;
+  endfunction
+
   ports_t down_edge, up_edge, release_now, stop_now, due_now, offered, taken;
   ticks_t spacing;
 
@@ -108,6 +121,8 @@ module lrs_ring_client_props
     for (int p = 0; p < NumRingPorts; p++) begin
       offered[p] = tx_valid_o && tx_o.kind == RING_LINK_DOWN && tx_o.port == 8'(p);
       taken[p] = offered[p] && tx_ready_i;
+      up_offered[p] = tx_valid_o && tx_o.kind == RING_LINK_UP && tx_o.port == 8'(p);
+      up_taken[p] = up_offered[p] && tx_ready_i;
     end
   end
 
@@ -126,6 +141,11 @@ module lrs_ring_client_props
     due_next_d = '0;
     s_down_test_d = s_down_test_q;
     s_down_topo_d = s_down_topo_q;
+    up_owed_d = up_owed_q;
+    up_ticks_d = up_ticks_q;
+    up_timing_d = up_timing_q;
+    up_due_next_d = '0;
+    up_cleared = '0;
 
     // latest sequences seen
     if (f_newer) begin
@@ -150,6 +170,7 @@ module lrs_ring_client_props
           && seq_newer(f_change_seq, s_down_topo_q[p]);
       if (release_now[p]) begin
         s_held_d[p] = 1'b0;
+        up_cleared[p] = 1'b1;
       end
     end
 
@@ -200,9 +221,33 @@ module lrs_ring_client_props
       end
     end
 
+    // Link-up copies fall due at the return and on every S-th tick after the one before while the
+    // port is held, and one more when the other ring port fails.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (up_timing_q[p] && tick_us_i) begin
+        up_ticks_d[p] = up_ticks_q[p] + 1'b1;
+        if (up_ticks_d[p] == spacing) begin
+          up_timing_d[p] = 1'b0;
+          up_due_next_d[p] = 1'b1;
+        end
+      end
+      if (up_cleared[p]) begin
+        up_owed_d[p] = 3'(up_offered[p]);
+        up_timing_d[p] = 1'b0;
+        up_due_next_d[p] = 1'b0;
+      end
+    end
+
     // own ports
     for (int p = 0; p < NumRingPorts; p++) begin
       if (down_edge[p]) begin
+        up_cleared[p] = 1'b1;
+        up_owed_d[p] = 3'(up_offered[p]);
+        up_timing_d[p] = 1'b0;
+        up_due_next_d[p] = 1'b0;
+        if (s_held_d[1-p]) begin
+          up_owed_d[1-p] = owe_one(up_owed_d[1-p], up_offered[1-p]);
+        end
         s_held_d[p] = 1'b0;
         s_down_test_d[p] = s_seen_test_d;
         s_down_topo_d[p] = s_seen_topo_d;
@@ -215,14 +260,29 @@ module lrs_ring_client_props
     end
     for (int p = 0; p < NumRingPorts; p++) begin
       if (up_edge[p]) begin
+        up_owed_d[p] = owe_one(up_owed_d[p], up_offered[p]);
+        up_timing_d[p] = 1'b1;
+        up_ticks_d[p] = '0;
+        up_due_next_d[p] = 1'b0;
         s_held_d[p] = 1'b1;
         s_noted_test_d[p] = s_seen_test_d;
         s_noted_topo_d[p] = s_seen_topo_d;
         s_age_d[p] = '0;
       end
+      if (up_due_next_q[p] && s_held_d[p] && !up_cleared[p] && !up_edge[p]) begin
+        up_owed_d[p] = owe_one(up_owed_d[p], up_offered[p]);
+        up_timing_d[p] = 1'b1;
+        up_ticks_d[p] = '0;
+        up_due_next_d[p] = 1'b0;
+      end
+      up_owed_d[p] = up_owed_d[p] - 3'(up_taken[p]);
+
       // copies that fall due while the other port is down are dropped
       if (!link_i[1-p]) begin
         owed_d[p] = 3'(offered[p] && !taken[p]);
+      end
+      if (link_i == '0) begin
+        up_owed_d[p] = 3'(up_offered[p] && !up_taken[p]);
       end
     end
 
@@ -242,6 +302,10 @@ module lrs_ring_client_props
       due_next_d = '0;
       s_down_test_d = '0;
       s_down_topo_d = '0;
+      up_owed_d = '0;
+      up_ticks_d = '0;
+      up_timing_d = '0;
+      up_due_next_d = '0;
     end
   end
 
@@ -261,6 +325,10 @@ module lrs_ring_client_props
       due_next_q <= '0;
       s_down_test_q <= '0;
       s_down_topo_q <= '0;
+      up_owed_q <= '0;
+      up_ticks_q <= '0;
+      up_timing_q <= '0;
+      up_due_next_q <= '0;
     end else begin
       s_link_q <= s_link_d;
       s_held_q <= s_held_d;
@@ -276,6 +344,10 @@ module lrs_ring_client_props
       due_next_q <= due_next_d;
       s_down_test_q <= s_down_test_d;
       s_down_topo_q <= s_down_topo_d;
+      up_owed_q <= up_owed_d;
+      up_ticks_q <= up_ticks_d;
+      up_timing_q <= up_timing_d;
+      up_due_next_q <= up_due_next_d;
     end
   end
 
@@ -303,6 +375,7 @@ module lrs_ring_client_props
   // checks
   logic held_forwards, held_unreturned, held_released, seq_wrong, flush_wrong, window_wrong;
   logic [NumRingPorts-1:0] down_early, down_missing, down_fields_wrong;
+  logic [NumRingPorts-1:0] up_early, up_missing, up_fields_wrong;
 
   always_comb begin
     held_forwards = 1'b0;
@@ -315,32 +388,43 @@ module lrs_ring_client_props
       down_early[p] = taken[p] && owed_q[p] == '0;
       down_fields_wrong[p] = offer_new && offered[p]
           && (tx_o.seq != s_down_test_q[p] || tx_o.topo_seq != s_down_topo_q[p]);
+      up_early[p] = up_taken[p] && up_owed_q[p] == '0;
+      up_fields_wrong[p] = offer_new && up_offered[p]
+          && (tx_o.seq != s_noted_test_q[p] || tx_o.topo_seq != s_noted_topo_q[p]);
     end
     seq_wrong = status_o.test_seq != s_seen_test_q || status_o.topo_seq != s_seen_topo_q;
     flush_wrong = flush_o != flush_due_q;
     window_wrong = window_open_o != window_due_q;
   end
 
-  // A copy owed while the generator is free goes out in the next cycle, port 0's first.
-  logic [NumRingPorts-1:0] down_waiting, down_sent_next;
+  // A copy owed while the generator is free goes out in the next cycle, link-down reports ahead
+  // of link-up reports and port 0's ahead of port 1's.
+  logic [NumRingPorts-1:0] down_waiting, down_sent_next, up_waiting, up_sent_next;
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
-      down_waiting[p] = enable_i && !tx_valid_o && link_i[1-p] && !stop_now[p]
-          && (owed_q[p] != '0 || due_now[p] || down_edge[p]);
+      down_waiting[p] = enable_i && !tx_valid_o && link_i[1-p] && owed_d[p] != '0;
+    end
+    for (int p = 0; p < NumRingPorts; p++) begin
+      up_waiting[p] = enable_i && !tx_valid_o && link_i != '0 && up_owed_d[p] != '0
+          && down_waiting == '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       down_sent_next <= '0;
+      up_sent_next <= '0;
     end else begin
       down_sent_next <= down_waiting;
+      up_sent_next <= up_waiting;
     end
   end
 
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
       down_missing[p] = down_sent_next[p] && !(tx_valid_o && tx_o.kind == RING_LINK_DOWN
+          && (tx_o.port == 8'(p) || (p == 1 && tx_o.port == 8'd0)));
+      up_missing[p] = up_sent_next[p] && !(tx_valid_o && tx_o.kind == RING_LINK_UP
           && (tx_o.port == 8'(p) || (p == 1 && tx_o.port == 8'd0)));
     end
   end
@@ -357,6 +441,9 @@ module lrs_ring_client_props
       client_down_not_early : assert (down_early == '0);
       client_down_on_time : assert (down_missing == '0);
       client_down_fields : assert (down_fields_wrong == '0);
+      client_up_not_early : assert (up_early == '0);
+      client_up_on_time : assert (up_missing == '0);
+      client_up_fields : assert (up_fields_wrong == '0);
     end
   end
 
@@ -377,6 +464,13 @@ module lrs_ring_client_props
       shadow_apart |= timing_q[p] && ticks_q[p] >= spacing;
       shadow_apart |= down_expire_q[p] != due_next_q[p];
       shadow_apart |= owed_q[p] > 3'd4;
+      shadow_apart |= up_owed_q[p] != 3'(up_pend_q[p]) + 3'(up_offered[p]);
+      shadow_apart |= up_count_q[p] != (up_timing_q[p] ? spacing - up_ticks_q[p] : '0);
+      shadow_apart |= up_timing_q[p] && up_ticks_q[p] >= spacing;
+      shadow_apart |= up_expire_q[p] != up_due_next_q[p];
+      shadow_apart |= (up_timing_q[p] || up_due_next_q[p]) && !s_held_q[p];
+      shadow_apart |= s_held_q[p] && !up_timing_q[p] && !up_due_next_q[p];
+      shadow_apart |= up_pend_q[p] != '0 && !s_held_q[p];
     end
   end
 
@@ -415,6 +509,15 @@ module lrs_ring_client_props
   a_client_down_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni) down_fields_wrong == '0)
   else $error("%m: link-down report with sequences other than those noted at the failure");
+  a_client_up_not_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_early == '0)
+  else $error("%m: link-up report taken before it fell due");
+  a_client_up_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_missing == '0)
+  else $error("%m: link-up report due but not offered to a free generator");
+  a_client_up_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_fields_wrong == '0)
+  else $error("%m: link-up report with sequences other than those noted for the port");
 `endif
 
 endmodule
