@@ -2,10 +2,9 @@
 //
 // A shadow of the client keeps, from the rules of the interface specification, the sequences
 // seen, the ports held with the sequences noted at their return and the test rounds seen since,
-// and for each failed port the
-// link-down copies that have fallen due and not yet gone to the generator. Like the client, it
-// acts on a received frame one cycle after the frame is presented. The properties compare the
-// client's outputs with the shadow.
+// and per port the link-down and link-up copies that have fallen due and not yet gone to the
+// generator. Like the client, it acts on a received frame one cycle after the frame is presented.
+// The properties compare the client's outputs with the shadow.
 module lrs_ring_client_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
