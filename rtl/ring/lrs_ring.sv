@@ -2,7 +2,7 @@
 //
 // The engine runs as manager or client, as the role bit selects, and the other role is held in
 // its reset state. The outputs of the active role are passed on unchanged. An enabled manager
-// starts only once the ring has been quiet for the disable_edge hold since the last disable or core
+// starts only once the ring has been quiet for the restart hold since the last disable or core
 // reset, and until then the engine shows the disabled status with the hold bit and blocks both
 // ring ports.
 module lrs_ring
