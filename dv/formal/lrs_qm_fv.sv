@@ -188,7 +188,7 @@ module lrs_qm_fv
       .free_cells_o (free_cells)
   );
 
-  function automatic cell_t u_cell_props_frame(cell_t c);
+  function automatic cell_t cell_frame(cell_t c);
     return u_dut.u_cell_props.frame_q[c];
   endfunction
 
@@ -332,13 +332,13 @@ module lrs_qm_fv
       if (link_q) begin
         chain = chain_cells(head_q, ncells_q - 1'b1, link_cell_q, chain_bad);
         pending_tail[tail_q] = 1'b1;
-        bad |= chain[tail_q] || u_cell_props_frame(tail_q) != tail_q;
+        bad |= chain[tail_q] || cell_frame(tail_q) != tail_q;
       end else begin
         chain = chain_cells(head_q, ncells_q, tail_q, chain_bad);
       end
       bad |= chain_bad;
       for (int c = 0; c < NumCells; c++) begin
-        bad |= chain[c] && (in_chain[c] || u_cell_props_frame(c) != head_q);
+        bad |= chain[c] && (in_chain[c] || cell_frame(c) != head_q);
       end
       in_chain |= chain;
       heads[head_q] = 1'b1;
@@ -360,7 +360,7 @@ module lrs_qm_fv
         chain = chain_cells(cell_t'(h), desc_ncells[h], desc_tail[h], chain_bad);
         bad |= chain_bad;
         for (int c = 0; c < NumCells; c++) begin
-          bad |= chain[c] && (in_chain[c] || u_cell_props_frame(c) != cell_t'(h));
+          bad |= chain[c] && (in_chain[c] || cell_frame(c) != cell_t'(h));
         end
         in_chain |= chain;
         chain_count += int'(desc_ncells[h]);
@@ -387,7 +387,7 @@ module lrs_qm_fv
                             splice_tail[(rd + i) % 4], chain_bad);
         bad |= chain_bad;
         for (int c = 0; c < NumCells; c++) begin
-          bad |= chain[c] && (in_chain[c] || u_cell_props_frame(c) != splice_head[(rd + i) % 4]);
+          bad |= chain[c] && (in_chain[c] || cell_frame(c) != splice_head[(rd + i) % 4]);
         end
         in_chain |= chain;
         chain_count += int'(splice_ncells[(rd + i) % 4]);
