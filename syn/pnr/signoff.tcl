@@ -1,0 +1,96 @@
+# Sign-off figures of the routed design, read by the layout summary
+# Runs after the final extraction, so every figure below is on extracted wires.
+
+set path $::env(REPORTS_DIR)/6_signoff.rpt
+set out [open $path w]
+
+# worst slack by corner and clock
+puts $out "section timing"
+foreach corner $::env(CORNERS) {
+  foreach clock [all_clocks] {
+    set line [list timing $corner [get_name $clock]]
+    foreach delay {max min} {
+      set ends [find_timing_paths -path_delay $delay -corner $corner -to $clock -group_path_count 1]
+      if {[llength $ends] == 0} {
+        lappend line none -
+      } else {
+        set end [lindex $ends 0]
+        lappend line [sta::format_time [$end slack] 3] [get_full_name [$end pin]]
+      }
+    }
+    puts $out [join $line " "]
+  }
+}
+
+# SRAM read paths at the slow corner
+# Each path runs from the macro clock through A_DOUT to the read register of the RAM wrapper,
+# and the A_DOUT line of the path gives the clock-to-data time of the macro.
+puts $out "section sram"
+close $out
+foreach macro [get_cells -filter "is_memory" *] {
+  set name [get_full_name $macro]
+  set out [open $path a]
+  puts $out "sram $name [get_property [get_lib_cells -of_objects $macro] name]"
+  close $out
+  report_checks -path_delay max -corner slow -through [get_pins $name/A_DOUT*] \
+    -group_path_count 1 -digits 3 >> $path
+}
+set out [open $path a]
+
+# limits over both corners
+puts $out "section limits"
+puts $out "limits [sta::max_slew_violation_count] [sta::max_capacitance_violation_count]\
+ [sta::max_fanout_violation_count]"
+
+# routing
+# A signal net with two or more pins and no wire is unrouted.
+puts $out "section routing"
+set nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "routing $nets $unrouted"
+
+# area and power
+puts $out "section area"
+set block [ord::get_db_block]
+set die [$block getDieArea]
+set core [$block getCoreArea]
+puts $out "area die [ord::dbu_to_microns [$die dx]] [ord::dbu_to_microns [$die dy]]"
+puts $out "area core [ord::dbu_to_microns [$core dx]] [ord::dbu_to_microns [$core dy]]"
+
+# Fill cells are left out of the cell area.
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set size [expr {[ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]
+  if {[$master isBlock]} {
+    set macros [expr {$macros + $size}]
+  } elseif {[$master getType] ne "CORE_SPACER"} {
+    set cells [expr {$cells + $size}]
+  }
+}
+puts $out "area cells [format %.1f $cells]"
+puts $out "area macros [format %.1f $macros]"
+close $out
+foreach corner $::env(CORNERS) {
+  set out [open $path a]
+  puts $out "section power $corner"
+  close $out
+  report_power -corner $corner >> $path
+}
+set out [open $path a]
+puts $out "end"
+close $out
+puts "signoff figures in $path"
