@@ -95,3 +95,6 @@ synth:
 
 # random two-state start of every register of the switch, for the random-init test runs
 POPPY_RANDOM_INIT = --two-state=random:7 --two-state-module lrs_switch
+
+# layout
+include tools/pnr.mk
