@@ -13,6 +13,7 @@ SYNTH_DIR ?= $(BUILD)/synth
 include tools/tools.mk
 include model/model.mk
 include dv/formal/formal.mk
+include syn/pnr/checks.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang

@@ -20,6 +20,7 @@ export ADDITIONAL_GDS = $(foreach m,$(sram_macros),$(sram_dir)/gds/$(m).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(sram_macros),$(sram_dir)/lib/$(m)_slow_1p08V_125C.lib)
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(sram_macros),$(sram_dir)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(sram_macros),$(sram_dir)/lib/$(m)_fast_1p32V_m55C.lib)
+export CDL_FILE = $(PLATFORM_DIR)/cdl/sg13g2_stdcell.cdl $(foreach m,$(sram_macros),$(sram_dir)/cdl/$(m).cdl)
 
 # Sign-off corners, 1.08 V at 125 C and 1.32 V at -40 C
 export CORNERS = slow fast
@@ -49,11 +50,17 @@ export PRE_GLOBAL_PLACE_TCL = $(layout_dir)/data_pins_only.tcl
 export POST_FINAL_REPORT_TCL = $(layout_dir)/signoff.tcl
 
 # placement and repair
+# Output ports can end far from the logic that drives them, and the repairs leave port
+# buffers as they are, so the port buffers get the drive for a long wire.
+export BUFFER_PORTS_ARGS = -buffer_cell sg13g2_buf_4
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 0.2
 
 # Decap cells break rule M1.b of the PDK's DRC deck, so the rows are filled with fill cells alone.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# metal fill for the density rules
+export USE_FILL = 1
 
 export NUM_CORES ?= 4

@@ -61,9 +61,74 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $out "routing $nets $unrouted"
 
+# macro supply pins
+# Each Metal4 shape of VDD!, VDDARRAY! and VSS! must hold a via up to a Metal5 stripe.
+puts $out "section supply"
+set block [ord::get_db_block]
+set vias {}
+foreach name {VDD VSS} {
+  set boxes {}
+  foreach swire [[$block findNet $name] getSWires] {
+    foreach sbox [$swire getWires] {
+      if {![$sbox isVia]} {
+        continue
+      }
+      set via [$sbox getTechVia]
+      if {$via eq "NULL"} {
+        set via [$sbox getBlockVia]
+      }
+      if {[[$via getBottomLayer] getName] eq "Metal4"} {
+        lappend boxes [list [$sbox xMin] [$sbox yMin] [$sbox xMax] [$sbox yMax]]
+      }
+    }
+  }
+  dict set vias $name $boxes
+}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {![$master isBlock]} {
+    continue
+  }
+  if {[$inst getOrient] ni {R0 MX}} {
+    error "macro [$inst getName] is turned [$inst getOrient]"
+  }
+  set origin_x [[$inst getBBox] xMin]
+  set origin_y [[$inst getBBox] yMin]
+  set line "supply [string map {\\ {}} [$inst getName]]"
+  foreach {pin net} {VDD! VDD VDDARRAY! VDD VSS! VSS} {
+    set shapes 0
+    set reached 0
+    foreach mpin [[$master findMTerm $pin] getMPins] {
+      foreach shape [$mpin getGeometry] {
+        if {[[$shape getTechLayer] getName] ne "Metal4" || [$shape xMax] <= [$shape xMin]} {
+          continue
+        }
+        set x0 [expr {$origin_x + [$shape xMin]}]
+        set x1 [expr {$origin_x + [$shape xMax]}]
+        if {[$inst getOrient] eq "MX"} {
+          set y0 [expr {$origin_y + [$master getHeight] - [$shape yMax]}]
+          set y1 [expr {$origin_y + [$master getHeight] - [$shape yMin]}]
+        } else {
+          set y0 [expr {$origin_y + [$shape yMin]}]
+          set y1 [expr {$origin_y + [$shape yMax]}]
+        }
+        incr shapes
+        foreach box [dict get $vias $net] {
+          lassign $box vx0 vy0 vx1 vy1
+          if {$vx0 >= $x0 && $vx1 <= $x1 && $vy0 >= $y0 && $vy1 <= $y1} {
+            incr reached
+            break
+          }
+        }
+      }
+    }
+    append line " $pin $reached $shapes"
+  }
+  puts $out $line
+}
+
 # area and power
 puts $out "section area"
-set block [ord::get_db_block]
 set die [$block getDieArea]
 set core [$block getCoreArea]
 puts $out "area die [ord::dbu_to_microns [$die dx]] [ord::dbu_to_microns [$die dy]]"
