@@ -16,9 +16,12 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(SYNTH_TOP).v) \
 	-o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc
 
-.PHONY: pnr pnr-flow
+.PHONY: pnr pnr-flow pnr-report
 pnr: synth
 	@$(MAKE) --no-print-directory pnr-flow
+	@$(MAKE) --no-print-directory pnr-drc
+	@$(MAKE) --no-print-directory pnr-lvs
+	@$(MAKE) --no-print-directory pnr-report
 
 pnr-flow:
 	@test -f $(SYNTH_DIR)/$(SYNTH_TOP).v || { echo "pnr: no netlist in $(SYNTH_DIR)"; exit 1; }
@@ -28,7 +31,17 @@ pnr-flow:
 	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr: $(SYNTH_TOP) on $(PNR_CORES) cores, log in $(PNR_LOG)"
 	@start=$$(date +%s); \
-	  $(PNR_FLOW) finish > $(PNR_LOG) 2>&1; status=$$?; \
+	  $(PNR_FLOW) finish $(abspath $(PNR_DIR))/objects/ihp-sg13g2/$(SYNTH_TOP)/base/6_final_concat.cdl \
+	    > $(PNR_LOG) 2>&1; status=$$?; \
 	  echo "flow $$(( $$(date +%s) - start )) s, exit $$status" > $(PNR_DIR)/runtime.txt; \
 	  cat $(PNR_DIR)/runtime.txt; \
 	  if [ $$status -ne 0 ]; then tail -n 30 $(PNR_LOG); echo "pnr: FAIL (exit $$status)"; exit 1; fi
+
+# summary of the flow's reports, DRC and LVS
+PNR_CLOCKS ?= $(SYNTH_CLOCKS)
+pnr-report:
+	@python3 tools/pnr_summary.py --reports $(PNR_DIR)/reports/ihp-sg13g2/$(SYNTH_TOP)/base \
+	  --logs $(PNR_DIR)/logs/ihp-sg13g2/$(SYNTH_TOP)/base --runtime $(PNR_DIR)/runtime.txt \
+	  --drc $(PNR_DIR)/drc --lvs-log $(PNR_DIR)/lvs/lvs.log --corner slow --corner fast \
+	  $(addprefix --clock ,$(PNR_CLOCKS)) --output $(PNR_DIR)/summary.txt \
+	  --title "layout of $(SYNTH_TOP), $$(date -u '+%Y-%m-%d %H:%M UTC'), commit $$(git rev-parse --short HEAD 2>/dev/null || echo none)"
