@@ -19,8 +19,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 .PHONY: pnr pnr-flow pnr-report
 pnr: synth
 	@$(MAKE) --no-print-directory pnr-flow
-	@$(MAKE) --no-print-directory pnr-drc
-	@$(MAKE) --no-print-directory pnr-lvs
+	@$(MAKE) --no-print-directory -j2 pnr-drc pnr-lvs
 	@$(MAKE) --no-print-directory pnr-report
 
 pnr-flow:

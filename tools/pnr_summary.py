@@ -164,9 +164,10 @@ def runtime(path):
 
 
 def drc(folder):
-    databases = sorted(folder.glob("*.lyrdb"))
-    if not databases:
-        raise ReportError(f"no DRC database in {folder}")
+    databases = sorted(folder.glob("*/*.lyrdb"))
+    for part in ("rules", "density"):
+        if not any(database.parent.name == part for database in databases):
+            raise ReportError(f"no DRC database in {folder / part}")
     rules = {}
     for database in databases:
         try:
