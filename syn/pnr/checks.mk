@@ -5,9 +5,10 @@ PNR_GDS = $(PNR_RESULTS)/6_final.gds
 PNR_CDL = $(PNR_DIR)/objects/ihp-sg13g2/$(SYNTH_TOP)/base/6_final_concat.cdl
 
 .PHONY: pnr-drc pnr-lvs
-# Two runs of the deck go side by side: the rule tables with the extra rules, and the density
-# rules. A run with several parts reads the whole layout again for every table, which takes
-# hours on a die of this size.
+# Two runs of the deck go side by side: the rule tables and the density rules. A run with several
+# parts reads the whole layout again for every table, which takes hours on a die of this size.
+# The extra rule set (sg13g2_maximal) is left out, because on this die it had not finished
+# after an hour and held 5 GB.
 pnr-drc:
 	@test -f $(PNR_GDS) || { echo "pnr-drc: no layout $(PNR_GDS)"; exit 1; }
 	@rm -rf $(PNR_DIR)/drc
@@ -15,7 +16,7 @@ pnr-drc:
 	@echo "pnr-drc: logs in $(PNR_DIR)/drc"
 	@start=$$(date +%s); \
 	  python3 $(PDK_KLAYOUT)/drc/run_drc.py --path=$(abspath $(PNR_GDS)) --topcell=$(SYNTH_TOP) \
-	    --mp=1 --no_density --density_thr=2 --run_dir=$(abspath $(PNR_DIR)/drc/rules) \
+	    --mp=1 --no_density --disable_extra_rules --density_thr=2 --run_dir=$(abspath $(PNR_DIR)/drc/rules) \
 	    > $(PNR_DIR)/drc/rules/drc.log 2>&1 & \
 	  python3 $(PDK_KLAYOUT)/drc/run_drc.py --path=$(abspath $(PNR_GDS)) --topcell=$(SYNTH_TOP) \
 	    --density_only --density_thr=1 --run_dir=$(abspath $(PNR_DIR)/drc/density) \
