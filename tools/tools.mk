@@ -97,3 +97,6 @@ synth:
 # random two-state start of every register of the switch, for the random-init test runs
 POPPY_RANDOM_INIT = --two-state=random:7 --two-state-module lrs_switch
 include tools/signoff.mk
+
+# layout
+include tools/pnr.mk
