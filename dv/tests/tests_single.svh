@@ -772,6 +772,8 @@ task automatic ring_enable_window(bit swap, ref int seen_before[2]);
   int primary = swap ? 1 : 0;
   bit slverr;
 
+  // The lone switch has no earlier frame on any ring, so it starts without the restart hold.
+  apb.write_ok(RingHoldAddr, 0);
   apb.write_ok(RegRingCtrl, {30'd0, swap, 1'b1});
   wait_cycles(640);
   env.read_expect(RegRingCtrl, {30'd0, swap, 1'b1}, "RegRingCtrl while enabled");
