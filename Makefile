@@ -19,6 +19,13 @@ SLANG ?= slang
 VL_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique
 
+# Every Verilator build carries line coverage and cover points, so the test runs also give the
+# coverage data and nothing is built or run twice.
+COV_CONFIG := dv/coverage/coverage.vlt
+COV_POINTS := dv/coverage/lrs_cover_points.sv
+VL_COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
+VL_ERROR_LINE := '^\(\[[0-9]*\] \)\?%Error'
+
 .PHONY: all lint test elab mutants test-unit test-vl test-top test-top-vl clean
 all: lint elab test mutants
 
@@ -50,19 +57,23 @@ test-unit: test-unit-$(call field,$(1),1)-$(2)
 test-unit-$(call field,$(1),1): test-unit-$(call field,$(1),1)-$(2)
 endef
 
+# A run keeps its coverage file only when it passes, so a failed run leaves none behind.
 define unit_vl_rule
 test-vl-$(call field,$(1),1):
 	@mkdir -p $$(BUILD)/vl/$(call field,$(1),1)
 	@echo "verilator $(call field,$(1),3)"
-	@$$(VERILATOR) $$(VL_FLAGS) --timescale 1ns/1ps --top-module $(call field,$(1),3) -f $(call field,$(1),2) \
-	  -Mdir $$(BUILD)/vl/$(call field,$(1),1) -o sim > $$(BUILD)/vl/$(call field,$(1),1)/build.log 2>&1 \
+	@$$(VERILATOR) $$(VL_FLAGS) $$(VL_COV_FLAGS) --timescale 1ns/1ps --top-module $(call field,$(1),3) \
+	  -f $(call field,$(1),2) -Mdir $$(BUILD)/vl/$(call field,$(1),1) -o sim \
+	  > $$(BUILD)/vl/$(call field,$(1),1)/build.log 2>&1 \
 	  || { tail -n 30 $$(BUILD)/vl/$(call field,$(1),1)/build.log; exit 1; }
 	@for seed in $$(SEEDS); do \
+	  run=$$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed; \
+	  rm -f $$$$run.dat $$$$run.dat.part; \
 	  $$(BUILD)/vl/$(call field,$(1),1)/sim +verilator+seed+$$$$seed +seed=$$$$seed \
-	    > $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log 2>&1 \
-	  && grep -q PASSED $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log \
-	  && ! grep -q '^\(\[[0-9]*\] \)\?%Error' $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log \
-	  || { tail -n 30 $$(BUILD)/vl/$(call field,$(1),1)/seed$$$$seed.log; \
+	    +verilator+coverage+file+$$$$run.dat.part > $$$$run.log 2>&1 \
+	  && grep -q PASSED $$$$run.log && ! grep -q $$(VL_ERROR_LINE) $$$$run.log \
+	  && test -s $$$$run.dat.part && mv $$$$run.dat.part $$$$run.dat \
+	  || { tail -n 30 $$$$run.log; \
 	       echo "FAIL verilator $(call field,$(1),3) seed $$$$seed"; exit 1; }; done
 test-vl: test-vl-$(call field,$(1),1)
 endef
@@ -113,25 +124,31 @@ run-top-$(call run_name,$(1)): $$(DPI_LIB)
 	  || { cat $$(BUILD)/top/$(call run_name,$(1))/pcap.log; echo "FAIL pcap check $(call run_name,$(1))"; exit 1; }
 
 # The error limit lets a run go on past a failed assertion, so every error line fails it here.
+# The coverage file is kept only when the run passes.
 run-top-vl-$(call run_name,$(1)): $$(BUILD)/vl/$(call field,$(1),1)/sim
 	@mkdir -p $$(BUILD)/top-vl/$(call run_name,$(1))
+	@rm -f $$(addprefix $$(BUILD)/top-vl/$(call run_name,$(1))/,coverage.dat coverage.dat.part known-issue-failed)
 	@echo "verilator $(call run_name,$(1))"
 	@$$(BUILD)/vl/$(call field,$(1),1)/sim +TEST=$(call field,$(1),2) +RUN_DIR=$$(BUILD)/top-vl/$(call run_name,$(1)) \
 	  +verilator+seed+$(call field,$(1),3) +verilator+error+limit+100 \
 	  $(if $(filter ri,$(call field,$(1),4)),+verilator+rand+reset+2) \
+	  +verilator+coverage+file+$$(BUILD)/top-vl/$(call run_name,$(1))/coverage.dat.part \
 	  > $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log 2>&1 \
 	  && grep -q PASSED $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log \
-	  && ! grep -q '^\(\[[0-9]*\] \)\?%Error' $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log \
+	  && ! grep -q $$(VL_ERROR_LINE) $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log \
 	  || { tail -n 30 $$(BUILD)/top-vl/$(call run_name,$(1))/sim.log; echo "FAIL verilator $(call run_name,$(1))"; exit 1; }
 	@$$(PCAP_CHECK) $$(BUILD)/top-vl/$(call run_name,$(1)) > $$(BUILD)/top-vl/$(call run_name,$(1))/pcap.log 2>&1 \
 	  || { cat $$(BUILD)/top-vl/$(call run_name,$(1))/pcap.log; echo "FAIL pcap check $(call run_name,$(1))"; exit 1; }
+	@test -s $$(BUILD)/top-vl/$(call run_name,$(1))/coverage.dat.part \
+	  || { echo "FAIL verilator $(call run_name,$(1)) wrote no coverage file"; exit 1; }
+	@mv $$(BUILD)/top-vl/$(call run_name,$(1))/coverage.dat.part $$(BUILD)/top-vl/$(call run_name,$(1))/coverage.dat
 
 ifeq ($(call known,$(1)),)
 test-top-$(call run_name,$(1)): run-top-$(call run_name,$(1))
 test-top-vl-$(call run_name,$(1)): run-top-vl-$(call run_name,$(1))
 else
 # The inner make finds the shared prerequisites built, so it never builds them a second time
-# alongside the outer one.
+# alongside the outer one. A failed Verilator run leaves a marker, and its coverage is left out.
 test-top-$(call run_name,$(1)): $$(DPI_LIB)
 	@$$(MAKE) --no-print-directory run-top-$(call run_name,$(1)) \
 	  && echo "KNOWN ISSUE $(call run_name,$(1)) passes now" \
@@ -139,7 +156,8 @@ test-top-$(call run_name,$(1)): $$(DPI_LIB)
 test-top-vl-$(call run_name,$(1)): $$(BUILD)/vl/$(call field,$(1),1)/sim
 	@$$(MAKE) --no-print-directory run-top-vl-$(call run_name,$(1)) \
 	  && echo "KNOWN ISSUE verilator $(call run_name,$(1)) passes now" \
-	  || echo "KNOWN ISSUE verilator $(call run_name,$(1)) fails, as listed in the README"
+	  || { touch $$(BUILD)/top-vl/$(call run_name,$(1))/known-issue-failed; \
+	       echo "KNOWN ISSUE verilator $(call run_name,$(1)) fails, as listed in the README"; }
 endif
 test-top: test-top-$(call run_name,$(1))
 test-top-vl: test-top-vl-$(call run_name,$(1))
@@ -150,10 +168,12 @@ $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 TB_SOURCES := $(DPI_SRC) $(shell cat $(RTL_F) dv/tb/tb.f dv/model/model.f 2>/dev/null | grep -v '^[+-]') \
 	$(wildcard dv/tests/*.svh dv/model/*.svh dv/tb/*.svh rtl/common/*.svh) dv/tb/vl_testbench.mk
 
-$(BUILD)/vl/tb_%/sim: $(TB_SOURCES)
+# The test plan's cover points are bound into the harness builds only.
+$(BUILD)/vl/tb_%/sim: $(TB_SOURCES) $(COV_CONFIG) $(COV_POINTS)
 	@mkdir -p $(dir $@)
 	@echo "verilator build tb_$*"
-	@$(VERILATOR) $(VL_FLAGS) --timescale 1ns/1ps --top-module tb_$* $(TB_FILES) $(DPI_SRC) -LDFLAGS -lz \
+	@$(VERILATOR) $(VL_FLAGS) $(VL_COV_FLAGS) --timescale 1ns/1ps --top-module tb_$* $(TB_FILES) $(COV_POINTS) \
+	  $(DPI_SRC) -LDFLAGS -lz \
 	  -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/tb/vl_testbench.mk \
 	  -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
 
@@ -165,5 +185,5 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# line and branch coverage in Verilator, run outside the CI command for now
+# line and branch coverage over the Verilator test runs
 include dv/coverage/coverage.mk

@@ -123,22 +123,23 @@ def declared_covers(rtl, bound):
     return names
 
 
-def check_runs(folder, runs, known):
-    """A known-issue run is left out when it failed, which its marker or, for a test run that
-    keeps its file only on a pass, a missing file shows. Any other run must have its file."""
+def check_runs(files):
+    """Every run must have left its coverage file. A known-issue run that failed leaves a marker in
+    its folder instead, and is left out."""
+    kept = []
     missing = []
     left_out = []
-    for run in runs:
-        run_folder = pathlib.Path(folder) / run
-        data = run_folder / "coverage.dat"
-        written = data.is_file() and data.stat().st_size > 0
-        if (run_folder / "known-issue-failed").exists() or (run in known and not written):
-            left_out.append(run)
-        elif not written:
-            missing.append(run)
+    for name in files:
+        data = pathlib.Path(name)
+        if data.is_file() and data.stat().st_size > 0:
+            kept.append(name)
+        elif (data.parent / "known-issue-failed").exists():
+            left_out.append(data.parent.name)
+        else:
+            missing.append(name)
     if missing:
-        fail("no coverage file for " + ", ".join(missing))
-    return left_out
+        fail("no coverage file " + ", ".join(missing))
+    return kept, left_out
 
 
 def is_arm(point):
@@ -157,10 +158,8 @@ def shown(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--runs", required=True, help="folder holding one folder per run")
-    parser.add_argument("run", nargs="+", help="names of the runs that must have a coverage file")
-    parser.add_argument("--known", nargs="*", default=[], help="runs of known-issue tests")
-    parser.add_argument("--check-only", action="store_true")
+    parser.add_argument("data", nargs="+", help="coverage file of every run")
+    parser.add_argument("--check-only", action="store_true", help="only list the files to merge")
     parser.add_argument("--merged")
     parser.add_argument("--exclusions")
     parser.add_argument("--rtl", default="rtl")
@@ -170,8 +169,9 @@ def main():
     parser.add_argument("--missed")
     args = parser.parse_args()
 
-    left_out = check_runs(args.runs, args.run, set(args.known))
+    kept, left_out = check_runs(args.data)
     if args.check_only:
+        print("\n".join(kept))
         return 0
     for option in ("merged", "exclusions", "summary", "missed"):
         if getattr(args, option) is None:
@@ -307,13 +307,18 @@ def main():
         report.append(f"excluded {entry['file']} {where}, {entry['points']} point{'s' if entry['points'] != 1 else ''}: {entry['reason']}")
     for run in left_out:
         report.append(f"left out: {run} (known issue, failed)")
-    report.append(f"runs merged: {len(args.run) - len(left_out)}")
+    report.append(f"runs merged: {len(kept)}")
 
     verdicts = []
     if line_percent < args.min:
         verdicts.append(f"line coverage {line_percent:.1f}% is below {args.min:g}%")
     if branch_percent < args.min:
         verdicts.append(f"branch coverage {branch_percent:.1f}% is below {args.min:g}%")
+    for unit, (line_hit, line_total, branch_hit, branch_total) in units.items():
+        if percent(line_hit, line_total) < args.min:
+            verdicts.append(f"{rtl + unit} lines {percent(line_hit, line_total):.1f}% is below {args.min:g}%")
+        if percent(branch_hit, branch_total) < args.min:
+            verdicts.append(f"{rtl + unit} branches {percent(branch_hit, branch_total):.1f}% is below {args.min:g}%")
     for (name, _, _), count in cover_hits.items():
         if count == 0:
             verdicts.append(f"cover point {name} was never hit")
