@@ -1,31 +1,61 @@
-// Cover points of the test plan, bound into the RTL and the ring harness for the coverage builds
+// Cover points of the test plan, bound into the RTL and the ring harness for the Verilator builds
 
 // ring manager
 module lrs_cover_ring_mgr (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic single_loss_i,
-    input logic opened_on_loss_i,
-    input logic opened_on_report_i,
-    input logic closed_i,
-    input logic up_report_in_change_i,
-    input logic one_way_i,
-    input logic other_manager_i,
-    input logic late_test_i,
-    input logic stale_report_i,
-    input logic close_held_i
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        enable_i,
+    input logic        single_loss_i,
+    input logic        open_on_loss_i,
+    input logic        open_on_report_i,
+    input logic        open_on_link_i,
+    input logic        one_way_i,
+    input logic        one_way_open_i,
+    input logic        one_way_close_i,
+    input logic        closed_i,
+    input logic        probe_close_i,
+    input logic        release_i,
+    input logic        up_report_in_change_i,
+    input logic        other_manager_i,
+    input logic        late_test_i,
+    input logic        stale_report_i,
+    input logic        close_held_i,
+    input logic        loss_at_threshold_i,
+    input logic [ 3:0] threshold_i,
+    input logic        next_round_i,
+    input logic [14:0] interval_i
 );
 
-  SingleLossBelowThreshold : cover property (@(posedge clk_i) disable iff (!rst_ni) single_loss_i);
-  OpenedOnTestLoss : cover property (@(posedge clk_i) disable iff (!rst_ni) opened_on_loss_i);
-  OpenedOnLinkReport : cover property (@(posedge clk_i) disable iff (!rst_ni) opened_on_report_i);
-  ClosedAfterOpen : cover property (@(posedge clk_i) disable iff (!rst_ni) closed_i);
-  UpReportDuringChange : cover property (@(posedge clk_i) disable iff (!rst_ni) up_report_in_change_i);
-  OneWayEntered : cover property (@(posedge clk_i) disable iff (!rst_ni) one_way_i);
-  OtherManagerSeen : cover property (@(posedge clk_i) disable iff (!rst_ni) other_manager_i);
-  LateTestFrame : cover property (@(posedge clk_i) disable iff (!rst_ni) late_test_i);
-  StaleReportIgnored : cover property (@(posedge clk_i) disable iff (!rst_ni) stale_report_i);
-  CloseHeldByPortDown : cover property (@(posedge clk_i) disable iff (!rst_ni) close_held_i);
+  // The decisions are also formed while the engine is disabled, so a point counts only while it
+  // is enabled.
+  logic off;
+  assign off = !rst_ni || !enable_i;
+
+  SingleLossBelowThreshold : cover property (@(posedge clk_i) disable iff (off) single_loss_i);
+  OpenedOnTestLoss : cover property (@(posedge clk_i) disable iff (off) open_on_loss_i);
+  OpenedOnLinkReport : cover property (@(posedge clk_i) disable iff (off) open_on_report_i);
+  OpenedOnOwnLink : cover property (@(posedge clk_i) disable iff (off) open_on_link_i);
+  OneWayEntered : cover property (@(posedge clk_i) disable iff (off) one_way_i);
+  OneWayOpened : cover property (@(posedge clk_i) disable iff (off) one_way_open_i);
+  OneWayClosed : cover property (@(posedge clk_i) disable iff (off) one_way_close_i);
+  ClosedAfterOpen : cover property (@(posedge clk_i) disable iff (off) closed_i);
+  ClosedByLinkUpRound : cover property (@(posedge clk_i) disable iff (off) probe_close_i);
+  ReleaseAfterFailedRound : cover property (@(posedge clk_i) disable iff (off) release_i);
+  UpReportDuringChange : cover property (@(posedge clk_i) disable iff (off) up_report_in_change_i);
+  OtherManagerSeen : cover property (@(posedge clk_i) disable iff (off) other_manager_i);
+  LateTestFrame : cover property (@(posedge clk_i) disable iff (off) late_test_i);
+  StaleReportIgnored : cover property (@(posedge clk_i) disable iff (off) stale_report_i);
+  CloseHeldByPortDown : cover property (@(posedge clk_i) disable iff (off) close_held_i);
+
+  // loss threshold and test interval at the ends of their ranges
+  LossAtThresholdTwo : cover property (@(posedge clk_i) disable iff (off)
+      loss_at_threshold_i && (threshold_i == 4'd2));
+  LossAtThresholdEight : cover property (@(posedge clk_i) disable iff (off)
+      loss_at_threshold_i && (threshold_i == 4'd8));
+  RoundAtInterval50us : cover property (@(posedge clk_i) disable iff (off)
+      next_round_i && (interval_i == 15'd50));
+  RoundAtInterval20ms : cover property (@(posedge clk_i) disable iff (off)
+      next_round_i && (interval_i == 15'd20000));
 
 endmodule
 
@@ -33,10 +63,24 @@ endmodule
 module lrs_cover_ring_client (
     input logic clk_i,
     input logic rst_ni,
-    input logic test_release_i
+    input logic enable_i,
+    input logic hold_i,
+    input logic hold_lost_i,
+    input logic closed_release_i,
+    input logic flag_release_i,
+    input logic test_release_i,
+    input logic reports_stopped_i
 );
 
-  TestFrameReleasesPort : cover property (@(posedge clk_i) disable iff (!rst_ni) test_release_i);
+  logic off;
+  assign off = !rst_ni || !enable_i;
+
+  PortHeldOnReturn : cover property (@(posedge clk_i) disable iff (off) hold_i);
+  HeldPortFails : cover property (@(posedge clk_i) disable iff (off) hold_lost_i);
+  ClosedChangeReleasesPort : cover property (@(posedge clk_i) disable iff (off) closed_release_i);
+  ReleaseFlagReleasesPort : cover property (@(posedge clk_i) disable iff (off) flag_release_i);
+  TestFrameReleasesPort : cover property (@(posedge clk_i) disable iff (off) test_release_i);
+  OpenChangeStopsReports : cover property (@(posedge clk_i) disable iff (off) reports_stopped_i);
 
 endmodule
 
@@ -164,23 +208,42 @@ endmodule
 bind lrs_ring_mgr lrs_cover_ring_mgr u_cover (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .enable_i             (enable_i),
     .single_loss_i        (test_return && (mgr_q.miss_shared != '0)
                            && (mgr_q.miss_shared < cfg_i.threshold)),
-    .opened_on_loss_i     (open_now && shared_hit),
-    .opened_on_report_i   (open_now && report_live && !shared_hit),
-    .closed_i             (close_now),
-    .up_report_in_change_i(rx_up && (mgr_q.ring == RING_OPEN) && (mgr_q.topo_left != '0)),
+    .open_on_loss_i       ((mgr_q.ring == RING_CLOSED) && open_now && shared_hit),
+    .open_on_report_i     ((mgr_q.ring == RING_CLOSED) && open_now && report_live && !shared_hit),
+    .open_on_link_i       ((mgr_q.ring == RING_CLOSED) && open_now && (down_edge != '0)
+                           && !report_live && !shared_hit),
     .one_way_i            (one_way_now),
+    .one_way_open_i       ((mgr_q.ring == RING_ONE_WAY) && open_now),
+    .one_way_close_i      (one_way_end),
+    .closed_i             (close_now),
+    .probe_close_i        (probe_close),
+    .release_i            (release_now),
+    .up_report_in_change_i(rx_up && (mgr_q.ring == RING_OPEN) && (mgr_q.topo_left != '0)),
     .other_manager_i      (test_foreign),
     .late_test_i          (test_late),
     .stale_report_i       (report_stale),
-    .close_held_i         ((mgr_q.ring == RING_OPEN) && both_back && (link_i != '1))
+    .close_held_i         ((mgr_q.ring == RING_OPEN) && both_back && (link_i != '1)),
+    .loss_at_threshold_i  (mgr_q.end_count && ((shared_next >= cfg_i.threshold)
+                           || (dir_next[0] >= cfg_i.threshold)
+                           || (dir_next[1] >= cfg_i.threshold))),
+    .threshold_i          (cfg_i.threshold),
+    .next_round_i         (round_start && (mgr_q.test_seq != '0)),
+    .interval_i           (cfg_i.interval_us)
 );
 
 bind lrs_ring_client lrs_cover_ring_client u_cover (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .test_release_i(test_change && (release_port != '0))
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .enable_i         (enable_i),
+    .hold_i           (up_edge != '0),
+    .hold_lost_i      ((down_edge & client_q.held) != '0),
+    .closed_release_i (rx_topo && !change_open && (release_port != '0)),
+    .flag_release_i   (rx_topo && change_open && (release_port != '0)),
+    .test_release_i   (rx_test && (release_port != '0)),
+    .reports_stopped_i(stop_down != '0)
 );
 
 bind lrs_ring_rtt lrs_cover_ring_rtt u_cover (
@@ -207,7 +270,8 @@ bind lrs_egress lrs_cover_egress u_cover (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .held_resent_i   (take && pick_send && (pick_source == PICK_HELD)),
-    .held_discarded_i(sched_discard && (pick_source == PICK_HELD)),
+    .held_discarded_i(sched_discard && (pick_source == PICK_HELD)
+                      && ((pick.epoch != epoch_i) || pick_stale)),
     .flush_discard_i (sched_discard && (pick_source == PICK_DATA)
                       && ((pick.epoch != epoch_i) || pick_stale)),
     .tail_drop_i     (tail_drop_o)
