@@ -128,6 +128,18 @@ The tests below check single rules of the ring engine at the pins and registers,
 
 Two rules are not reached by any ring test. Identical copies queued behind one another need a repeat that falls due in the same core cycle as a link failure, which the pins cannot place, and the limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval.
 
+Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency and the opening then follow from the test-round rules alone, and the tests check each round at the pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Test
+   * - With N = 8 and P = 50 µs the ring opens at the end of round 5, the first urgent round that brings the shared count to N. Round 2 is urgent, rounds 3 and 4 start within 140 µs of it and are not, an urgent round lasts 60 µs, and the opening change follows 60 µs after the start of round 5.
+     - ``ring_threshold_eight``
+   * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later and opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost and one opening.
+     - ``ring_interval_max``
+
 Each counterexample of the ring protocol model is a ring test:
 
 .. list-table::
@@ -165,3 +177,121 @@ Each counterexample of the ring protocol model is a ring test:
 ``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event.
 
 The formal target (``dv/formal``) proves the FDB flush bound, the ring-control queue's places and order, and the manager's single blocking port, and checks the queue manager's cells to a bounded depth. Its checkers are also bound into ``tb_fdb``, ``tb_egress``, ``tb_qm`` and ``tb_ring_engine``.
+
+Coverage
+--------
+
+Verilator counts line and branch coverage in every run of ``make test`` that it makes, unit testbenches and top-level tests alike, and ``make coverage`` merges those runs. The target is 90% of the lines and 90% of the branches of the RTL, in total and in every unit folder under ``rtl/``. Code that synthesis never reads and arms that no input can reach are excluded, each with its reason, in ``dv/coverage/exclusions``. ``dv/coverage/README.rst`` describes how the points are counted and gives the latest figures.
+
+The cases of this plan that a few RTL signals can show have a cover property, and each of them must be hit within one run of the target. ``WindowDropCounted`` sits in the register file. The others are in ``dv/coverage/lrs_cover_points.sv``, which the Verilator builds of the two harnesses bind into the RTL and into ``tb_ring``, so only top-level runs count them. The points of the manager and the client count only while the engine is enabled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Aimed at by
+   * - ``OpenedOnTestLoss``
+     - A closed manager opens because an urgent round brought the shared count to N
+     - ``ring_cut_timing``
+   * - ``OpenedOnLinkReport``
+     - A closed manager opens on a link-down report that is not stale
+     - ``ring_link_down_heal``
+   * - ``OpenedOnOwnLink``
+     - A closed manager opens because one of its own ring ports became Disabled
+     - ``ring_manager_port_reset``
+   * - ``OneWayEntered``
+     - A closed manager enters one-way loss
+     - ``ring_one_way``
+   * - ``OneWayOpened``
+     - A manager in one-way loss opens, on a second end or on shared loss
+     - ``ring_one_way``
+   * - ``OneWayClosed``
+     - A round returns both ways and ends one-way loss
+     - ``ring_one_way_second_break``
+   * - ``ClosedAfterOpen``
+     - An open manager closes after a round started after the opening returned both ways
+     - ``ring_link_down_heal``
+   * - ``ClosedByLinkUpRound``
+     - A closed manager's urgent round after a link-up report returns both ways and sends a closing change
+     - ``ring_flap_flush``
+   * - ``ReleaseAfterFailedRound``
+     - An open manager's round after a link-up report comes back in neither direction, and the manager sends a release
+     - ``ring_two_cuts``
+   * - ``SingleLossBelowThreshold``
+     - A test frame returns while the shared count is above zero and below N
+     - ``ring_single_loss``
+   * - ``LossAtThresholdTwo``, ``LossAtThresholdEight``
+     - A count reaches N at the end of a round, with N = 2 and with N = 8
+     - ``ring_miss_saturate``, ``ring_threshold_eight``
+   * - ``RoundAtInterval50us``, ``RoundAtInterval20ms``
+     - A round after the first starts, with P = 50 µs and with P = 20,000 µs
+     - ``ring_reserve``, ``ring_interval_max``
+   * - ``UpReportDuringChange``
+     - A link-up report reaches an open manager while its opening change is still repeated
+     - ``ring_flap_flush``
+   * - ``StaleReportIgnored``
+     - A manager takes a link-down report as stale
+     - ``ring_stale_report``
+   * - ``OtherManagerSeen``
+     - A manager receives a test frame of another manager
+     - ``ring_two_managers``
+   * - ``LateTestFrame``
+     - An own test frame returns after its round
+     - ``ring_late_test``
+   * - ``CloseHeldByPortDown``
+     - Both frames of a round return to an open manager while one of its ring ports is down
+     - ``ring_close_port_down``
+   * - ``RoundTripMeasured``
+     - A round trip is measured
+     - ``ring_rtt``
+   * - ``PortHeldOnReturn``
+     - A client ring port leaves Disabled and is held
+     - ``ring_link_down_heal``
+   * - ``HeldPortFails``
+     - A held client port goes down and stops being held
+     - ``ring_flap_flush``
+   * - ``ClosedChangeReleasesPort``
+     - A topology change marked closed and newer than the noted sequence releases a held port
+     - ``ring_link_down_heal``
+   * - ``ReleaseFlagReleasesPort``
+     - A release newer than the noted test sequence releases a held port
+     - ``ring_two_cuts``
+   * - ``TestFrameReleasesPort``
+     - A test frame releases a held port
+     - ``ring_test_carries_change``
+   * - ``OpenChangeStopsReports``
+     - A newer opening change stops the link-down reports of a client
+     - ``ring_link_down_heal``
+   * - ``UrgentCutAborts``
+     - An urgent frame cuts a data frame after some of its words went to the MAC
+     - ``ring_abort_resend``
+   * - ``HeldFrameResent``
+     - A cut data frame is sent again
+     - ``ring_abort_resend``
+   * - ``HeldFrameDiscarded``
+     - A cut data frame is discarded because a flush made it stale
+     - ``ring_abort_resend``
+   * - ``RingTestReplaced``
+     - A waiting test frame in a ring-control queue is replaced
+     - ``ring_urgent_replace``
+   * - ``WindowDropCounted``
+     - A data frame is dropped in a drop window and counted
+     - ``ring_open_window``
+   * - ``QueuedFrameFlushed``
+     - A queued data frame is discarded because a flush made it stale
+     - ``ring_relearn``
+   * - ``RingLinkUpInFlush``
+     - A ring link comes up while the FDB flush cleanup is still pending
+     - ``ring_flap_flush``
+   * - ``TwoSegmentsDown``
+     - Four ring ports of ``tb_ring`` show link down at once
+     - ``ring_two_cuts``
+   * - ``RingCellFromReserve``
+     - A ring-control cell is granted with at most the reserved eight cells free
+     - ``ring_reserve``, ``reserve_full``
+   * - ``DataCellRefused``, ``TailDrop``, ``LearnTableFull``, ``CpuRingOverflow``
+     - A data cell refused by the reserve, a tail drop, a learn refused by a full set, a CPU ring overflow
+     - ``buffer_full``, ``tail_drop``, ``learn_full``, ``cpu_ring``
+
+The third column names the test written for the case. A point may be hit by other tests too, and the summary of ``make coverage`` gives the hits of each point over all runs. ``ring_false_open``, ``ring_window_without_relay`` and ``ring_duplicates`` check that something never happens, which the tests and the ring checkers do themselves, so they have no cover point. Neither have the cases that need a sequence over several events or switches (``ring_lost_changes``, ``ring_test_slot``, ``ring_lost_link_up``, the port resets of ``ring_manager_port_reset`` and ``ring_secondary_reset``), the targets that the tests measure (320 µs, 200 µs, ±2 cycles, line rate) and the unit testbench cases.

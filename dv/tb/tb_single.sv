@@ -237,6 +237,7 @@ module tb_single;
   endtask
 
   `include "tests_single.svh"
+  `include "tests_cover.svh"
 
   initial begin
     string name;
@@ -246,7 +247,8 @@ module tb_single;
     build();
     reset_all();
     $display("TEST %s started", name);
-    run_test(name);
+    if (cover_test(name)) run_cover_test(name);
+    else run_test(name);
     finish_test(name);
   end
 
