@@ -140,6 +140,18 @@ Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to en
    * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later and opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost and one opening.
      - ``ring_interval_max``
 
+Two more ring tests reach rules that the tests above pass by:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Test
+   * - Four lost test frames of direction 1 put the manager into one-way loss at the end of the second urgent round, and the next round, which returns both ways, closes the ring again without a topology change
+     - ``ring_one_way_heals``
+   * - A client port held after a repair whose link fails again stops being held, without an interrupt, and the next repair closes the ring
+     - ``ring_held_port_fails``
+
 Each counterexample of the ring protocol model is a ring test:
 
 .. list-table::
@@ -208,7 +220,7 @@ The cases of this plan that a few RTL signals can show have a cover property, an
      - ``ring_one_way``
    * - ``OneWayClosed``
      - A round returns both ways and ends one-way loss
-     - ``ring_one_way_second_break``
+     - ``ring_one_way_heals``
    * - ``ClosedAfterOpen``
      - An open manager closes after a round started after the opening returned both ways
      - ``ring_link_down_heal``
@@ -250,7 +262,7 @@ The cases of this plan that a few RTL signals can show have a cover property, an
      - ``ring_link_down_heal``
    * - ``HeldPortFails``
      - A held client port goes down and stops being held
-     - ``ring_flap_flush``
+     - ``ring_held_port_fails``
    * - ``ClosedChangeReleasesPort``
      - A topology change marked closed and newer than the noted sequence releases a held port
      - ``ring_link_down_heal``

@@ -288,6 +288,7 @@ module tb_ring;
   `include "tests_ring.svh"
   `include "tests_ring_rules.svh"
   `include "tests_ring_model_cases.svh"
+  `include "tests_cover.svh"
 
   initial begin
     string name;
@@ -299,6 +300,7 @@ module tb_ring;
     $display("TEST %s started", name);
     if (rule_test(name)) run_rule_test(name);
     else if (model_case_test(name)) run_model_case_test(name);
+    else if (cover_ring_test(name)) run_cover_ring_test(name);
     else run_test(name);
     finish_test(name);
   end

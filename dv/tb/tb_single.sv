@@ -237,7 +237,7 @@ module tb_single;
   endtask
 
   `include "tests_single.svh"
-  `include "tests_cover.svh"
+  `include "tests_cover_single.svh"
 
   initial begin
     string name;

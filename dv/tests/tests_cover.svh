@@ -1,246 +1,116 @@
-// Ring manager at the ends of the threshold and interval ranges, included in tb_single
+// Ring cases that no other ring test reaches, included in tb_ring
 
-// Ports 0 and 1 lead to end stations, so no test frame ever comes back and every round loses
-// both of its frames. The rounds, their urgency and the opening then follow from the rules for
-// test rounds alone.
+// Direction 1 loses four test frames on cable 1, so S0 enters one-way loss at the end of the
+// second urgent round. Nothing is lost after that, and the next round comes back both ways,
+// which ends one-way loss without a topology change.
+task automatic test_ring_one_way_heals();
+  localparam int Spoiled = 4;
+  realtime found_at, closed_at;
+  logic [31:0] miss;
+  logic [7:0] causes;
+  int unsigned counts[NumRingCnt];
 
-localparam int CoverTest = 1;
-localparam int CoverChange = 2;
-localparam int CoverRepeats = 3;
-localparam int CoverSpacingUs = 124;
-localparam real CoverUrgentSpacingUs = 140.0;
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  case_irq_clear(0);
+  case_watch_start();
 
-typedef struct {
-  realtime  at;
-  int       kind;
-  bit [7:0] flags;
-  int       seq;
-  int       topo;
-} cover_ring_frame_t;
+  case_spoil(2, 0, CaseTest, 0, 0, $realtime + 1_000_000.0, Spoiled);
+  case_wait_state(0, CaseOneWay, 700.0, "with direction 1 spoiled", found_at);
+  case_irq(0, causes);
+  if (!causes[IrqTestLoss]) tb_error("S0 did not raise the test-loss cause at one-way loss");
+  case_expect_ports(0, CaseForwarding, CaseBlocking, "during one-way loss");
+  case_wait_state(0, CaseClosed, 300.0, "after the spoiled frames", closed_at);
+  $display("ring_one_way_heals: one-way loss from %0.2f us to %0.2f us", found_at / 1000.0,
+           closed_at / 1000.0);
 
-// Ring-control frames of this switch as the PHY of a ring port decoded them
-class cover_ring_log extends lrs_frame_sink;
-  cover_ring_frame_t frames[$];
-
-  virtual function void put(lrs_frame frame);
-    cover_ring_frame_t entry;
-    if (!frame.fcs_ok() || frame.size() < 24) return;
-    if (get_mac(frame.data, 0) != DefaultGroup || get_mac(frame.data, 6) != StationAddr) return;
-    if (get_be(frame.data, 12, 2) != 64'(DefaultEtype)) return;
-    entry.at = frame.sfd_time;
-    entry.kind = frame.data[14] & 8'h0F;
-    entry.flags = frame.data[15];
-    entry.seq = int'(get_be(frame.data, 16, 2));
-    entry.topo = int'(get_be(frame.data, 18, 2));
-    frames.push_back(entry);
-  endfunction
-
-  function automatic int count(int kind);
-    int found = 0;
-    foreach (frames[i]) if (frames[i].kind == kind) found++;
-    return found;
-  endfunction
-endclass
-
-cover_ring_log cover_log[2];
-
-// The switch as ring manager with port 0 as its primary, started at once after the writes
-task automatic cover_enable_manager(int interval_us, int threshold);
-  logic [31:0] ctrl = model.ctrl;
-  ctrl[CtrlRingManager] = 1'b1;
-  for (int p = 0; p < 2; p++) begin
-    cover_log[p] = new();
-    phy[p].sinks.push_back(cover_log[p]);
-    sb.ring_ctrl_allowed[env.sink_name[p]] = 1;
-  end
-  env.write(RegStationLo, StationAddr[31:0]);
-  env.write(RegStationHi, 32'(StationAddr[47:32]));
-  env.write(RegCtrl, ctrl);
-  env.write(RegPortState, 32'h0000_02A6);
-  env.write(RegRingInterval, interval_us);
-  env.write(RegRingThreshold, threshold);
-  env.write(RegRingRepeat, {16'(CoverSpacingUs), 16'(CoverRepeats)});
-  env.write(RegRingWindow, 16);
-  env.write(RegRingCtrl, 32'h1);
+  wait_us(250.0);
+  case_expect_status(0, 8'h01, 8'h3F, "after one-way loss ended");
+  case_expect_ports(0, CaseForwarding, CaseBlocking, "after one-way loss ended");
+  case_read(0, RegRingMiss, miss);
+  if (miss[11:0] != 0) tb_error($sformatf("S0 miss counts 0x%03h after one-way loss ended", miss[11:0]));
+  case_counts(0, counts);
+  if (counts[RCNT_ONE_WAY] != 1 || counts[RCNT_OPENED] != 0 || counts[RCNT_TOPO_SENT] != 0)
+    tb_error($sformatf("S0 counts %0d one-way losses, %0d openings and %0d changes sent, expected 1, 0 and 0",
+                       counts[RCNT_ONE_WAY], counts[RCNT_OPENED], counts[RCNT_TOPO_SENT]));
+  if (case_count(0, 0, CaseChange) + case_count(0, 1, CaseChange) != 0)
+    tb_error("S0 sent a topology change when one-way loss ended");
+  for (int s = 1; s < NumSwitches; s++) case_expect_ports(s, CaseForwarding, CaseForwarding, "at the end");
+  case_check_spoiled(2, 0, Spoiled);
+  if (case_spoiled[2][0] != Spoiled)
+    tb_error($sformatf("%0d test frames were spoiled, expected %0d", case_spoiled[2][0], Spoiled));
+  rule_end_probes();
 endtask
 
-// The ring-control frames of this switch leave the MAC and port counters of ports 0 and 1 out
-// of the model's comparison, and the engine is stopped before the end of the test.
-task automatic cover_end();
-  env.write(RegRingCtrl, 32'h0);
-  for (int p = 0; p < 2; p++) begin
-    for (int k = 0; k < lrs_pkg::NumMacCnt; k++)
-      env.skip_counter[lrs_model_pkg::mac_cnt_addr(p, k)] = 1;
-    for (int k = 0; k < 3; k++) env.skip_counter[lrs_model_pkg::port_cnt_addr(p, 4 * k)] = 1;
-  end
-  end_test();
-endtask
+// Cable 1 fails and comes back, so S1 holds its port 1 and S2 its port 0. The cable fails again
+// while the ports are held, before the manager's closing change can release them. A held port
+// whose link fails stops being held, without an interrupt. The second repair closes the ring.
+task automatic test_ring_held_port_fails();
+  realtime at, limit;
+  logic [31:0] status;
+  logic [7:0] causes;
+  bit usable[NumSwitches];
+  bit cut[NumSwitches];
 
-task automatic cover_ring_cnt(ring_cnt_e counter, int unsigned expected, string when);
-  logic [31:0] value;
-  env.read(RegRingCntBase + 12'(4 * int'(counter)), value);
-  if (value != expected)
-    tb_error($sformatf("ring counter %s is %0d %s, expected %0d", counter.name(), value, when,
-                       expected));
-endtask
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  case_watch_start();
 
-task automatic cover_wait_frames(int port, int kind, int count, real timeout_us, string what);
-  realtime limit = $realtime + timeout_us * 1000.0;
-  while (cover_log[port].count(kind) < count && $realtime < limit) #(1_000.0);
-  if (cover_log[port].count(kind) < count)
-    tb_error($sformatf("port %0d sent %0d %s within %0.0f us, expected %0d", port,
-                       cover_log[port].count(kind), what, timeout_us, count));
-endtask
+  sb.change_begin();
+  case_cut(1, 0.0, 0.0);
+  case_wait_state(0, CaseOpen, 400.0, "after cable 1 failed", at);
+  wait_us(500.0);
+  case_irq_clear(1);
 
-// The rounds on a port up to the opening, against the rules: a round after a loss is urgent when
-// 140 us have passed since the last urgent start, a normal round lasts P and an urgent one
-// max(P/2, 60) us, and the ring opens at the end of the first urgent round that brings the
-// shared count to N. Returns the number of rounds before the opening.
-function automatic int cover_check_rounds(int port, int interval_us, int threshold);
-  real urgent_wait_us = (interval_us / 2 > 60) ? real'(interval_us / 2) : 60.0;
-  realtime last_urgent = -1.0e18;
-  realtime opening_at = -1.0;
-  int misses = 0;
-  int rounds = 0;
-  int opened_by = -1;
-  cover_ring_frame_t previous;
+  // the repair, and the second failure once S1 holds its port
+  restore_ring_cable(1);
+  limit = $realtime + 50_000.0;
+  do case_status(1, status); while (!status[RingStatusHeld+1] && $realtime < limit);
+  if (!status[RingStatusHeld+1]) tb_error("S1 did not hold port 1 after the repair");
+  case_irq(1, causes);
+  if (!causes[IrqRingState]) tb_error("S1 did not raise the ring-state cause when it held port 1");
+  case_irq_clear(1);
+  case_cut(1, 0.0, 0.0);
 
-  foreach (cover_log[port].frames[i])
-    if (cover_log[port].frames[i].kind == CoverChange) begin
-      opening_at = cover_log[port].frames[i].at;
-      if (cover_log[port].frames[i].flags != 8'h01 || cover_log[port].frames[i].seq != 1 ||
-          cover_log[port].frames[i].topo != 1)
-        tb_error($sformatf("port %0d: first topology change has flags 0x%02h and sequences %0d and %0d, expected an opening with 1 and 1",
-                           port, cover_log[port].frames[i].flags, cover_log[port].frames[i].seq,
-                           cover_log[port].frames[i].topo));
-      break;
-    end
-  if (opening_at < 0.0) begin
-    tb_error($sformatf("port %0d sent no topology change", port));
-    return 0;
-  end
+  wait_us(20.0);
+  case_status(1, status);
+  if (status[RingStatusHeld+:RingStatusHeldW] != 0)
+    tb_error($sformatf("S1 still holds ports 0x%0h after its held port failed", status[5:4]));
+  case_expect_ports(1, CaseForwarding, CaseDisabled, "after its held port failed");
+  case_irq(1, causes);
+  if (causes[IrqRingState]) tb_error("S1 raised the ring-state cause when its held port failed");
+  case_expect_state(0, CaseOpen, "with cable 1 down again");
 
-  foreach (cover_log[port].frames[i]) begin
-    cover_ring_frame_t frame = cover_log[port].frames[i];
-    bit urgent;
-    real gap_us;
-    if (frame.kind != CoverTest || frame.at > opening_at) continue;
-    urgent = (rounds > 0) && (frame.at - last_urgent >= CoverUrgentSpacingUs * 1000.0);
-    rounds++;
-    if (frame.seq != rounds)
-      tb_error($sformatf("port %0d: round %0d carries sequence %0d", port, rounds, frame.seq));
-    if (frame.flags != {4'b0000, 1'b1, 1'b0, urgent, 1'b0})
-      tb_error($sformatf("port %0d: round %0d has flags 0x%02h, expected 0x%02h", port, frame.seq,
-                         frame.flags, {4'b0000, 1'b1, 1'b0, urgent, 1'b0}));
-    if (rounds > 1) begin
-      real expected_us = previous.flags[1] ? ((urgent_wait_us > interval_us) ? urgent_wait_us
-                                                                              : real'(interval_us))
-                                           : real'(interval_us);
-      gap_us = (frame.at - previous.at) / 1000.0;
-      if (gap_us < expected_us - 1.5 || gap_us > expected_us + 1.5)
-        tb_error($sformatf("port %0d: round %0d started %0.2f us after round %0d, expected %0.0f us",
-                           port, frame.seq, gap_us, previous.seq, expected_us));
-    end
-    if (opened_by >= 0)
-      tb_error($sformatf("port %0d: round %0d started after round %0d should have opened the ring",
-                         port, frame.seq, opened_by));
-    if (urgent) last_urgent = frame.at;
-    misses = (misses + 2 > 15) ? 15 : misses + 2;
-    if (opened_by < 0 && misses >= threshold && urgent) begin
-      real waited_us = (opening_at - frame.at) / 1000.0;
-      opened_by = frame.seq;
-      if (waited_us < urgent_wait_us - 1.5 || waited_us > urgent_wait_us + 5.0)
-        tb_error($sformatf("port %0d: opening change %0.2f us after urgent round %0d, expected %0.0f us",
-                           port, waited_us, frame.seq, urgent_wait_us));
-    end
-    previous = frame;
-  end
-  if (opened_by < 0)
-    tb_error($sformatf("port %0d: the ring opened after %0d rounds, before an urgent round brought the shared count to %0d",
-                       port, rounds, threshold));
-  return rounds;
-endfunction
+  wait_us(450.0);
+  sb.change_end();
+  cut = '{0, 1, 0, 0};
+  case_settle_model(0, cut);
+  case_expect_model_ports("with cable 1 down again");
+  usable = '{1, 0, 1, 1};
+  case_probe_all(usable, "with cable 1 down again");
 
-// N = 8 at P = 50 us. Round 2 is urgent, rounds 3 and 4 come too soon after it, and round 5 is
-// urgent again and brings the shared count to 10, where N = 3 would have opened at round 2.
-task automatic test_ring_threshold_eight();
-  localparam int Interval = 50;
-  localparam int Threshold = 8;
-  logic [31:0] value;
-  int rounds;
-
-  start_test(64 * 2_000);
-  cover_enable_manager(Interval, Threshold);
-  cover_wait_frames(0, CoverChange, 1, 1_000.0, "opening changes");
-  cover_wait_frames(1, CoverChange, 1, 10.0, "opening changes");
-  #(2_000.0);
-
-  for (int p = 0; p < 2; p++) begin
-    rounds = cover_check_rounds(p, Interval, Threshold);
-    $display("ring_threshold_eight: port %0d opened after %0d rounds", p, rounds);
-  end
-  env.read(RegRingStatus, value);
-  if (value[1:0] != 2'd2) tb_error($sformatf("ring state %0d after the opening", value[1:0]));
-  env.read(RegRingMiss, value);
-  if (value[3:0] < Threshold)
-    tb_error($sformatf("shared miss count %0d after the opening, expected %0d or more", value[3:0],
-                       Threshold));
-  env.read(RegIrqStatus, value);
-  if (!value[IrqTestLoss] || !value[IrqRingState])
-    tb_error($sformatf("interrupt causes 0x%02h after the opening", value[7:0]));
-  cover_ring_cnt(RCNT_OPENED, 1, "after the opening");
-  cover_ring_cnt(RCNT_ONE_WAY, 0, "after the opening");
-  cover_ring_cnt(RCNT_TEST_RETURNED, 0, "after the opening");
-  cover_end();
-endtask
-
-// P = 20,000 us. Round 2 starts P after round 1 and is urgent, so it ends P/2 later and opens
-// the ring with a shared count of 4. The opening change goes out R times, S apart.
-task automatic test_ring_interval_max();
-  localparam int Interval = 20_000;
-  int rounds;
-
-  start_test(64 * 31_500);
-  cover_enable_manager(Interval, 3);
-  cover_wait_frames(0, CoverChange, 1, 31_000.0, "opening changes");
-  cover_wait_frames(1, CoverChange, 1, 10.0, "opening changes");
-  #((CoverRepeats * CoverSpacingUs + 10) * 1_000.0);
-
-  for (int p = 0; p < 2; p++) begin
-    cover_ring_frame_t copies[$];
-    rounds = cover_check_rounds(p, Interval, 3);
-    if (rounds != 2) tb_error($sformatf("port %0d: the ring opened after %0d rounds, expected 2", p, rounds));
-    foreach (cover_log[p].frames[i])
-      if (cover_log[p].frames[i].kind == CoverChange) copies.push_back(cover_log[p].frames[i]);
-    if (copies.size() != CoverRepeats)
-      tb_error($sformatf("port %0d sent the opening change %0d times, expected %0d", p,
-                         copies.size(), CoverRepeats));
-    for (int c = 1; c < copies.size(); c++) begin
-      real gap_us = (copies[c].at - copies[c - 1].at) / 1000.0;
-      if (copies[c].flags != copies[0].flags || copies[c].seq != copies[0].seq)
-        tb_error($sformatf("port %0d: copy %0d of the opening change differs from the first", p, c));
-      if (gap_us < CoverSpacingUs - 1.5 || gap_us > CoverSpacingUs + 1.5)
-        tb_error($sformatf("port %0d: copy %0d of the opening change %0.2f us after the one before, expected %0d us",
-                           p, c, gap_us, CoverSpacingUs));
-    end
-  end
-  cover_ring_cnt(RCNT_TEST_SENT, 2, "after the opening");
-  cover_ring_cnt(RCNT_TEST_LOST, 4, "after the opening");
-  cover_ring_cnt(RCNT_OPENED, 1, "after the opening");
-  cover_ring_cnt(RCNT_TOPO_SENT, CoverRepeats, "after the opening");
-  cover_end();
+  sb.change_begin();
+  restore_ring_cable(1);
+  case_wait_state(0, CaseClosed, 800.0, "after cable 1 was repaired again", at);
+  wait_us(450.0);
+  sb.change_end();
+  for (int s = 1; s < NumSwitches; s++) case_expect_status(s, 8'h01, 8'h33, "at the end");
+  rule_end_probes();
 endtask
 
 // dispatch
 
-function automatic bit cover_test(string name);
-  return name inside {"ring_threshold_eight", "ring_interval_max"};
+function automatic bit cover_ring_test(string name);
+  return name inside {"ring_one_way_heals", "ring_held_port_fails"};
 endfunction
 
-task automatic run_cover_test(string name);
+task automatic run_cover_ring_test(string name);
+  case_begin(name == "ring_held_port_fails" ? 3_500 : 2_500);
+  learn_ring();
+  case_enable(100);
   case (name)
-    "ring_threshold_eight": test_ring_threshold_eight();
-    "ring_interval_max": test_ring_interval_max();
+    "ring_one_way_heals": test_ring_one_way_heals();
+    "ring_held_port_fails": test_ring_held_port_fails();
     default: ;
   endcase
+  case_watch_stop();
+  end_test();
 endtask
