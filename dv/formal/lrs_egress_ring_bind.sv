@@ -10,6 +10,7 @@ bind lrs_egress_queues lrs_egress_ring_props u_ring_props (
     .deq_send_i          (deq_send_i),
     .ring_done_i         (ring_done_i),
     .victim_take_i       (victim_take_i),
+    .victim_valid_o      (victim_valid_o),
     .victim_head_o       (victim_head_o),
     .head_o              (head_o),
     .busy_o              (busy_o),
@@ -24,6 +25,10 @@ bind lrs_egress_queues lrs_egress_ring_props u_ring_props (
     .test_victim_head_q  (test_victim_head_q),
     .other_victim_q      (other_victim_q),
     .other_victim_head_q (other_victim_head_q),
+    .test_victim_back_q  (test_victim_back_q),
+    .test_victim_back_head_q(test_victim_back_head_q),
+    .other_victim_back_q (other_victim_back_q),
+    .other_victim_back_head_q(other_victim_back_head_q),
     .ring_test_cut_o     (ring_test_cut_o),
     .live_q              (live_q),
     .has_ring            (HasRing)
