@@ -44,7 +44,8 @@ endclass
 
 cover_ring_log cover_log[2];
 
-// The switch as ring manager with port 0 as its primary, started at once after the writes
+// The switch as ring manager with port 0 as its primary. A restart hold of 0 starts it at once
+// after the writes.
 task automatic cover_enable_manager(int interval_us, int threshold);
   logic [31:0] ctrl = model.ctrl;
   ctrl[CtrlRingManager] = 1'b1;
@@ -61,6 +62,7 @@ task automatic cover_enable_manager(int interval_us, int threshold);
   env.write(RegRingThreshold, threshold);
   env.write(RegRingRepeat, {16'(CoverSpacingUs), 16'(CoverRepeats)});
   env.write(RegRingWindow, 16);
+  env.write(RegRingHold, 0);
   env.write(RegRingCtrl, 32'h1);
 endtask
 
