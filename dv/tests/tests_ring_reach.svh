@@ -254,10 +254,10 @@ endtask
 // Frames from the CPU never hold a drop window. P = 1 ms and W = 100 us. S2's CPU sends a
 // directed full-size frame for its port 1 every 100 us, and a change of another station played
 // into S2's port 0 opens the window of port 1 while they are sent. The flush of the change purges
-// the CPU frames queued before it, and those sent later keep the port busy. The relay of the change waits behind the
-// CPU frame on the wire and holds the window until it leaves, and the window must then close
-// W us later although CPU frames keep leaving the port. S3 sends 64-byte broadcasts into that
-// port every 8 us throughout.
+// the CPU frames queued before it, and those sent later keep the port busy. The relay of the
+// change waits behind the CPU frame on the wire and holds the window until it leaves, and the
+// window must then close W us later although CPU frames keep leaving the port. S3 sends 64-byte
+// broadcasts into that port every 8 us throughout.
 task automatic test_ring_cpu_window();
   localparam int Window = 100;
   localparam realtime Margin = 8_000.0;
@@ -424,10 +424,10 @@ endtask
 // S1's port 0 sends a tagged 1522-byte frame with a relayed report of another station waiting
 // behind it, so the copy cannot go out before that report has been handed over, which can be up
 // to about 129 us later. The next copy then falls due while the first still waits, and must be
-// queued behind it: both leave one after the other, and each is counted. The due times are taken
-// from the copies at the pins less the latency from the port's return to its first copy, and the
-// frame and report are placed from their own latencies measured first. Each attempt moves them a
-// little, until one attempt shows the first copy waiting past the next one's due time.
+// queued behind it: both leave one after the other on both ring ports, and each is counted. The
+// due times are counted in steps of S from the port's return, and the frame and report are placed
+// from their own latencies measured first. Each attempt moves them a little, until one attempt
+// shows the first copy waiting past the next one's due time.
 task automatic test_ring_queued_copies();
   localparam int Spacing = 124;
   localparam int Attempts = 5;
