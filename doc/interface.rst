@@ -696,7 +696,7 @@ A ring port shows Blocking in its first cycle after leaving Disabled, and the st
 Frames the engine sends
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every frame follows the ring-control layout. Bytes 6 to 11 carry the station address. Each frame is stored once and sent on every ring port in its port set that is not Disabled. It is stored a second time only for the ports whose ring-control queue refused it, as described for the ring-control queues below. The engine waits for room in the ring-control queues instead of dropping its own frames, and it has at most one frame between its generator and the queues at a time. When several frames are due, link-down reports go first, then topology changes, test frames and link-up reports.
+Every frame follows the ring-control layout. Bytes 6 to 11 carry the station address. Each frame is stored once and sent on every ring port in its port set that is not Disabled. The engine waits for room in the ring-control queues instead of dropping its own frames, and it has at most one frame between its generator and the queues at a time. When several frames are due, link-down reports go first, then topology changes, test frames and link-up reports.
 
 .. list-table::
    :header-rows: 1
@@ -751,7 +751,7 @@ A ring-control frame is urgent when it is a link-down report, a topology change 
 
 A link that goes down does not cut the data frame in transmission on its port. The MAC sends the rest of the frame into the failed link and counts it as sent, and the frame is not sent again. A client still queues the ring-control frames it relays on a Disabled port, and they are discarded as they reach the head of the queue. An urgent one cuts the data frame only if the MAC takes a word before that discard, so the frame may end with the complemented FCS or be sent whole. A data frame cut in this way, or cut before the link went down and not sent again by then, is discarded and counted in the port's discard counter, because the port is not Forwarding when the frame is tried again.
 
-A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent cuts that frame short, as an urgent frame cuts a data frame, and takes its place. The cut frame is not sent again and is counted as a discard. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames take their place as a relayed one would, and its other frames wait until they would be accepted. The generator checks the places when it takes a frame, but the frame reaches the queues only after it has been written to the buffer and classified, and a relayed frame can take the place in between. The generator therefore repeats the queue's decision in the enqueue cycle, and a port that refused its frame gets the same frame again once its place would accept it. The refused try counts as a tail drop on that port, the second try is not counted again in ``RegRingCnt``, and the generator takes no new request until it is decided. Note that the relayed frame then leaves ahead of the engine's frame on that port. A relayed frame dropped this way is made good by the repeats and the next round.
+A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent cuts that frame short, as an urgent frame cuts a data frame, and takes its place. The cut frame is not sent again and is counted as a discard. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames take their place as a relayed one would, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round.
 
 A replaced frame leaves through the port's release register, which it shares with the frames that the port has finished sending and the queue heads it discards. Each place keeps up to two replaced frames until they are handed to that register. A frame replaced in cycle t (the enqueue cycle of the frame that replaces it) waits from cycle t + 1 until the cycle in which it is handed over, which is the cycle in which it is counted as a discard and the cycle before the port requests its release. It is handed over in the first cycle from t + 1 in which no release request of the port is pending, the reader has no finished frame to release, and no replaced frame ahead of it waits. The replaced frames of the test place go first, oldest first, then those of the other place, and a queue head to be discarded waits while any replaced frame waits. A frame offered in any cycle is accepted or refused as if no replaced frame waited, unless both registers of its place hold a waiting frame at the start of that cycle (one handed over in that cycle still counts). In that case a frame that would replace another in the place is refused and counted as a tail drop, while a frame that would take a free place or cut a test frame being sent is accepted as usual. For example, a test frame that replaces a waiting one in cycle t, while a release request of the port is pending up to cycle t + 4 and the reader has nothing to release, leaves its replaced frame waiting in cycles t + 1 to t + 5, and it is handed over in cycle t + 5. A second test frame offered in any of those cycles replaces the waiting test frame and is accepted, and a third one offered while both replaced frames still wait is refused. In the switch a test place is replaced at most once per 64-byte frame time (430 cycles), because only a client relays test frames and only a manager makes them, and the place for other frames at most once per frame it sends, because the urgent frame that replaces cannot be replaced in turn. A replaced frame waits only for the port's own release and the releases that the queue manager serves before it, so no frame is refused this way there.
 

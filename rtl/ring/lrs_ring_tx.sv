@@ -6,9 +6,7 @@
 // shifts in behind them. Only one frame is in flight, so the next request waits until the
 // classifier reports the decision for this one. A request for another frame than a test frame
 // also waits until the ring-control queues of its ports would take it, while a test frame goes at
-// once, because it replaces or cuts the test frame there. A relayed frame can still take the place
-// while our frame is on its way to the queues, so we check the room again in the cycle of our
-// enqueue and send the frame again on the ports that refused it, once they have room.
+// once, because it replaces or cuts the test frame there.
 module lrs_ring_tx
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -48,17 +46,15 @@ module lrs_ring_tx
   typedef logic [NumRingPorts-1:0] mask_t;
 
   typedef enum logic [1:0] {
-    GEN_IDLE  = 2'd0,
-    GEN_SEND  = 2'd1,
-    GEN_WAIT  = 2'd2,
-    GEN_RETRY = 2'd3
+    GEN_IDLE = 2'd0,
+    GEN_SEND = 2'd1,
+    GEN_WAIT = 2'd2
   } gen_state_e;
 
   gen_state_e                          state_q;
   logic       [ HeaderWords-1:0][31:0] words_q;
   logic       [  WordCountW-1:0]       count_q;
   src_ctrl_t                           ctrl_q;
-  ring_room_t [NumRingPorts-1:0]       room_q;
 
   logic       [NumRingPorts-1:0]       mask_up;
   logic                                is_test;
@@ -67,11 +63,6 @@ module lrs_ring_tx
   logic       [NumRingPorts-1:0]       notify_q;
   logic                                nothing_up;
   logic                                start;
-  logic       [NumRingPorts-1:0]       sent_mask;
-  logic       [NumRingPorts-1:0]       refused;
-  logic       [NumRingPorts-1:0]       retry_up;
-  logic       [NumRingPorts-1:0]       retry_blocked;
-  logic                                retry_start;
   logic                                src_fire;
   logic       [ HeaderWords-1:0][31:0] header;
   src_ctrl_t                           ctrl_new;
@@ -83,19 +74,15 @@ module lrs_ring_tx
 
   // A test frame replaces a waiting one or cuts one being sent, and an urgent frame replaces a
   // waiting one that is not urgent.
-  function automatic logic blocked(ring_room_t room, logic test, logic urgent);
-    if (test) begin
-      return 1'b0;
-    end else if (urgent) begin
-      return room.other_busy && !room.other_replaceable;
-    end else begin
-      return room.other_busy;
-    end
-  endfunction
-
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
-      port_blocked[p] = blocked(ring_room_i[p], is_test, req_i.urgent);
+      if (is_test) begin
+        port_blocked[p] = 1'b0;
+      end else if (req_i.urgent) begin
+        port_blocked[p] = ring_room_i[p].other_busy && !ring_room_i[p].other_replaceable;
+      end else begin
+        port_blocked[p] = ring_room_i[p].other_busy;
+      end
     end
   end
 
@@ -136,102 +123,59 @@ module lrs_ring_tx
     ctrl_new.notify = req_i.notify;
   end
 
-  // ports that refused our frame
-  // The queues decide on our frame in the cycle before done_i, from the places as ring_room_i
-  // showed them in that cycle, so room_q repeats their decision.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      room_q <= '0;
-    end else begin
-      room_q <= ring_room_i;
-    end
-  end
-
-  // Only a test frame carries the time stamp flag, and it is never refused.
-  assign sent_mask = ctrl_q.mask[NumRingPorts-1:0];
-
-  always_comb begin
-    for (int p = 0; p < NumRingPorts; p++) begin
-      refused[p] = sent_mask[p] && blocked(room_q[p], ctrl_q.tstamp, ctrl_q.urgent);
-      retry_blocked[p] = blocked(ring_room_i[p], 1'b0, ctrl_q.urgent);
-    end
-  end
-
-  // A port that went down meanwhile is left out of the retry, as at the take.
-  assign retry_up = sent_mask & port_up_i;
-  assign retry_start = (state_q == GEN_RETRY) && (retry_up != '0)
-      && ((retry_up & retry_blocked) == '0);
-
   // frame stream
   assign src_fire = src_valid_o && src_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= GEN_IDLE;
-      words_q  <= '0;
-      count_q  <= '0;
-      ctrl_q   <= '0;
-      notify_q <= '0;
+      state_q <= GEN_IDLE;
+      words_q <= '0;
+      count_q <= '0;
+      ctrl_q  <= '0;
     end else begin
       unique case (state_q)
         GEN_IDLE: begin
           if (start) begin
-            state_q  <= GEN_SEND;
-            words_q  <= header;
-            count_q  <= '0;
-            ctrl_q   <= ctrl_new;
-            notify_q <= req_i.notify ? mask_up : '0;
+            state_q <= GEN_SEND;
+            words_q <= header;
+            count_q <= '0;
+            ctrl_q  <= ctrl_new;
           end
         end
-
-        // The header rotates back into place, so a retry sends it again.
         GEN_SEND: begin
           if (src_fire) begin
-            if (count_q < WordCountW'(HeaderWords)) begin
-              words_q <= {words_q[0], words_q[HeaderWords-1:1]};
-            end
+            words_q <= words_q >> 32;
             count_q <= count_q + 1'b1;
             if (count_q == LastWord) begin
               state_q <= GEN_WAIT;
             end
           end
         end
-
         GEN_WAIT: begin
           if (done_i) begin
-            state_q <= (refused != '0) ? GEN_RETRY : GEN_IDLE;
-            ctrl_q.mask <= port_mask_t'(refused);
-            notify_q <= ctrl_q.notify ? refused : '0;
+            state_q <= GEN_IDLE;
           end
         end
-
-        GEN_RETRY: begin
-          if (retry_up == '0) begin
-            state_q  <= GEN_IDLE;
-            notify_q <= '0;
-          end else if (retry_start) begin
-            state_q <= GEN_SEND;
-            count_q <= '0;
-            ctrl_q.mask <= port_mask_t'(retry_up);
-            notify_q <= ctrl_q.notify ? retry_up : '0;
-          end
-        end
-
         default: state_q <= GEN_IDLE;
       endcase
     end
   end
 
-  // A notify frame holds its ports from its take until the decision, and a refused one until
-  // its retry is decided.
+  // ports of a notify frame, from its take until the decision
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notify_q <= '0;
+    end else if (start) begin
+      notify_q <= req_i.notify ? mask_up : '0;
+    end else if (done_i) begin
+      notify_q <= '0;
+    end
+  end
+
   assign notify_busy_o = notify_q | ((start && req_i.notify) ? mask_up : '0);
 
   assign src_valid_o = (state_q == GEN_SEND);
-  assign src_word_o = '{
-          data: (count_q < WordCountW'(HeaderWords)) ? words_q[0] : '0,
-          bytes: 2'd3,
-          last: (count_q == LastWord)
-      };
+  assign src_word_o = '{data: words_q[0], bytes: 2'd3, last: (count_q == LastWord)};
   assign src_ctrl_o = ctrl_q;
   assign src_status_o = '{err: '0, len: frame_len_t'(RingFrameBytes), tstamp: '0};
 
@@ -239,13 +183,6 @@ module lrs_ring_tx
 `ifndef SYNTHESIS
   logic [1:0] inflight_q;
   logic [WordCountW-1:0] seen_q;
-  logic [NumRingPorts-1:0] ring_room_other_busy;
-
-  always_comb begin
-    for (int p = 0; p < NumRingPorts; p++) begin
-      ring_room_other_busy[p] = ring_room_i[p].other_busy;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,13 +201,6 @@ module lrs_ring_tx
               state_q != GEN_IDLE |-> notify_q == (ctrl_q.notify ? mask_t'(ctrl_q.mask) : '0),
               clk_i, rst_ni)
   `LRS_ASSERT(TakenWithRoom, start |-> room_ok, clk_i, rst_ni)
-  `LRS_ASSERT(TakenIntoFreePlace,
-              start && !is_test && !req_i.urgent
-              |-> (mask_up & ring_room_other_busy) == '0, clk_i, rst_ni)
-  `LRS_ASSERT(RetryIntoFreePlace,
-              retry_start && !ctrl_q.urgent |-> (retry_up & ring_room_other_busy) == '0, clk_i,
-              rst_ni)
-  `LRS_ASSERT(RetryOnlyOther, state_q == GEN_RETRY |-> !ctrl_q.tstamp, clk_i, rst_ni)
   `LRS_ASSERT(OneFrameInFlight, inflight_q <= 2'd1, clk_i, rst_ni)
   `LRS_ASSERT(NewFrameAfterDone, src_fire && seen_q == '0 |-> inflight_q == '0, clk_i, rst_ni)
   `LRS_ASSERT(DoneForFrameInFlight, done_i |-> inflight_q == 2'd1 && !src_valid_o, clk_i, rst_ni)
