@@ -412,7 +412,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegVersion``
      - RO
      - 0x0001_0000
-     - Version
+     - [31:16] major and [15:0] minor release, 1.0 here
    * - 0x008
      - ``RegCtrl``
      - RW

@@ -11,7 +11,7 @@ package lrs_regs_pkg;
   localparam reg_addr_t RegId = 12'h000;
   localparam reg_addr_t RegVersion = 12'h004;
   localparam logic [31:0] IdValue = 32'h4C52_5357;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;  // release 1.0
 
   // switch control
   localparam reg_addr_t RegCtrl = 12'h008;
