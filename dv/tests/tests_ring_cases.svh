@@ -294,11 +294,25 @@ function automatic realtime case_link_change(int sw, int port, realtime since);
 endfunction
 
 // Data frames cut short by an urgent frame. An abort by a link-down report or an opening
-// topology change follows a flush, so the frame must never be sent again on that port. An abort
-// by an urgent test frame is sent again at most once, and exactly once when the caller knows
-// that no flush came in between.
+// topology change follows a flush, so a frame that started before it must never be sent again on
+// that port. An abort by an urgent test frame is sent again at most once, and exactly once when
+// the caller knows that no flush came in between. A frame cut by a test frame with no data frame
+// logged behind it is not judged, because its copy may still be on the wire.
+function automatic bit case_started_after_flush(int sw, int port, realtime start, realtime cut);
+  realtime link_at = case_link_change(sw, 1 - port, cut - 200_000.0);
+  return link_at >= 0.0 && link_at < start;
+endfunction
+
+// Whether a data frame was logged on the port after a time, behind frame i
+function automatic bit case_data_after(case_sent frames[$], int i, realtime at);
+  for (int j = i + 1; j < frames.size(); j++)
+    if (!frames[j].ring && frames[j].at > at) return 1'b1;
+  return 1'b0;
+endfunction
+
 task automatic case_check_aborts(output int aborts, output int by_test, output int by_flush,
                                  input bit no_flush = 0, input realtime judged_before = 1.0e18);
+  int unjudged = 0;
   aborts = 0;
   by_test = 0;
   by_flush = 0;
@@ -332,6 +346,20 @@ task automatic case_check_aborts(output int aborts, output int by_test, output i
                              s, p, frames[i].uid));
           continue;
         end
+        // A link-down report of this switch follows the flush at its other ring port's failure.
+        // A frame that started after that flush was looked up after it, so it may be sent again.
+        if (next.kind == CaseDown && case_started_after_flush(s, p, frames[i].at, next.at)) begin
+          by_test++;
+          if (copies > 1)
+            tb_error($sformatf("S%0d port %0d: frame %0d started after the flush, was cut by a link-down report, then sent %0d times",
+                               s, p, frames[i].uid, copies));
+          continue;
+        end
+        // The copy of a frame cut near the end of the log may still be on the wire.
+        if (copies == 0 && next.kind == CaseTest && !case_data_after(frames, i, next.at)) begin
+          unjudged++;
+          continue;
+        end
         if (next.kind == CaseDown || (next.kind == CaseChange && next.flags[0])) begin
           by_flush++;
           if (copies != 0)
@@ -354,6 +382,8 @@ task automatic case_check_aborts(output int aborts, output int by_test, output i
         end
       end
     end
+  if (unjudged != 0)
+    $display("aborts: %0d cut frames not judged, no data frame was logged behind their urgent frame", unjudged);
 endtask
 
 // stimulus
