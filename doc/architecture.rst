@@ -63,7 +63,7 @@ Units
      - CPU receive ring of 64 pages of 256 bytes and its stream on ``m_axis``
    * - ``lrs_regs``
      - ``rtl/regs``
-     - APB4 register file, switch counters and interrupts
+     - APB4 register file: decode and configuration, with the switch counters and interrupts (``lrs_regs_cnt``), database commands (``lrs_regs_fdb``) and the ring engine bank (``lrs_regs_ring``)
    * - ``lrs_timebase``
      - ``rtl/common``
      - 32-bit core-cycle count, 1 µs tick, Gray copy for the RMII domains
