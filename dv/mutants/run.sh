@@ -20,7 +20,7 @@ while IFS=$'\t' read -r id file line kind old new target; do
   copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv tools model Makefile "$copy"/
+  cp -r rtl dv tools model syn Makefile "$copy"/
   # Edits above the drawn line move it, so the line is found again as the same occurrence of the
   # drawn text that it was in the file when its row was committed.
   drawn_at=$(git log --format=%H -S "$id"$'\t'"$file"$'\t'"$line"$'\t' --reverse -- "$table" | head -n 1)
