@@ -1,6 +1,6 @@
 # Lepel-RSW
 
-Lepel-RSW is a five-port 100 Mbps managed ring switch for vehicle control networks, written in SystemVerilog for IHP SG13G2. Four ports are RMII MACs (two close the vehicle ring, two feed local devices) and the fifth is an AXI4-Stream port to the vehicle CPU. Management is APB4. Frames are stored once in a 64 KiB shared cell buffer and forwarded by a 2,048-entry learning table.
+Lepel-RSW is a five-port 100 Mbps managed ring switch for vehicle control networks, written in SystemVerilog for IHP SG13G2. This is release 1.0 (`RegVersion` reads 0x0001_0000). Four ports are RMII MACs (two close the vehicle ring, two feed local devices) and the fifth is an AXI4-Stream port to the vehicle CPU. Management is APB4. Frames are stored once in a 64 KiB shared cell buffer and forwarded by a 2,048-entry learning table.
 
 ```
             +---------------------------------------------------------------------+
@@ -26,8 +26,8 @@ The design is described in [doc/architecture.rst](doc/architecture.rst), the pin
 - Forwarding database of 2,048 entries in four SRAM ways: learning at the end of each frame, full-set refusal, static entries, software add, delete and read, aging with a programmable period, flush by port through epochs with a background scrub.
 - Four data queues per port with strict priority and per-queue tail-drop thresholds, plus a ring-control queue on the ring ports. Frames for ports that are not forwarding, or that were flushed since their lookup, are discarded at dequeue.
 - VLAN PCP to queue mapping, port default priority, ring-control frame recognition and relay on clients, 64-bin multicast hash filter for the CPU port, promiscuous mode.
-- Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum).
-- Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, and a newer test frame cuts an older one being sent, which is sent again from its head cell if its port still forwards and has not been flushed. Drop windows discard data frames that a neighbour started before it purged.
+- Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum); a restart hold that keeps a manager from starting until the ring has been quiet for `RegRingHold` µs (2,400 by default, for a ring of 16 switches) after a disable or core reset; a closed manager answers each link-up report once; a held client port is released safely however long it is held.
+- Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, which is sent again from its head cell if its port still forwards and has not been flushed, and a newer test frame cuts an older one being sent. Each ring-control place keeps two replaced frames for release, so a replacement is never refused in the switch. Drop windows discard data frames that a neighbour started before it purged.
 - CPU transmit on `s_axis` (looked up, or directed by `tuser`). CPU receive through a 16 KiB paged receive ring streamed on `m_axis`, header first, with overflow dropping and counting whole frames so that a slow CPU never holds the shared buffer.
 - Interrupt status (write one to clear) and mask, with `irq_o`, for frames stored, CPU transmit errors, ring overflow, counter saturation, ring state changes, test-frame loss, another manager and link changes.
 - APB4 register file with read data taken in the setup phase and PSLVERR on unmapped addresses, and a generated C register header, [sw/lrs_regs.h](sw/lrs_regs.h), whose every constant is checked against the RTL register package by the `header` unit test, and which `make test` regenerates and compares.
@@ -37,43 +37,58 @@ The design is described in [doc/architecture.rst](doc/architecture.rst), the pin
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j"$(nproc)" lint elab test formal mutants
+make -j"$(nproc)" lint elab test coverage formal mutants
 ```
 
-`lint` runs Verilator `-Wall` and slang on the shipped build. `elab` checks the whole design for latches, combinational loops and undriven or multiply driven nets. `test` runs the unit testbenches and every top-level test of [dv/tests/tests.list](dv/tests/tests.list) in both simulators, and decodes every PHY capture with tshark. `formal` proves the FDB flush, the ring-control queue rules, the queue manager's cells (bounded) and the manager's single blocking port with SymbiYosys, as listed in [dv/formal/README.rst](dv/formal/README.rst). `mutants` applies the one-line faults of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv) to copies of the RTL and runs each against its test, and proves the equivalent survivors. `make synth` synthesizes and times the full design. The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst). `.ci/run` installs tshark, zlib and scapy before it calls the test command. scapy 2.8.0 comes from PyPI and is used only by `dv/scripts/make_cases.py`, which generated the directed frames in `dv/tests/cases/`.
+`lint` runs Verilator `-Wall` and slang on the shipped build. `elab` checks the whole design for latches, combinational loops and undriven or multiply driven nets. `test` runs the unit testbenches and every top-level test of [dv/tests/tests.list](dv/tests/tests.list) in both simulators, and decodes every PHY capture with tshark. Every Verilator build carries line, branch and cover-point coverage, and `coverage` merges the files of those same runs and fails below 90% of lines or branches in total or in any unit folder, or on a cover point of the test plan that was not hit ([dv/coverage/README.rst](dv/coverage/README.rst)). `formal` proves the properties listed in [dv/formal/README.rst](dv/formal/README.rst) with SymbiYosys. `mutants` applies the one-line faults of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv) to copies of the RTL and runs each against its test, and proves the equivalent survivors. `.ci/run` installs tshark, zlib and scapy before it calls the test command. scapy 2.8.0 comes from PyPI and is used only by `dv/scripts/make_cases.py`, which generated the directed frames in `dv/tests/cases/`.
+
+Outside CI, `make synth` synthesizes and times the full design, `make pnr` places and routes the whole switch with its 15 SRAM macros from [syn/pnr/config.mk](syn/pnr/config.mk) and [syn/lrs_switch.sdc](syn/lrs_switch.sdc) and runs the PDK's DRC and LVS, `make signoff-pnr` proves the routed netlist equal to the RTL and runs four top-level tests and the reset check from X on it (`make signoff` does the same on the synthesized netlist), and `make model` runs the Murphi model of the ring protocol. The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst).
 
 ## Results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 232.7 µs (232.6 to 232.7 over both seeds in both simulators) | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
-| Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 33.6 µs (33.6 to 33.9 over both seeds in both simulators) | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
+| Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 176.0 µs (176.0 and 176.1 over both seeds in the simulator) | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
+| Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 33.7 µs (33.6 and 33.7 over both seeds in the simulator) | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
 | Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.64 core cycles worst (0.84 worst over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
-| 64-byte frames, every external port, unicast permutation | 148,794 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
+| 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
-| Worst setup slack, core clock 64 MHz, slow corner | +1.48 ns (+1.28 ns by the layout estimate) | ≥ 0 | `make synth` |
-| Worst setup slack, RMII clocks 50 MHz, slow corner | +5.72 ns | ≥ 0 | `make synth` |
-| Cells (registers) | 104,170 (21,266) | | `make synth` |
-| Area, standard cells and 15 SRAM macros | 1.81 mm² + 3.48 mm² | | `make synth` |
-| Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
-| Formal properties | 13 proved, 2 bounded to depth 20 | every property proved or bounded with its depth | `make formal` |
+| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.3% of lines (3,221 of 3,243) and 98.1% of branches (1,251 of 1,275), every unit folder 90.4% or more, 39 of 39 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
+| Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
+| Formal properties | 42 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
 | Ring protocol model, three stations, one link event, one fault and a data frame | 2,039,966 states, no error | no error | `make model` |
-| Ring protocol model, three stations, two link events and a manager restart | 2,886,458 states, no error | no error | `make model` |
+| Ring protocol model, three stations, two link events and a manager restart | 2,945,934 states, no error | no error | `make model` |
+| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +1.32 ns and +5.72 ns | ≥ 0 | `make synth` |
+| Cells (registers), standard-cell and macro area | 104,936 (21,374), 1.82 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
+| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 65% used (cells and macros) | | `make pnr` |
+| Routed nets, router DRC violations | 121,239 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
+| Worst setup slack after routing, slow corner (1.08 V) | core +2.15 ns, RMII +6.49 ns | ≥ 0 | `make pnr` |
+| Worst setup slack after routing, fast corner (1.32 V) | core +7.30 ns, RMII +6.26 ns | ≥ 0 | `make pnr` |
+| Worst hold slack after routing, slow and fast corner | core +0.23 and +0.15 ns, RMII +0.45 and +0.19 ns | ≥ 0 | `make pnr` |
+| SRAM read paths, slow corner | 6.4 ns (512 deep) to 9.4 ns (8192 × 32) clock to data, +5.7 ns or more to the read register | ≥ 0 | `make pnr` |
+| Max slew, capacitance and fanout violations | 0, 1, 0 | 0 | `make pnr` |
+| Power at the flow's default activity, slow and fast corner | 101 mW and 159 mW | | `make pnr` |
+| PDK DRC and LVS of the GDS | no result (see known issues) | 0 | `make pnr` |
+| Routed and synthesized netlists against the RTL | equal (exit 0), 86 outputs and the pins of 15 macros compared | exit 0 | `make equiv-pnr`, `make equiv` |
+| Gate-level runs of `smoke`, `learn_forward`, `core_reset` and `random_single`, routed and synthesized netlist | pass | pass | `make gls-pnr`, `make gls` |
+| Netlist started from X, every control output known after reset, routed and synthesized netlist | pass | pass | `make gls-reset-pnr`, `make gls-reset` |
 
-The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out, before any layout, and its estimate of the layout. Hold is not timed there, and place and route has not been run.
+The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage figures come from a full `make coverage` run on a tree whose RTL equals the release's but for one comment, with the three runs that then failed left out (one register test since adapted to the restart hold, and two ring runs whose abort check was since corrected), as [dv/coverage/README.rst](dv/coverage/README.rst) describes. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, and the cause of the change was not looked into.
+
+The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit 57ea070. The RTL of the release differs from it only by a comment in the register package. The flow took 297 s on 4 cores. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte line-rate test also passed on the routed netlist of an earlier layout in this release's development, and was not run on the final one.
 
 ## Known issues
 
-- The Murphi model in `model/` follows the specification, but at small sizes: a manager and two clients, one link event with one fault and the data frame, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them three link events, a second manager and more than two clients). Of its 25 deliberate faults, 12 are caught and 13 run for 120 s on one thread without a counterexample. It runs outside CI with `make model`, which needs the Debian package rumur.
-- When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change.
-- A manager that is disabled and enabled again relies on software to keep it disabled for at least 150 µs per switch in the ring. An older test frame that is still on the ring after the enable would otherwise act as a newer topology change at a client and release a held port.
+- `ring_queued_copies` fails (listed as `known-issue` in the test list). The ring frame generator checks the ring-control place of each port when it takes an engine frame, but the frame reaches the egress queues 30 to 45 cycles later, after it has been stored and classified. A relayed frame that is queued in between takes the place, and the engine's link-up copy is then refused on that port as a tail drop, although it is counted as sent and leaves on the other ring port. The repeats make the loss good one spacing S later. A fix must hold the place for the engine from the take to the enqueue, which needs a hold input on the egress queues and a mark from the classifier on the engine's own frame.
+- The PDK's DRC and LVS did not finish on this die on this machine, so `make pnr` has no DRC or LVS count and `make pnr-report` fails for lack of them. In two runs the DRC rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes, the density rules and LVS were still running after 1.5 hours, and the extra rule set (`sg13g2_maximal`) had not finished after 50 minutes and is left out of `make pnr`. The router's own check finds no violation.
+- One max-capacitance violation remains after routing (`u_fdb.g_way[2].u_ram.rdata_q[57]`, 0.31 pF against 0.30 pF). Hold slack of the core clock at the fast corner (+0.15 ns) is positive but under the 0.2 ns margin that hold repair aims at. Both corners take their parasitics from the platform's one extraction rule set.
+- The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
+- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them three link events, a second manager, more than two clients and the 16,384-round count of held ports). Of its deliberate faults, 12 are caught and 13 run for 120 s on one thread without a counterexample, and the fault on the release by a closed test frame was not run because it needs two faults and two link events. On a machine loaded by other work the two sizes took 594 s and 1,040 s with two threads, past the five minutes that the model is meant to take. It runs outside CI with `make model`, which needs the Debian package rumur.
+- When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
 - A ring link that fails silently (frames lost, links up) and is repaired without its links ever dropping leaves an open ring looped until the next test round returns and the manager blocks its secondary, up to one interval plus the round trip. The specification has no rule that prevents it, and `ring_one_way_second_break` stops its port watcher over such a repair.
-- At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds under `make coverage`). The ring stayed closed in both.
-- A closed manager answers every repeat of a link-up report with a new closing topology change, sent R times, so `ring_lost_changes` sees five closing changes where three would do.
-- A client port held for more than 32,768 rounds compares its noted test sequence across a wrap and can misjudge a release round.
-- A frame that would replace another in a ring-control queue during the few cycles in which the previously replaced frame is being released is refused as a tail drop. The specification states it, and only an engine frame that meets a relayed one can meet it. An engine test frame refused this way counts its direction as lost for that round. A second victim register per place would remove the window.
-- A few rules of the specification's ring engine section are checked by no test: that no report is taken as stale once 16,384 rounds have passed, a return and a report in the same cycle (reached only by the unit testbench's random runs), a second return that asks for another urgent round, that CPU frames never hold a drop window, and that a manager holds its windows while its decided change waits for the generator. Identical report copies queued behind each other are checked only in the ring engine's unit testbench, because they need a repeat and a link failure in the same core cycle.
-- Verilator builds the top-level harnesses' test code without optimisation (`dv/tb/vl_testbench.mk`), because every test task is inlined into one coroutine that the C++ compiler otherwise takes many minutes to optimise. The `tb_ring` build still takes about four minutes.
-- The queue manager's formal properties are bounded to depth 20 at four cells, and only the manager side of the ring engine has a formal property. Liveness is not proved.
+- At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds in an earlier release). The ring stayed closed in both.
+- Two rules of the ring engine section are checked by no top-level test: that no report is stale once 16,384 rounds have passed, and that a manager holds its drop windows while its decided change waits for the generator (at the pins that wait lasts at most about 6 µs behind its own previous copy). The first is checked in the ring engine's unit testbench, the second nowhere. A return and a report in the same cycle cannot meet at the engine's single frame input; the unit testbench checks a report in the cycle after the return. `ring_cpu_window` uses directed CPU frames only.
+- The claim that a ring-control place never refuses a replacement in the switch rests on the release latency and the spacing of relayed frames. The egress unit testbench reaches the refusal, no top-level run has measured the margin.
+- Verilator builds the top-level harnesses' test code without optimisation (`dv/tb/vl_testbench.mk`), because every test task is inlined into one coroutine that the C++ compiler otherwise takes many minutes to optimise. The `tb_ring` build still takes about four minutes on an idle machine.
 - Mutant M32 (reset value of the MAC's Gray time sample) and M20 are waived with their reasons in `dv/mutants/resolved.tsv`.
-- `make coverage` (Verilator line and branch coverage of every unit and top-level run, with its exclusions and 25 cover points of the test plan) is not in the CI command yet. It runs every Verilator test a second time with coverage on, which takes the CI run past its half-hour aim, and reusing the test runs needs a change to the Verilator run rules that has not been made. A full run on the tree of commit 26978a0, before the later egress and ring engine changes, gave 99.3% of lines and 98.1% of branches against 90%, and a second run hit 23 of the 25 cover points, as [dv/coverage/README.rst](dv/coverage/README.rst) describes. It was not run to the end on the final tree. Place and route has not been run.
+
