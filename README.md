@@ -80,7 +80,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 ## Known issues
 
 - `ring_queued_copies` fails (listed as `known-issue` in the test list). The ring frame generator checks the ring-control place of each port when it takes an engine frame, but the frame reaches the egress queues 30 to 45 cycles later, after it has been stored and classified. A relayed frame that is queued in between takes the place, and the engine's link-up copy is then refused on that port as a tail drop, although it is counted as sent and leaves on the other ring port. The repeats make the loss good one spacing S later. A fix must hold the place for the engine from the take to the enqueue, which needs a hold input on the egress queues and a mark from the classifier on the engine's own frame.
-- The PDK's DRC and LVS did not finish on this die on this machine, so `make pnr` has no DRC or LVS count and `make pnr-report` fails for lack of them. In the first run the DRC rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes, and the density rules and LVS were still running after 1.5 hours. A second run, on the final layout, was stopped after 30 minutes without a result. The the extra rule set (`sg13g2_maximal`) had not finished after 50 minutes and is left out of `make pnr`. The router's own check finds no violation.
+- The PDK's DRC and LVS did not finish on this die on this machine, so `make pnr` has no DRC or LVS count and `make pnr-report` fails for lack of them. In the first run the DRC rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes, and the density rules and LVS were still running after 1.5 hours. A second run, on the final layout, was stopped after 30 minutes without a result. The extra rule set (`sg13g2_maximal`) had not finished after 50 minutes and is left out of `make pnr`. The router's own check finds no violation.
 - One max-capacitance violation remains after routing (`u_fdb.g_way[2].u_ram.rdata_q[57]`, 0.31 pF against 0.30 pF). Hold slack of the core clock at the fast corner (+0.15 ns) is positive but under the 0.2 ns margin that hold repair aims at. Both corners take their parasitics from the platform's one extraction rule set.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
 - The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them three link events, a second manager, more than two clients and the 16,384-round count of held ports). Of its deliberate faults, 12 are caught and 13 run for 120 s on one thread without a counterexample, and the fault on the release by a closed test frame was not run because it needs two faults and two link events. On a machine loaded by other work the two sizes took 594 s and 1,040 s with two threads, past the five minutes that the model is meant to take. It runs outside CI with `make model`, which needs the Debian package rumur.
