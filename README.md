@@ -53,7 +53,7 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.64 core cycles worst (0.84 worst over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
-| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.3% of lines (3,221 of 3,243) and 98.1% of branches (1,251 of 1,275), every unit folder 90.4% or more, 39 of 39 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
+| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.3% of lines (3,221 of 3,243) and 98.2% of branches (1,252 of 1,275), every unit folder 91.2% or more, 39 of 39 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
 | Formal properties | 42 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
 | Ring protocol model, three stations, one link event, one fault and a data frame | 2,039,966 states, no error | no error | `make model` |
@@ -73,7 +73,7 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Gate-level runs of `smoke`, `learn_forward`, `core_reset` and `random_single`, routed and synthesized netlist | pass | pass | `make gls-pnr`, `make gls` |
 | Netlist started from X, every control output known after reset, routed and synthesized netlist | pass | pass | `make gls-reset-pnr`, `make gls-reset` |
 
-The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage figures come from a full `make coverage` run on a tree whose RTL equals the release's but for one comment, with the three runs that then failed left out (one register test since adapted to the restart hold, and two ring runs whose abort check was since corrected), as [dv/coverage/README.rst](dv/coverage/README.rst) describes. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, and the cause of the change was not looked into.
+The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage figures come from the clean-clone run of `.ci/run` on commit f76a556, with 136 runs merged and the two failing runs of `ring_queued_copies` left out. That run took 41 minutes on an 8-core machine, past the half-hour aim. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, and the cause of the change was not looked into.
 
 The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit 57ea070. The RTL of the release differs from it only by a comment in the register package. The flow took 297 s on 4 cores. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte line-rate test also passed on the routed netlist of an earlier layout in this release's development, and was not run on the final one.
 
