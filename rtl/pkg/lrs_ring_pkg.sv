@@ -76,7 +76,7 @@ package lrs_ring_pkg;
     logic [3:0]           repeats;      // 1 to 15
     logic [15:0]          spacing_us;   // 124 or more
     logic [15:0]          window_us;    // drop window margin
-    logic [RingHoldW-1:0]     hold_us;      // quiet time from a disable to the next enable
+    logic [RingHoldW-1:0] hold_us;      // quiet time from a disable to the next enable
     logic [47:0]          station;
   } ring_cfg_t;
 
@@ -103,8 +103,14 @@ package lrs_ring_pkg;
     logic [NumDirections-1:0][31:0]      rtt_max;
   } ring_status_t;
 
-  // status of a disabled engine
+  // status of a disabled engine, and of a manager held by the restart hold
   localparam ring_status_t RingStatusOff = '{state: RING_DISABLED, rtt_min: '1, default: '0};
+  localparam ring_status_t RingStatusHolding = '{
+      state: RING_DISABLED,
+      hold: 1'b1,
+      rtt_min: '1,
+      default: '0
+  };
 
   // counted events, one pulse each
   typedef enum logic [3:0] {

@@ -154,7 +154,6 @@ module lrs_ring
       .irq_o        (client_irq)
   );
 
-
   // The idle role holds its reset state, so its pulses and requests are all low. A request still
   // waiting when the engine is disabled is withdrawn in that cycle, so it is never taken uncounted.
   assign tx_valid_o = cfg_i.manager ? (manager_enable && mgr_tx_valid)
@@ -174,14 +173,7 @@ module lrs_ring
 
   // A role clears its status one cycle after the enable falls, so the reset values are shown here
   // from the write itself.
-  ring_status_t held_status;
-
-  always_comb begin
-    held_status = RingStatusOff;
-    held_status.hold = 1'b1;
-  end
-
-  assign status_o = !cfg_i.enable ? RingStatusOff : holding ? held_status
+  assign status_o = !cfg_i.enable ? RingStatusOff : holding ? RingStatusHolding
       : cfg_i.manager ? mgr_status : client_status;
   assign events_o = mgr_events | client_events;
   assign irq_o = mgr_irq | client_irq;
@@ -202,8 +194,9 @@ module lrs_ring
               rst_ni)
   `LRS_ASSERT(IdleRoleQuiet, roles_apart, clk_i, rst_ni)
   `LRS_ASSERT(StatusZeroWhileDisabled, !cfg_i.enable |-> status_o == RingStatusOff, clk_i, rst_ni)
-  `LRS_ASSERT(HoldQuiet, holding && $past(holding) |-> outputs_quiet && status_o == held_status,
-              clk_i, rst_ni)
+  `LRS_ASSERT(HoldQuiet,
+              holding && $past(holding) |-> outputs_quiet && status_o == RingStatusHolding, clk_i,
+              rst_ni)
   `LRS_ASSERT(HoldBlocks, holding |-> state_o == {NumRingPorts{PORT_BLOCKING}}, clk_i, rst_ni)
   `LRS_ASSERT(HoldOnlyManager, holding |-> cfg_i.manager, clk_i, rst_ni)
   `LRS_ASSERT(StartAfterQuiet, manager_enable && !running_q |-> quiet_done_q, clk_i, rst_ni)
