@@ -75,7 +75,7 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 
 The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage figures come from the clean-clone run of `.ci/run` on commit f76a556, with 136 runs merged and the two failing runs of `ring_queued_copies` left out. That run took 41 minutes on an 8-core machine, past the half-hour aim. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, and the cause of the change was not looked into.
 
-The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit 57ea070. The RTL of the release differs from it only by a comment in the register package. The flow took 297 s on 4 cores. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte line-rate test also passed on the routed netlist of an earlier layout in this release's development, and was not run on the final one.
+The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit 57ea070. The RTL of the release differs from it only by a comment in the register package and by the held manager's status, written since as a package constant with the same value. The flow took 297 s on 4 cores. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte line-rate test also passed on the routed netlist of an earlier layout in this release's development, and was not run on the final one.
 
 ## Known issues
 
