@@ -33,10 +33,11 @@ typedef struct {
   int           rank;       // sending order when several are due, lowest first
 } ring_model_frame_t;
 
-// frames of this kind and port byte (any port when -1) not yet sent that the engine may drop
+// frames of this kind, port byte and sequence (any when -1) not yet sent that the engine may drop
 typedef struct {
   ring_type_e kind;
   int         port;
+  int         seq;
 } ring_model_cancel_t;
 
 // waiting copies of a report that go out with new sequences, all but the one offered
@@ -258,6 +259,14 @@ class lrs_ring_engine_model;
     u.index = 1;
     slack_updates.push_back(u);
     topo_repeat = 0;
+  endfunction
+
+  // a topology change that the manager has decided and the generator has not taken yet
+  function bit change_waiting();
+    ring_tx_req_t k;
+    k = '0;
+    k.kind = RING_TOPO;
+    return enabled && cfg.manager && waiting.exists(limit_key(k));
   endfunction
 
   function int waited(longint due);
@@ -575,9 +584,16 @@ class lrs_ring_engine_model;
         status.miss_dir[1] >= cfg.threshold;
   endfunction
 
+  // The specification does not say whether a round's test frame that the generator has not taken
+  // by the end of the round is still sent, so it may be left out.
   function void end_round();
     bit lost[2];
     bit lost_any;
+    ring_model_cancel_t unsent;
+    unsent.kind = RING_TEST;
+    unsent.port = -1;
+    unsent.seq = int'(round_seq);
+    cancels.push_back(unsent);
     round_active = 0;
     lost_any = 0;
     for (int d = 0; d < 2; d++) begin
@@ -695,6 +711,7 @@ class lrs_ring_engine_model;
     ring_model_cancel_t c;
     c.kind = kind;
     c.port = port;
+    c.seq = -1;
     cancels.push_back(c);
     begin
       longint stale[$];
@@ -1029,6 +1046,76 @@ class lrs_ring_engine_model;
       RING_LINK_UP: count(RCNT_UP_RECEIVED);
       default: ;
     endcase
+  endfunction
+
+endclass
+
+// Drop windows of the two ring ports, in core cycles. An open request opens a closed window with
+// its time as the start and restarts the count of an open one. A hold restarts the count of an
+// open window and never opens a closed one. The window closes at the W-th microsecond tick
+// without either, so W - 1 to W us after the last of them.
+class lrs_ring_window_model;
+
+  int margin;
+  int tick_cycles;
+  int near;  // cycles by which the engine's window may lead or lag ours
+  bit active[2];
+  longint start[2];
+  int quiet[2];
+  longint closed_at[2];
+  longint unsure_until[2];
+
+  function new(int margin, int tick_cycles, int near);
+    this.margin = (margin < 1) ? 1 : margin;
+    this.tick_cycles = tick_cycles;
+    this.near = near;
+    for (int p = 0; p < 2; p++) begin
+      active[p] = 0;
+      start[p] = 0;
+      quiet[p] = 0;
+      closed_at[p] = -1_000_000;
+      unsure_until[p] = -1;
+    end
+  endfunction
+
+  function void open(int p, longint at);
+    if (!active[p]) begin
+      active[p] = 1;
+      start[p]  = at;
+    end
+    quiet[p] = 0;
+  endfunction
+
+  // A hold in the last tick before the close, or just after it, may find the engine's window
+  // either way, and the two may then differ until the longer one closes.
+  function void hold(int p, longint at);
+    if (active[p]) begin
+      if (quiet[p] >= margin - 1) unsure(p, at);
+      quiet[p] = 0;
+    end else if (at - closed_at[p] <= near) begin
+      unsure(p, at);
+    end
+  endfunction
+
+  function void unsure(int p, longint at);
+    longint last;
+    last = at + longint'(margin + 1) * tick_cycles + near;
+    if (last > unsure_until[p]) unsure_until[p] = last;
+  endfunction
+
+  function void tick(longint at);
+    for (int p = 0; p < 2; p++) begin
+      if (!active[p]) continue;
+      quiet[p]++;
+      if (quiet[p] >= margin) begin
+        active[p] = 0;
+        closed_at[p] = at;
+      end
+    end
+  endfunction
+
+  function bit is_unsure(int p, longint at);
+    return at <= unsure_until[p];
   endfunction
 
 endclass

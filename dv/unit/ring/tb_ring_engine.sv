@@ -110,6 +110,29 @@ module tb_ring_engine;
       .irq_o         (irq)
   );
 
+  // Drop windows as the switch keeps them, held by frames that the generator took until they
+  // have been sent. The testbench stands in for the generator and the ring-control queues.
+  logic [1:0] notify_busy = '0;
+  drop_window_t [1:0] drop_window;
+  longint busy_until[2] = '{0, 0};
+  int busy_lo, busy_hi;
+
+  lrs_ring_window u_window (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .enable_i   (cfg.enable),
+      .tick_us_i  (tick),
+      .time_i     (cycle[31:0]),
+      .margin_us_i(cfg.window_us),
+      .open_i     (window),
+      .busy_i     (notify_busy),
+      .window_o   (drop_window)
+  );
+
+  always @(negedge clk) begin
+    for (int p = 0; p < 2; p++) notify_busy[p] = (cycle < busy_until[p]);
+  end
+
   // frames on their way to the engine
   typedef struct {
     longint       at;
@@ -167,6 +190,13 @@ module tb_ring_engine;
             "%s taken with notify %0d", tx.kind.name(), tx.notify));
       if (!notify_checked.exists(tx.kind)) notify_checked[tx.kind] = 0;
       notify_checked[tx.kind]++;
+
+      if (tx.notify) begin
+        longint sent_by;
+        sent_by = cycle + $urandom_range(busy_hi, busy_lo);
+        for (int p = 0; p < 2; p++)
+          if (tx.mask[p] && link[p] && sent_by > busy_until[p]) busy_until[p] = sent_by;
+      end
 
       if (tx.kind == RING_TEST) begin
         last_test = tx.seq;
@@ -352,6 +382,8 @@ module tb_ring_engine;
     rtt_lo = 40;
     rtt_hi = 160;
     accept_delay = 3;
+    busy_lo = 8;
+    busy_hi = 120;
   endfunction
 
   function automatic port_state_e secondary_state();
@@ -362,10 +394,96 @@ module tb_ring_engine;
     return state[cfg.swap?1 : 0];
   endfunction
 
+  // ---------------------------------------------------------------------------------------
+  // Drop windows against the model
+  // ---------------------------------------------------------------------------------------
+
+  // The model's windows take the engine model's open requests, its decided changes that wait for
+  // the generator and the busy input. The window seen at now - Early must match the model's
+  // somewhere from now - Early - Late to now.
+  localparam int WindowHistory = 256;
+
+  lrs_ring_window_model windows;
+  bit window_watch = 0;
+  longint window_views;
+  bit model_open[WindowHistory][2];
+  longint model_start[WindowHistory][2];
+  bit seen_open[WindowHistory][2];
+  logic [31:0] seen_start[WindowHistory][2];
+  int window_faults;
+
+  task automatic watch_windows(bit on, int margin);
+    at_negedge();
+    if (on) begin
+      windows = new(margin, tick_cycles, Early + Late);
+      window_views = 0;
+      window_faults = 0;
+    end
+    unit.chk.windows = on ? windows : null;
+    window_watch = on;
+  endtask
+
+  function automatic void window_fault(string text);
+    window_faults++;
+    if (window_faults <= 5) fail(text);
+    else errors++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (window_watch && rst_n) begin
+      int slot;
+      for (int p = 0; p < 2; p++)
+        if (notify_busy[p] || unit.chk.model.change_waiting()) windows.hold(p, cycle);
+      if (tick) windows.tick(cycle);
+
+      slot = int'(window_views % WindowHistory);
+      for (int p = 0; p < 2; p++) begin
+        model_open[slot][p] = windows.active[p];
+        model_start[slot][p] = windows.start[p];
+        seen_open[slot][p] = drop_window[p].valid && drop_window[p].active;
+        seen_start[slot][p] = drop_window[p].start;
+      end
+      window_views++;
+
+      if (window_views > Early + Late + 2) compare_windows();
+    end
+  end
+
+  function automatic void compare_windows();
+    longint at, when;
+    int k;
+    at = window_views - 1 - Early;
+    k = int'(at % WindowHistory);
+    when = cycle - Early;
+    for (int p = 0; p < 2; p++) begin
+      bit found;
+      if (windows.is_unsure(p, when)) continue;
+      found = 0;
+      for (longint t = at - Late; t < window_views && !found; t++) begin
+        int m;
+        m = int'(t % WindowHistory);
+        if (model_open[m][p] != seen_open[k][p]) continue;
+        found = !model_open[m][p] || (longint'(seen_start[k][p]) >= model_start[m][p] - Early &&
+                                      longint'(seen_start[k][p]) <= model_start[m][p] + Late);
+      end
+      if (found) begin
+        checks++;
+      end else begin
+        string seen_text, model_text;
+        seen_text = seen_open[k][p] ? $sformatf("open since %0d", seen_start[k][p]) : "closed";
+        model_text = model_open[k][p] ? $sformatf("open since %0d", model_start[k][p]) :
+            $sformatf("closed at %0d", windows.closed_at[p]);
+        window_fault($sformatf("window %0d at cycle %0d: %s, model %s", p, when, seen_text,
+                               model_text));
+      end
+    end
+  endfunction
+
   `include "tb_ring_manager_tests.svh"
   `include "tb_ring_client_tests.svh"
   `include "tb_ring_rule_tests.svh"
   `include "tb_ring_limit_tests.svh"
+  `include "tb_ring_window_tests.svh"
 
   // ---------------------------------------------------------------------------------------
   // Ring of four
@@ -425,6 +543,7 @@ module tb_ring_engine;
     run_client_tests();
     run_rule_tests();
     run_limit_tests();
+    run_window_tests();
 
     at_negedge();
     loop_clock_on = 1'b1;

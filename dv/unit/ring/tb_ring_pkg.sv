@@ -117,6 +117,7 @@ package tb_ring_pkg;
     bit trace;
     bit active = 1;
     longint disabled_at = -1;  // first cycle in which the engine sees the enable clear
+    lrs_ring_window_model windows;  // drop windows fed with the model's open requests, if set
 
     function new(string name, int early, int late);
       this.name = name;
@@ -260,7 +261,10 @@ package tb_ring_pkg;
         p = model.pulses.pop_front();
         case (p.kind)
           RING_PULSE_FLUSH: c = ChanFlush;
-          RING_PULSE_WINDOW: c = ChanWindow + p.index;
+          RING_PULSE_WINDOW: begin
+            c = ChanWindow + p.index;
+            if (windows != null) windows.open(p.index, p.due);
+          end
           RING_PULSE_IRQ: c = ChanIrq + p.index;
           default: c = ChanCount + p.index;
         endcase
@@ -288,7 +292,8 @@ package tb_ring_pkg;
         k = model.cancels.pop_front();
         foreach (frames[i]) begin
           if (!frames[i].done && frames[i].f.req.kind == k.kind &&
-              (k.port < 0 || int'(frames[i].f.req.port) == k.port))
+              (k.port < 0 || int'(frames[i].f.req.port) == k.port) &&
+              (k.seq < 0 || int'(frames[i].f.req.seq) == k.seq))
             frames[i].f.required = 0;
         end
       end
@@ -299,8 +304,14 @@ package tb_ring_pkg;
     // -------------------------------------------------------------------------------------
 
     function bit fits(ring_model_frame_t e, ring_tx_req_t r);
-      if (r.kind != e.req.kind || r.flags != e.req.flags || r.seq != e.req.seq) return 0;
-      if (r.topo_seq != e.req.topo_seq || r.port != e.req.port || r.urgent != e.req.urgent)
+      if (r.kind != e.req.kind || r.seq != e.req.seq || r.port != e.req.port) return 0;
+      if (r.urgent != e.req.urgent) return 0;
+      // The specification does not say whether a test frame that waits for the generator across
+      // a topology change carries the ring state and sequence of its round's start or of its
+      // take, so both are accepted.
+      if ((r.flags != e.req.flags || r.topo_seq != e.req.topo_seq) &&
+          !(r.kind == RING_TEST && r.topo_seq == model.status.topo_seq &&
+            r.flags == {e.req.flags[7:1], model.status.state != RING_CLOSED}))
         return 0;
       // a port that went down or came up after the decision may go either way
       if ((r.mask & e.need_mask & model.up) != (e.need_mask & model.up)) return 0;
