@@ -84,6 +84,40 @@ module lrs_cover_ring_client (
 
 endmodule
 
+// ring engine at its ports, where a manager's topology change waits for the generator
+module lrs_cover_ring_engine
+  import lrs_ring_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input ring_cfg_t    cfg_i,
+    input logic         tick_us_i,
+    input logic         tx_valid_i,
+    input logic         tx_ready_i,
+    input ring_tx_req_t tx_i
+);
+
+  logic change_waits;
+  logic [15:0] wait_us_q;
+
+  assign change_waits = cfg_i.enable && cfg_i.manager && tx_valid_i && !tx_ready_i
+      && (tx_i.kind == RING_TOPO);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_us_q <= '0;
+    end else if (!change_waits) begin
+      wait_us_q <= '0;
+    end else if (tick_us_i && (wait_us_q != '1)) begin
+      wait_us_q <= wait_us_q + 16'd1;
+    end
+  end
+
+  ChangeWaitsPastWindow : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      change_waits && (wait_us_q > cfg_i.window_us));
+
+endmodule
+
 // round-trip measurement
 module lrs_cover_ring_rtt (
     input logic clk_i,
@@ -244,6 +278,16 @@ bind lrs_ring_client lrs_cover_ring_client u_cover (
     .flag_release_i   (rx_topo && change_open && (release_port != '0)),
     .test_release_i   (rx_test && (release_port != '0)),
     .reports_stopped_i(stop_down != '0)
+);
+
+bind lrs_ring lrs_cover_ring_engine u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .cfg_i     (cfg_i),
+    .tick_us_i (tick_us_i),
+    .tx_valid_i(tx_valid_o),
+    .tx_ready_i(tx_ready_i),
+    .tx_i      (tx_o)
 );
 
 bind lrs_ring_rtt lrs_cover_ring_rtt u_cover (

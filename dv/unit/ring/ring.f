@@ -9,3 +9,4 @@ dv/unit/ring/tb_ring_engine.sv
 dv/formal/lrs_ring_mgr_props.sv
 dv/formal/lrs_ring_mgr_bind.sv
 -f dv/formal/ring_checks.f
+dv/coverage/lrs_cover_points.sv
