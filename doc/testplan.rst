@@ -134,7 +134,7 @@ The tests below check single rules of the ring engine at the pins and registers,
    * - Identical link-up copies queued behind each other: a copy waits behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports and is counted too (S = 124 µs)
      - ``ring_queued_copies``
 
-Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place.
+Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``.
 
 Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency and the opening then follow from the test-round rules alone, and the tests check each round at the pins.
 
@@ -221,6 +221,10 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``link_up_answers``
    * - Restart hold of 300 µs: an early enable, a late one, a disable of one cycle and one during the wait, the hold raised and lowered during the wait and written 0, raised while running, a client, and an enable right after a core reset
      - ``restart_hold``
+   * - A manager decides a topology change (an opening on a port down or on a lost urgent round, and a closing) while the generator is held back, once for a wait below W and once for a wait past S = 150 µs and P = 100 µs, both drawn from the seed. Both drop windows stay open with the start of the decision until the change is taken, and the change taken is the one the model decided. The windows come from the window unit, fed by the engine and by a busy hold of 2 to 30 µs for every test frame and change taken, and are compared in every cycle with a window model that closes W µs after the last hold (W = 8 to 24 µs, R = 2)
+     - ``held_change_windows``
+   * - A closing change waits, and a port goes down during the wait, which decides an opening. The windows stay open from the closing decision to the take of the opening with the start of the first decision, the opening is taken, and no copy of the closing change other than the one already offered is taken. The specification does not say whether that offered copy is still sent, so either outcome passes.
+     - ``replaced_change_windows``
 
 The formal target (``dv/formal``) proves the FDB flush bound, the ring-control queue's places and order, and the manager's single blocking port, and checks the queue manager's cells to a bounded depth. Its checkers are also bound into ``tb_fdb``, ``tb_egress``, ``tb_qm`` and ``tb_ring_engine``.
 
@@ -229,7 +233,7 @@ Coverage
 
 Verilator counts line and branch coverage in every run of ``make test`` that it makes, unit testbenches and top-level tests alike, and ``make coverage`` merges those runs. The target is 90% of the lines and 90% of the branches of the RTL, in total and in every unit folder under ``rtl/``. Code that synthesis never reads and arms that no input can reach are excluded, each with its reason, in ``dv/coverage/exclusions``. ``dv/coverage/README.rst`` describes how the points are counted and gives the latest figures.
 
-The cases of this plan that a few RTL signals can show have a cover property, and each of them must be hit within one run of the target. ``WindowDropCounted`` sits in the register file. The others are in ``dv/coverage/lrs_cover_points.sv``, which the Verilator builds of the two harnesses bind into the RTL and into ``tb_ring``, so only top-level runs count them. The points of the manager and the client count only while the engine is enabled.
+The cases of this plan that a few RTL signals can show have a cover property, and each of them must be hit within one run of the target. ``WindowDropCounted`` sits in the register file. The others are in ``dv/coverage/lrs_cover_points.sv``, which the Verilator builds of the two harnesses bind into the RTL and into ``tb_ring``. The file list of ``tb_ring_engine`` names the file too, so its runs count the points of the ring engine as well, and ``ChangeWaitsPastWindow``, which no top-level test reaches, is counted there alone. The points of the manager and the client count only while the engine is enabled.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +241,9 @@ The cases of this plan that a few RTL signals can show have a cover property, an
    * - Cover point
      - Event
      - Aimed at by
+   * - ``ChangeWaitsPastWindow``
+     - A manager's topology change is offered to the generator and not taken for longer than W
+     - ``held_change_windows``
    * - ``OpenedOnTestLoss``
      - A closed manager opens because an urgent round brought the shared count to N
      - ``ring_cut_timing``
@@ -340,4 +347,4 @@ The cases of this plan that a few RTL signals can show have a cover property, an
      - A data cell refused by the reserve, a tail drop, a learn refused by a full set, a CPU ring overflow
      - ``buffer_full``, ``tail_drop``, ``learn_full``, ``cpu_ring``
 
-The third column names the test written for the case. A point may be hit by other tests too, and the summary of ``make coverage`` gives the hits of each point over all runs. ``ring_false_open``, ``ring_window_without_relay`` and ``ring_duplicates`` check that something never happens, which the tests and the ring checkers do themselves, so they have no cover point. Neither have the cases that need a sequence over several events or switches (``ring_lost_changes``, ``ring_test_slot``, ``ring_lost_link_up``, the port resets of ``ring_manager_port_reset`` and ``ring_secondary_reset``), the targets that the tests measure (320 µs, 200 µs, ±2 cycles, line rate) and the unit testbench cases.
+The third column names the test written for the case. A point may be hit by other tests too, and the summary of ``make coverage`` gives the hits of each point over all runs. ``ring_false_open``, ``ring_window_without_relay`` and ``ring_duplicates`` check that something never happens, which the tests and the ring checkers do themselves, so they have no cover point. Neither have the cases that need a sequence over several events or switches (``ring_lost_changes``, ``ring_test_slot``, ``ring_lost_link_up``, the port resets of ``ring_manager_port_reset`` and ``ring_secondary_reset``), the targets that the tests measure (320 µs, 200 µs, ±2 cycles, line rate) and the other unit testbench cases.
