@@ -226,6 +226,8 @@ The directed tests below each check one rule of the ring engine section, with ev
    * - A closing change waits, and a port goes down during the wait, which decides an opening. The windows stay open from the closing decision to the take of the opening with the start of the first decision, the opening is taken, and no copy of the closing change other than the one already offered is taken. The specification does not say whether that offered copy is still sent, so either outcome passes.
      - ``replaced_change_windows``
 
+Holding the generator past the end of a round reaches two more cases that the specification leaves open. A round's test frame that the generator has not taken when the round ends may be sent late or left out, and a test frame that waited across a topology change may carry the ring state and topology-change sequence of its round's start or those of its take. The model accepts either in both cases. In the runs made so far, the engine left such a frame out and wrote the state of the take.
+
 The formal target (``dv/formal``) proves the FDB flush bound, the ring-control queue's places and order, and the manager's single blocking port, and checks the queue manager's cells to a bounded depth. Its checkers are also bound into ``tb_fdb``, ``tb_egress``, ``tb_qm`` and ``tb_ring_engine``.
 
 Coverage

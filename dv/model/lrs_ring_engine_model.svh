@@ -1058,17 +1058,17 @@ class lrs_ring_window_model;
 
   int margin;
   int tick_cycles;
-  int near;  // cycles by which the engine's window may lead or lag ours
+  int spread;  // cycles by which the engine's window may lead or lag ours
   bit active[2];
   longint start[2];
   int quiet[2];
   longint closed_at[2];
   longint unsure_until[2];
 
-  function new(int margin, int tick_cycles, int near);
+  function new(int margin, int tick_cycles, int spread);
     this.margin = (margin < 1) ? 1 : margin;
     this.tick_cycles = tick_cycles;
-    this.near = near;
+    this.spread = spread;
     for (int p = 0; p < 2; p++) begin
       active[p] = 0;
       start[p] = 0;
@@ -1092,14 +1092,14 @@ class lrs_ring_window_model;
     if (active[p]) begin
       if (quiet[p] >= margin - 1) unsure(p, at);
       quiet[p] = 0;
-    end else if (at - closed_at[p] <= near) begin
+    end else if (at - closed_at[p] <= spread) begin
       unsure(p, at);
     end
   endfunction
 
   function void unsure(int p, longint at);
     longint last;
-    last = at + longint'(margin + 1) * tick_cycles + near;
+    last = at + longint'(margin + 1) * tick_cycles + spread;
     if (last > unsure_until[p]) unsure_until[p] = last;
   endfunction
 
