@@ -199,7 +199,7 @@ task automatic replaced_change_windows(int first_us, int second_us, int margin);
   string what;
   what = $sformatf("opening decided %0d us into the wait of a closing, generator held %0d us more, W = %0d us",
                    first_us, second_us, margin);
-  $display("tb_ring_engine: windows while a closing waits and an %s", what);
+  $display("tb_ring_engine: windows with an %s", what);
   reset_network();
   start(window_cfg(margin));
   wait_test(3);
