@@ -1,6 +1,7 @@
-// Asynchronous flop FIFO with a reset handshake between its two sides.
+// Asynchronous flop FIFO with a reset handshake between its two sides
+//
 // Pointers cross as Gray code through three-stage synchronizers. A reset of either side empties the
-// FIFO: the reset side raises a request, the other side holds, clears its pointer and answers with
+// FIFO. The reset side raises a request, the other side holds, clears its pointer and answers with
 // an acknowledge that follows the request, and the reset side stays held until it has seen that
 // acknowledge rise and fall again. The request crosses in two stages, one fewer than the pointers,
 // so a pointer that a reset clears asynchronously is never used by the other side before that side

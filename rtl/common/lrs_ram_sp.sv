@@ -1,4 +1,5 @@
-// Single-port RAM wrapper with a two-cycle read.
+// Single-port RAM wrapper with a two-cycle read
+//
 // A read issued in cycle t is in rdata_o from cycle t+2 and stays there until the next read
 // lands. Synthesis maps arrays over 4,096 bits onto the SG13G2 SRAM macros, side by side for
 // width and in banks for depth. Smaller arrays, and every array in simulation, are flops with
