@@ -37,9 +37,9 @@ module lrs_qm_owner
   `include "lrs_assert.svh"
 
   typedef enum logic [1:0] {
-    OwnFree,
-    OwnWriting,
-    OwnStored
+    OWN_FREE,
+    OWN_WRITING,
+    OWN_STORED
   } owner_e;
 
   owner_e owner_q[NumCells];
@@ -71,18 +71,18 @@ module lrs_qm_owner
 
     foreach (prefetch_q[i]) begin
       if (seen[prefetch_q[i]]) begin
-        $display("%m: walk_at %0d twice in the free set (prefetch)", prefetch_q[i]);
+        $display("%m: cell %0d twice in the free set (prefetch)", prefetch_q[i]);
         ok = 1'b0;
       end
       seen[prefetch_q[i]] = 1'b1;
       count++;
     end
 
-    // While the head read is in flight, list_head_i still names the walk_at just taken.
+    // While the head read is in flight, list_head_i still names the cell just taken.
     walk_at = head_pending_i ? int'(shadow_next_q[list_head_i]) : int'(list_head_i);
     for (int k = 0; k < int'(list_len_i); k++) begin
       if (seen[walk_at]) begin
-        $display("%m: walk_at %0d twice in the free set (list position %0d)", walk_at, k);
+        $display("%m: cell %0d twice in the free set (list position %0d)", walk_at, k);
         ok = 1'b0;
         break;
       end
@@ -92,8 +92,8 @@ module lrs_qm_owner
     end
 
     foreach (seen[c]) begin
-      if (seen[c] != (owner_q[c] == OwnFree)) begin
-        $display("%m: walk_at %0d free-set membership %0d but owner %s", c, seen[c],
+      if (seen[c] != (owner_q[c] == OWN_FREE)) begin
+        $display("%m: cell %0d free-set membership %0d but owner %s", c, seen[c],
                  owner_q[c].name());
         ok = 1'b0;
       end
@@ -110,7 +110,7 @@ module lrs_qm_owner
     int walk_at;
     if (!rst_ni) begin
       foreach (owner_q[c]) begin
-        owner_q[c] <= OwnFree;
+        owner_q[c] <= OWN_FREE;
         frame_head_q[c] <= 1'b0;
         refs_q[c] <= 0;
       end
@@ -130,11 +130,11 @@ module lrs_qm_owner
       // allocation
       if (alloc_gnt_i) begin
         if (prefetch_q.size() == 0 || prefetch_q[0] != alloc_cell_i
-            || owner_q[alloc_cell_i] != OwnFree) begin
-          $display("%m: walk_at %0d allocated while not free", alloc_cell_i);
+            || owner_q[alloc_cell_i] != OWN_FREE) begin
+          $display("%m: cell %0d allocated while not free", alloc_cell_i);
           alloc_ok_q <= 1'b0;
         end
-        owner_q[alloc_cell_i] <= OwnWriting;
+        owner_q[alloc_cell_i] <= OWN_WRITING;
         if (prefetch_q.size() != 0) void'(prefetch_q.pop_front());
       end
       if (prefetch_push_i) prefetch_q.push_back(prefetch_cell_i);
@@ -143,12 +143,12 @@ module lrs_qm_owner
       if (enq_fire_i && enq_ncells_i != '0) begin
         walk_at = int'(enq_head_i);
         for (int k = 0; k < int'(enq_ncells_i); k++) begin
-          if (owner_q[walk_at] != OwnWriting) begin
+          if (owner_q[walk_at] != OWN_WRITING) begin
             $display("%m: enqueued chain %0d has cell %0d owned %s", enq_head_i, walk_at,
                      owner_q[walk_at].name());
             enqueue_ok_q <= 1'b0;
           end
-          owner_q[walk_at] <= OwnStored;
+          owner_q[walk_at] <= OWN_STORED;
           if (k == int'(enq_ncells_i) - 1 && walk_at != int'(enq_tail_i)) begin
             $display("%m: enqueued chain %0d ends at %0d, tail %0d", enq_head_i, walk_at,
                      enq_tail_i);
@@ -179,12 +179,12 @@ module lrs_qm_owner
         frame_head_q[splice_head_i] <= 1'b0;
         walk_at = int'(splice_head_i);
         for (int k = 0; k < int'(splice_ncells_i); k++) begin
-          if (owner_q[walk_at] != OwnStored) begin
+          if (owner_q[walk_at] != OWN_STORED) begin
             $display("%m: freed chain %0d has cell %0d owned %s", splice_head_i, walk_at,
                      owner_q[walk_at].name());
             splice_ok_q <= 1'b0;
           end
-          owner_q[walk_at] <= OwnFree;
+          owner_q[walk_at] <= OWN_FREE;
           if (k == int'(splice_ncells_i) - 1 && walk_at != int'(splice_tail_i)) begin
             $display("%m: freed chain %0d ends at %0d, tail %0d", splice_head_i, walk_at,
                      splice_tail_i);
