@@ -1,4 +1,5 @@
 // Port MAC: one 100 Mbps RMII port
+//
 // The receive and transmit engines run on the port's reference clock and talk to the core through
 // asynchronous FIFOs. On the core side we hold the status and timestamp entries of a received
 // frame until its last word goes out, pass start tokens for transmit frames to the RMII side, and
@@ -384,59 +385,59 @@ module lrs_mac
 
   // counters
   // Each bad frame goes to exactly one error counter, the first of its errors in this order.
-  logic rx_done, tx_done;
-  rx_err_t err;
+  logic rx_done_q, tx_done_q;
+  rx_err_t rx_err_q;
   logic [NumMacCnt-1:0][31:0] step, increment;
   mac_cnt_t   cnt_q;
 
   // Frame ends are registered before they are counted, to keep the ingress handshake off the
   // counter carry chains.
-  frame_len_t rx_len;
-  tx_result_t tx_result;
+  frame_len_t rx_len_q;
+  tx_result_t tx_result_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_done   <= 1'b0;
-      err       <= '0;
-      rx_len    <= '0;
-      tx_done   <= 1'b0;
-      tx_result <= '0;
+      rx_done_q   <= 1'b0;
+      rx_err_q    <= '0;
+      rx_len_q    <= '0;
+      tx_done_q   <= 1'b0;
+      tx_result_q <= '0;
     end else begin
-      rx_done   <= rx_valid_o && rx_ready_i && rx_word_o.last;
-      err       <= rx_status_o.err;
-      rx_len    <= rx_status_o.len;
-      tx_done   <= result_valid;
-      tx_result <= result;
+      rx_done_q   <= rx_valid_o && rx_ready_i && rx_word_o.last;
+      rx_err_q    <= rx_status_o.err;
+      rx_len_q    <= rx_status_o.len;
+      tx_done_q   <= result_valid;
+      tx_result_q <= result;
     end
   end
 
   always_comb begin
     step = '0;
-    if (rx_done) begin
-      if (err == '0) begin
+    if (rx_done_q) begin
+      if (rx_err_q == '0) begin
         step[MAC_CNT_RX_FRAMES] = 32'd1;
-        step[MAC_CNT_RX_BYTES]  = 32'(rx_len);
-      end else if (err.overflow) begin
+        step[MAC_CNT_RX_BYTES]  = 32'(rx_len_q);
+      end else if (rx_err_q.overflow) begin
         step[MAC_CNT_OVERFLOW] = 32'd1;
-      end else if (err.rx_er) begin
+      end else if (rx_err_q.rx_er) begin
         step[MAC_CNT_RX_ER] = 32'd1;
-      end else if (err.runt) begin
+      end else if (rx_err_q.runt) begin
         step[MAC_CNT_RUNT] = 32'd1;
-      end else if (err.oversize) begin
+      end else if (rx_err_q.oversize) begin
         step[MAC_CNT_OVERSIZE] = 32'd1;
-      end else if (err.aborted) begin
+      end else if (rx_err_q.aborted) begin
         step[MAC_CNT_ABORTED] = 32'd1;
-      end else if (err.align) begin
+      end else if (rx_err_q.align) begin
         step[MAC_CNT_ALIGN] = 32'd1;
       end else begin
         step[MAC_CNT_FCS] = 32'd1;
       end
     end
-    if (tx_done && tx_result.kind == TX_GOOD) begin
+    if (tx_done_q && tx_result_q.kind == TX_GOOD) begin
       step[MAC_CNT_TX_FRAMES] = 32'd1;
-      step[MAC_CNT_TX_BYTES]  = 32'(tx_result.len);
+      step[MAC_CNT_TX_BYTES]  = 32'(tx_result_q.len);
     end
-    if (tx_done && tx_result.kind == TX_UNDERRUN) begin
+    if (tx_done_q && tx_result_q.kind == TX_UNDERRUN) begin
       step[MAC_CNT_UNDERRUN] = 32'd1;
     end
   end

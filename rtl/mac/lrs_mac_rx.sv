@@ -1,4 +1,5 @@
 // Port MAC receive engine, RMII domain
+//
 // We hunt for the SFD, pair dibits into nibbles and nibbles into bytes, and run the FCS over every
 // whole byte. Each byte is held back four places, so the FCS never reaches the core, and the rest
 // are packed into words for the receive FIFO. After the frame the status, the SFD timestamp and

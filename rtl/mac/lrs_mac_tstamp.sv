@@ -1,4 +1,5 @@
 // SFD timestamp capture in an RMII domain
+//
 // We sample the synchronized Gray time base at the capture strobe, then convert it to binary and
 // add the correction in two further register stages, which keeps the 32-bit paths short at the
 // RMII clock. The result is read many cycles after the SFD, so the extra stages cost nothing.

@@ -1,4 +1,5 @@
 // Port MAC transmit engine, RMII domain
+//
 // A frame starts once the core side has passed a start token, which it does when the FIFO holds
 // the frame's first words or all of it. We send preamble and SFD, the data words, zero padding up
 // to the minimum size and the FCS, then hold TX_EN low for the inter-frame gap. An abort entry or
