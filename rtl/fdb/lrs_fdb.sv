@@ -9,24 +9,24 @@
 module lrs_fdb
   import lrs_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         req_valid_i,
-    output logic         req_ready_o,
-    input  fdb_req_t     req_i,
-    output logic         rsp_valid_o,
-    output fdb_rsp_t     rsp_o,
-    input  logic         cpu_valid_i,
-    output logic         cpu_ready_o,
-    input  fdb_cpu_req_t cpu_req_i,
-    output logic         cpu_done_o,
-    output fdb_cpu_rsp_t cpu_rsp_o,
-    input  logic         flush_valid_i,
-    input  port_mask_t   flush_mask_i,
-    input  logic         tick_us_i,
-    input  logic [19:0]  age_period_i,
-    output port_epochs_t epochs_o,
-    output logic         learn_full_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                req_valid_i,
+    output logic                req_ready_o,
+    input  fdb_req_t            req_i,
+    output logic                rsp_valid_o,
+    output fdb_rsp_t            rsp_o,
+    input  logic                cpu_valid_i,
+    output logic                cpu_ready_o,
+    input  fdb_cpu_req_t        cpu_req_i,
+    output logic                cpu_done_o,
+    output fdb_cpu_rsp_t        cpu_rsp_o,
+    input  logic                flush_valid_i,
+    input  port_mask_t          flush_mask_i,
+    input  logic                tick_us_i,
+    input  logic         [19:0] age_period_i,
+    output port_epochs_t        epochs_o,
+    output logic                learn_full_o
 );
 
   `include "lrs_assert.svh"
@@ -381,7 +381,7 @@ module lrs_fdb
       ram_wdata[w] = RamW'(s3_wdata_q[w]);
     end
     ram_req = issue ? '1 : '0;
-    ram_we = '0;
+    ram_we  = '0;
     if (init_busy) begin
       ram_addr = walk_set;
       ram_wdata = '0;

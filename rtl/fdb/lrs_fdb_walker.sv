@@ -8,20 +8,20 @@
 module lrs_fdb_walker
   import lrs_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        scrub_needed_i,
-    input  logic        tick_us_i,
-    input  logic [19:0] age_period_i,
-    input  logic        issue_i,
-    input  logic        pass_end_i,
-    output logic        init_busy_o,
-    output logic        want_o,
-    output logic        urgent_o,
-    output fdb_set_t    set_o,
-    output logic        last_o,
-    output logic        aging_o,
-    output logic        pass_start_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            scrub_needed_i,
+    input  logic            tick_us_i,
+    input  logic     [19:0] age_period_i,
+    input  logic            issue_i,
+    input  logic            pass_end_i,
+    output logic            init_busy_o,
+    output logic            want_o,
+    output logic            urgent_o,
+    output fdb_set_t        set_o,
+    output logic            last_o,
+    output logic            aging_o,
+    output logic            pass_start_o
 );
 
   `include "lrs_assert.svh"
