@@ -194,9 +194,8 @@ module lrs_ring
               rst_ni)
   `LRS_ASSERT(IdleRoleQuiet, roles_apart, clk_i, rst_ni)
   `LRS_ASSERT(StatusZeroWhileDisabled, !cfg_i.enable |-> status_o == RingStatusOff, clk_i, rst_ni)
-  `LRS_ASSERT(HoldQuiet,
-              holding && $past(holding) |-> outputs_quiet && status_o == RingStatusHolding, clk_i,
-              rst_ni)
+  `LRS_ASSERT(HoldQuiet, holding && $past(holding)
+                         |-> outputs_quiet && status_o == RingStatusHolding, clk_i, rst_ni)
   `LRS_ASSERT(HoldBlocks, holding |-> state_o == {NumRingPorts{PORT_BLOCKING}}, clk_i, rst_ni)
   `LRS_ASSERT(HoldOnlyManager, holding |-> cfg_i.manager, clk_i, rst_ni)
   `LRS_ASSERT(StartAfterQuiet, manager_enable && !running_q |-> quiet_done_q, clk_i, rst_ni)

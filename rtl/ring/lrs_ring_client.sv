@@ -6,10 +6,7 @@
 // until a topology change newer than the sequences noted at its return releases it. A ring port
 // that fails is reported with link-down frames on the other port until a newer open change
 // arrives or R reports have gone. A test frame with the restart flag resets the sequences seen
-// and noted to its own, so a manager that starts again from sequence 0 is followed, and moves
-// the reports still being repeated to just before its round, so they stay stale after it.
-// A held port counts the rounds it has seen, and once the count is full any release frees it,
-// because its noted test sequence can then compare either way.
+// and noted to its own, so a manager that starts again from sequence 0 is followed.
 module lrs_ring_client
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -261,6 +258,8 @@ module lrs_ring_client
     end
     client_d.events[RCNT_UP_RECEIVED] = rx_up;
 
+    // A held port counts the rounds it has seen. Once the count is full any release frees it,
+    // because its noted test sequence can then compare either way.
     for (int p = 0; p < NumRingPorts; p++) begin
       if (test_newer && client_q.held[p] && client_q.held_age[p] != AgeMax) begin
         client_d.held_age[p] = client_q.held_age[p] + 1'b1;
@@ -459,9 +458,10 @@ module lrs_ring_client
                 clk_i, rst_ni)
     `LRS_ASSERT(AgeBounded, client_q.held_age[p] <= AgeMax, clk_i, rst_ni)
     `LRS_ASSERT(ClosedTestReleases,
-                enable_i && rx_test && !in_flags_q[FlagOpen] && client_q.held[p]
-                && seq_newer(in_topo_q, client_q.noted_topo[p]) |=> !client_q.held[p], clk_i,
-                rst_ni)
+                enable_i && rx_test && !in_flags_q[FlagOpen] && client_q.held[p] && seq_newer(
+                    in_topo_q, client_q.noted_topo[p]
+                ) |=> !client_q.held[p],
+                clk_i, rst_ni)
   end
   `LRS_ASSERT(ChangeFlushesAndOpens,
               enable_i && change |=> flush_o && window_open_o == ports_t'(1 << $past(rx_other)),

@@ -1,14 +1,13 @@
 // Ring manager
 //
-// The manager sends a test frame on both ring ports every round and counts the frames that do
-// not come back, per direction and shared. From those counts, link-down reports and its own
-// links it moves the ring between closed, open and one-way loss, sets its secondary port, and
-// announces each change with repeated topology-change frames, each of them with a flush and both
-// drop windows. Received frames pass a register stage first, and every output is a register.
-// Test frames carry the restart flag from the enable until a round comes back both ways, and
-// until then every link-down report is stale, so a link that is down at the enable is found by
-// test-frame loss. A closed manager ignores a link-up report noted before its latest change,
-// which releases that port already.
+// The manager sends a test frame on both ring ports every round and counts the frames that do not
+// come back, per direction and shared. From those counts, link-down reports and its own links it
+// moves the ring between closed, open and one-way loss, sets its secondary port, and announces each
+// change with repeated topology-change frames, each of them with a flush and both drop windows.
+// Test frames carry the restart flag from the enable until a round comes back both ways, and until
+// then every link-down report is stale, so a link that is down at the enable is found by test-frame
+// loss. A closed manager ignores a link-up report noted before its latest change, which releases
+// that port already.
 module lrs_ring_mgr
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -749,10 +748,12 @@ module lrs_ring_mgr
   `LRS_ASSERT(CountApartFromReturn, !(mgr_q.end_count && test_return), clk_i, rst_ni)
   `LRS_ASSERT(RepeatTimed, enable_i && mgr_q.topo_left != '0 |-> repeat_running || repeat_expire,
               clk_i, rst_ni)
-  `LRS_ASSERT(AnsweredUpAsksNothing, rx_up && report_up_answered && !mgr_q.probe_want
-                                     |=> !enable_i || !mgr_q.probe_want, clk_i, rst_ni)
-  `LRS_ASSERT(ClosingWithdrawsProbe, enable_i && (close_now || probe_close)
-                                     |=> !enable_i || !mgr_q.probe_want, clk_i, rst_ni)
+  `LRS_ASSERT(AnsweredUpAsksNothing,
+              rx_up && report_up_answered && !mgr_q.probe_want |=> !enable_i || !mgr_q.probe_want,
+              clk_i, rst_ni)
+  `LRS_ASSERT(ClosingWithdrawsProbe,
+              enable_i && (close_now || probe_close) |=> !enable_i || !mgr_q.probe_want, clk_i,
+              rst_ni)
   `LRS_ASSERT_KNOWN(OutputsKnown, {tx_valid_o, flush_o, window_open_o, events_o, irq_o, state_o},
                     clk_i, rst_ni)
 `endif
