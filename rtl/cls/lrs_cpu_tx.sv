@@ -1,4 +1,5 @@
-// CPU transmit stream into the switch.
+// CPU transmit stream into the switch
+//
 // Beats pass straight through to the CPU source's writer, with the handshake wired across, while
 // we count bytes and check tkeep and the length. A frame that breaks a rule still ends normally
 // with an error status, so the writer frees its cells. A frame that runs past the tagged maximum is

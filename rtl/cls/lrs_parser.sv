@@ -1,4 +1,5 @@
-// Header parser for one ingress source.
+// Header parser for one ingress source
+//
 // We snoop the source's accepted words and keep the addresses, the VLAN tag, the multicast bin and
 // the ring-control fields of the current frame. The class is known after the fourth word, or at the
 // last word of a shorter frame, and everything stays put until the classifier takes the frame's
