@@ -1,4 +1,5 @@
-// CPU receive ring.
+// CPU receive ring
+//
 // Frames from port 4's egress are written into a 64-page ring RAM from the page after the
 // current page's header slot, and the header goes into that slot only when the whole frame has
 // fit, so a frame is either committed whole or leaves no trace. A reader streams committed frames
@@ -220,7 +221,7 @@ module lrs_cpu_rx
   assign data_offset = read_offset_q + 1'b1;
   assign read_data = fetch_q == FETCH_DATA && credit && ram_free;
   assign ram_read = read_header || read_data;
-  assign header_len = ram_rdata[31:16];
+  assign header_len = ram_rdata[RxHdrLen+:RxHdrLenW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,7 +252,7 @@ module lrs_cpu_rx
         FETCH_HEADER: begin
           if (pipe_valid_q[1] && pipe_header_q[1]) begin
             fetch_q <= FETCH_DATA;
-            fetch_page_q <= ram_rdata[8+:RxPageW];
+            fetch_page_q <= ram_rdata[RxHdrNext+:RxPageW];
             words_left_q <= BeatWordsW'((header_len + 16'd3) >> 2);
             last_bytes_q <= header_len[1:0] - 2'd1;
           end
@@ -281,8 +282,12 @@ module lrs_cpu_rx
 
   always_comb begin
     if (header_q) begin
-      ram_addr  = {first_q, offset_t'(0)};
-      ram_wdata = {16'(header_len_q), 2'b00, header_next_q, 2'b00, group_q, 4'b0000, 1'b1};
+      ram_addr                       = {first_q, offset_t'(0)};
+      ram_wdata                      = '0;
+      ram_wdata[RxHdrLen+:RxHdrLenW] = RxHdrLenW'(header_len_q);
+      ram_wdata[RxHdrNext+:RxPageW]  = header_next_q;
+      ram_wdata[RxHdrGroup]          = group_q;
+      ram_wdata[RxHdrValid]          = 1'b1;
     end else if (word_we) begin
       ram_addr  = {word_page, word_offset};
       ram_wdata = tx_word_i.data;
@@ -357,7 +362,7 @@ module lrs_cpu_rx
   logic release_frame;
   logic [15:0] out_len;
 
-  assign out_len = fifo_out.data[31:16];
+  assign out_len = fifo_out.data[RxHdrLen+:RxHdrLenW];
   assign release_frame = beat_taken && fifo_out.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,7 +370,7 @@ module lrs_cpu_rx
       out_next_q  <= '0;
       out_pages_q <= '0;
     end else if (beat_taken && fifo_out.header) begin
-      out_next_q  <= fifo_out.data[8+:RxPageW];
+      out_next_q  <= fifo_out.data[RxHdrNext+:RxPageW];
       out_pages_q <= count_t'((17'(out_len) + 17'd259) >> 8);
     end
   end
