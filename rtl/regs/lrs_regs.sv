@@ -1,10 +1,11 @@
-// APB register file of the switch.
-// Every access completes in its access phase without wait states. The read multiplexer is
-// sampled at the end of the setup phase, and the access phase is served from those flops: a read
-// returns the sampled value, and a write merges its enabled bytes into it, so each writable
-// register takes its new value from one place. Decode, configuration registers and the receive
-// ring pointers are here, with the counters and interrupts in lrs_regs_cnt, the database commands
-// in lrs_regs_fdb and the ring engine registers in lrs_regs_ring.
+// APB register file of the switch
+//
+// Every access completes in its access phase without wait states, except just after a reset. The
+// read multiplexer is sampled at the end of the setup phase, and the access phase is served from
+// those flops. A read returns the sampled value, and a write merges its enabled bytes into it, so
+// each writable register takes its new value from one place. Decode, configuration registers and
+// the receive ring pointers are here, with the counters and interrupts in lrs_regs_cnt, the
+// database commands in lrs_regs_fdb and the ring engine registers in lrs_regs_ring.
 module lrs_regs
   import lrs_pkg::*;
   import lrs_regs_pkg::*;

@@ -1,4 +1,5 @@
-// Switch counters and interrupts of the register file.
+// Switch counters and interrupts of the register file
+//
 // The event inputs are registered, then counted into saturating counters that an APB write
 // clears. The port and MAC counter regions are decoded and read here, and the MAC counter clears
 // go out in the access phase. Interrupt causes collect into the status register, which the mask

@@ -1,4 +1,5 @@
-// Forwarding database commands and flushes of the register file.
+// Forwarding database commands and flushes of the register file
+//
 // A write of RegFdbCmd captures the address, port and static bit into a request that is held
 // until the database takes it, and the command stays busy until its result returns. A read
 // result loads RegFdbEntry. A write of RegFdbFlush sends its port mask as a one-cycle request.

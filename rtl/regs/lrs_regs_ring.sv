@@ -1,4 +1,5 @@
-// Ring engine registers, 0x300 to 0x380.
+// Ring engine registers, 0x300 to 0x380
+//
 // The protocol settings are stored clamped to the ring engine's limits, so the engine never sees
 // a value it cannot run, and they are frozen while the engine is enabled. Status comes straight
 // from the engine, and the ring counters count its event pulses. The parent register file
