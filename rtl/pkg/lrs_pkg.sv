@@ -122,9 +122,9 @@ package lrs_pkg;
     logic       directed;
     port_mask_t mask;
     queue_id_e  queue;
-    logic       tstamp;  // transmitting MAC inserts its SFD time
-    logic       urgent;  // ring-control frame that aborts the data frame in progress
-    logic       notify;  // egress reports while the frame waits or is sent (drop window)
+    logic       tstamp;    // transmitting MAC inserts its SFD time
+    logic       urgent;    // ring-control frame that aborts the data frame in progress
+    logic       notify;    // egress reports while the frame waits or is sent (drop window)
   } src_ctrl_t;
 
   typedef struct packed {
@@ -137,11 +137,11 @@ package lrs_pkg;
 
   // header seen by the parser of each source
   typedef struct packed {
-    mac_addr_t da;
-    mac_addr_t sa;
-    logic      vlan;
+    mac_addr_t  da;
+    mac_addr_t  sa;
+    logic       vlan;
     logic [2:0] pcp;
-    logic      ring_ctrl;
+    logic       ring_ctrl;
   } hdr_t;
 
   // frame handed from a writer to the forwarding decision
@@ -205,8 +205,8 @@ package lrs_pkg;
     logic         urgent;
     logic         notify;
     logic         tstamp;
-    port_mask_t   mask;    // an empty mask frees the frame
-    port_epochs_t epochs;  // from the lookup that chose the mask
+    port_mask_t   mask;       // an empty mask frees the frame
+    port_epochs_t epochs;     // from the lookup that chose the mask
   } enq_t;
 
   // queue entry held by an egress port
@@ -232,15 +232,15 @@ package lrs_pkg;
 
   // configuration and status
   typedef struct packed {
-    mac_addr_t          station;
-    logic               cpu_bcast;
-    logic               cpu_promisc;
-    logic [63:0]        mcast_hash;
-    logic [7:0][1:0]    pcp_map;
+    mac_addr_t            station;
+    logic                 cpu_bcast;
+    logic                 cpu_promisc;
+    logic [63:0]          mcast_hash;
+    logic [7:0][1:0]      pcp_map;
     prio_t [NumPorts-1:0] default_prio;
-    logic [15:0]        ring_etype;
-    mac_addr_t          ring_group;
-    logic               ring_manager;
+    logic [15:0]          ring_etype;
+    mac_addr_t            ring_group;
+    logic                 ring_manager;
   } cls_cfg_t;
 
   typedef cell_count_t [NumQueues-1:0] queue_thresh_t;
