@@ -157,6 +157,12 @@ package lrs_ring_pkg;
     logic other_replaceable;  // that frame waits and is not urgent
   } ring_room_t;
 
+  // place of other frames kept for the generator's frame, from its take to its enqueue
+  typedef struct packed {
+    logic held;
+    logic urgent;  // the generator's frame is urgent and may replace a waiting frame
+  } ring_hold_t;
+
   // a frame for the generator, sent on the ring ports in mask that are not Disabled
   typedef struct packed {
     ring_type_e  kind;
