@@ -5,7 +5,8 @@
 // gone. A test frame being sent is gone from the queue as soon as a newer test frame takes its
 // place, because the reader then holds it alone. Each tracked frame must sit in exactly the matching place of the queue, and a gone frame
 // in none. In the proof a tracker picks its frame freely, and in simulation it takes the next
-// frame that arrives while it is free.
+// frame that arrives while it is free. A place of other frames held for the ring generator goes to
+// the generator's frame alone, or to an urgent frame over a held frame that is not urgent.
 module lrs_egress_ring_props
   import lrs_pkg::*;
 #(
@@ -16,6 +17,8 @@ module lrs_egress_ring_props
     input enq_t                      enq_i,
     input logic                      enq_accept_o,
     input logic                      enq_commit_i,
+    input logic                      enq_engine_i,
+    input lrs_ring_pkg::ring_hold_t  ring_hold_i,
     input logic                      deq_i,
     input queue_id_e                 deq_queue_i,
     input logic                      deq_send_i,
@@ -32,14 +35,10 @@ module lrs_egress_ring_props
     input logic                      ring_test_sending_q,
     input logic                      ring_other_sending_q,
     input logic                      ring_test_first_q,
-    input logic                      test_victim_q,
-    input cell_t                     test_victim_head_q,
-    input logic                      other_victim_q,
-    input cell_t                     other_victim_head_q,
-    input logic                      test_victim_back_q,
-    input cell_t                     test_victim_back_head_q,
-    input logic                      other_victim_back_q,
-    input cell_t                     other_victim_back_head_q,
+    input logic      [          1:0] victim_q,
+    input cell_t     [          1:0] victim_head_q,
+    input logic      [          1:0] victim_back_q,
+    input cell_t     [          1:0] victim_back_head_q,
     input logic                      ring_test_cut_o,
     input logic                      live_q,
     input logic                      has_ring
@@ -56,6 +55,24 @@ module lrs_egress_ring_props
   logic ring_enq, ring_deq, test_refused, other_refused;
   cell_t ring_head;
 
+  // victim registers by place, test place first
+  logic test_victim_q, other_victim_q, test_victim_back_q, other_victim_back_q;
+  cell_t test_victim_head_q, other_victim_head_q, test_victim_back_head_q, other_victim_back_head_q;
+  assign test_victim_q = victim_q[0];
+  assign other_victim_q = victim_q[1];
+  assign test_victim_back_q = victim_back_q[0];
+  assign other_victim_back_q = victim_back_q[1];
+  assign test_victim_head_q = victim_head_q[0];
+  assign other_victim_head_q = victim_head_q[1];
+  assign test_victim_back_head_q = victim_back_head_q[0];
+  assign other_victim_back_head_q = victim_back_head_q[1];
+
+  // held place, shut to every frame but the generator's and an urgent one over a held frame that
+  // is not urgent
+  logic held_shut, held_start;
+  assign held_shut = has_ring && ring_hold_i.held && !enq_engine_i
+      && !(enq_i.urgent && !ring_hold_i.urgent);
+
   assign ring_enq = enq_commit_i && enq_i.queue == QUEUE_RING;
   // A test frame is refused only while both replaced test frames of its place wait for their
   // release and another test frame waits to be sent, never because a test frame is being sent.
@@ -68,10 +85,14 @@ module lrs_egress_ring_props
   // takes the place of a waiting frame that is not urgent unless two frames replaced there before
   // still wait for their release.
   assign other_refused = has_ring && live_q && enq_i.queue == QUEUE_RING && !enq_i.ring_test
-      && !enq_accept_o && !(ring_other_valid_q && !(!ring_other_sending_q && !ring_other_q.urgent
-      && enq_i.urgent && !other_victims_full));
+      && !enq_accept_o && !held_shut && !(ring_other_valid_q && !(!ring_other_sending_q
+      && !ring_other_q.urgent && enq_i.urgent && !other_victims_full));
   assign ring_deq = deq_i && deq_queue_i == QUEUE_RING;
   assign ring_head = head_o[QUEUE_RING].head;
+  // A waiting frame that the held urgent frame may replace is not started.
+  assign held_start = ring_deq && has_ring && ring_hold_i.held && ring_hold_i.urgent
+      && ring_other_valid_q && !ring_other_sending_q && ring_head == ring_other_q.head
+      && !ring_other_q.urgent;
 
 `ifdef FORMAL
   // read_slang leaves this undriven, and the proof script makes it a free input with setundef.
@@ -313,6 +334,8 @@ module lrs_egress_ring_props
       ring_cut_sent_test : assert (!bad_cut);
       ring_test_taken : assert (!test_refused);
       ring_other_taken : assert (!other_refused);
+      ring_held_for_engine : assert (!(ring_enq && !enq_i.ring_test && held_shut));
+      ring_held_not_started : assert (!held_start);
       ring_victim_offered : assert (!victim_hidden);
       ring_victims_in_order : assert (!victim_out_of_order);
     end
@@ -444,6 +467,12 @@ module lrs_egress_ring_props
   a_ring_other_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !other_refused)
   else $error("%m: ring frame of another type refused while the rules give it a place");
+  a_ring_held_for_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_enq && !enq_i.ring_test |-> !held_shut)
+  else $error("%m: held ring-control place given to a frame that is not the generator's");
+  a_ring_held_not_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_start)
+  else $error("%m: frame started that the held generator frame may replace");
   a_ring_victim_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !victim_hidden)
   else $error("%m: replaced ring frame not offered for release");

@@ -28,6 +28,7 @@ module lrs_classifier
     output logic                                          enq_valid_o,
     input  logic                                          enq_ready_i,
     output enq_t                                          enq_o,
+    output logic                                          enq_engine_o,
     input  port_mask_t                                    enq_accept_i,
     output logic                                          ring_rx_valid_o,
     output port_id_t                                      ring_rx_port_o,
@@ -636,7 +637,10 @@ module lrs_classifier
     enq_o.mask = enq_q.mask & ~enq_lost;
   end
 
-  assign enq_valid_o = enq_valid_q;
+  assign enq_valid_o  = enq_valid_q;
+
+  // The ring-control queues keep a held place for the generator's own frame.
+  assign enq_engine_o = (enq_src_q == SrcRingId);
 
   // purge and ring source pulses
   logic ring_src_done_q;

@@ -10,7 +10,10 @@
 // both in flops. A frame keeps its place while it is sent, urgent frames leave first, and a frame
 // that arrives for a waiting place may replace the frame there. A test frame that arrives while
 // another is sent takes its place at once, and the reader cuts and releases the one sent. Each
-// place keeps two replaced frames, oldest first, until the release register takes them.
+// place keeps two replaced frames, oldest first, until the release register takes them. While the
+// ring generator holds the place of other frames for a frame on its way, only that frame (or an
+// urgent relayed frame over a held frame that is not urgent) may take or replace it, and a frame
+// that the held frame may replace is not started.
 module lrs_egress_queues
   import lrs_pkg::*;
 #(
@@ -25,6 +28,8 @@ module lrs_egress_queues
     // verilator lint_on UNUSEDSIGNAL
     output logic                                     enq_accept_o,
     input  logic                                     enq_commit_i,
+    input  logic                                     enq_engine_i,
+    input  lrs_ring_pkg::ring_hold_t                 ring_hold_i,
     output logic                                     ready_o,
     output logic                     [NumQueues-1:0] busy_o,
     output qentry_t                  [NumQueues-1:0] head_o,
@@ -52,6 +57,9 @@ module lrs_egress_queues
   localparam int unsigned SumW = $bits(cell_count_t) + 1;
   localparam int unsigned LinkLatency = 2;
   localparam int unsigned FramesW = $clog2(NumCells + 1);
+  localparam int unsigned PlaceTest = 0;
+  localparam int unsigned PlaceOther = 1;
+  localparam int unsigned NumPlaces = 2;
 
   typedef struct packed {
     qentry_t      entry;
@@ -101,25 +109,22 @@ module lrs_egress_queues
   logic                                         ring_test_sending_q;
   logic                                         ring_other_sending_q;
   logic                                         ring_test_first_q;
-  logic                                         test_victim_q;
-  cell_t                                        test_victim_head_q;
-  logic                                         test_victim_back_q;
-  cell_t                                        test_victim_back_head_q;
-  logic                                         other_victim_q;
-  cell_t                                        other_victim_head_q;
-  logic                                         other_victim_back_q;
-  cell_t                                        other_victim_back_head_q;
-  logic                                         test_victims_full;
-  logic                                         other_victims_full;
+  logic        [    NumPlaces-1:0]              victim_q;
+  cell_t       [    NumPlaces-1:0]              victim_head_q;
+  logic        [    NumPlaces-1:0]              victim_back_q;
+  cell_t       [    NumPlaces-1:0]              victim_back_head_q;
+  logic        [    NumPlaces-1:0]              victims_full;
+  logic        [    NumPlaces-1:0]              replace;
+  cell_t       [    NumPlaces-1:0]              replaced_head;
+  logic        [    NumPlaces-1:0]              take_victim;
   logic                                         ring_test_waiting;
   logic                                         ring_other_waiting;
   logic                                         ring_enq;
   logic                                         ring_deq;
   logic                                         ring_head_test;
-  logic                                         replace_test;
-  logic                                         replace_other;
-  logic                                         take_test_victim;
-  logic                                         take_other_victim;
+  logic                                         held;
+  logic                                         held_shut;
+  logic                                         held_frozen;
 
   // entry as held by the port
   always_comb begin
@@ -154,8 +159,14 @@ module lrs_egress_queues
 
   // A frame that would replace another is refused only while two frames replaced before in the
   // same place still wait for their release.
-  assign test_victims_full  = test_victim_q && test_victim_back_q;
-  assign other_victims_full = other_victim_q && other_victim_back_q;
+  assign victims_full = victim_q & victim_back_q;
+
+  // place of other frames held for the generator
+  // A relayed frame finds a held place taken. Only an urgent one over a held frame that is not
+  // urgent goes in, because it would have replaced that frame had it been queued at its take.
+  assign held = HasRing && ring_hold_i.held;
+  assign held_shut = held && !enq_engine_i && !(enq_i.urgent && !ring_hold_i.urgent);
+  assign held_frozen = held && ring_hold_i.urgent && ring_other_waiting && !ring_other_q.urgent;
 
   always_comb begin
     logic [SumW-1:0] sum;
@@ -168,10 +179,10 @@ module lrs_egress_queues
     end
     if (enq_sel[RingQueue]) begin
       if (enq_i.ring_test) begin
-        room = HasRing && !(ring_test_waiting && test_victims_full);
+        room = HasRing && !(ring_test_waiting && victims_full[PlaceTest]);
       end else begin
-        room = HasRing && (!ring_other_valid_q || (ring_other_waiting && !ring_other_q.urgent
-            && enq_i.urgent && !other_victims_full));
+        room = HasRing && !held_shut && (!ring_other_valid_q || (ring_other_waiting
+            && !ring_other_q.urgent && enq_i.urgent && !victims_full[PlaceOther]));
       end
     end
   end
@@ -305,8 +316,10 @@ module lrs_egress_queues
   assign ring_other_waiting = ring_other_valid_q && !ring_other_sending_q;
   assign ring_enq = HasRing && enq_commit_i && enq_sel[RingQueue];
   assign ring_deq = HasRing && deq_i && deq_sel[RingQueue];
-  assign replace_test = ring_enq && enq_i.ring_test && ring_test_waiting;
-  assign replace_other = ring_enq && !enq_i.ring_test && ring_other_valid_q;
+  assign replace[PlaceTest] = ring_enq && enq_i.ring_test && ring_test_waiting;
+  assign replace[PlaceOther] = ring_enq && !enq_i.ring_test && ring_other_valid_q;
+  assign replaced_head[PlaceTest] = ring_test_q.head;
+  assign replaced_head[PlaceOther] = ring_other_q.head;
 
   always_comb begin
     if (!ring_test_waiting) begin
@@ -368,59 +381,37 @@ module lrs_egress_queues
   end
 
   // replaced frames, released unsent, the test place first and each place oldest first
-  assign take_test_victim  = victim_take_i && test_victim_q;
-  assign take_other_victim = victim_take_i && !test_victim_q;
+  assign take_victim[PlaceTest]  = victim_take_i && victim_q[PlaceTest];
+  assign take_victim[PlaceOther] = victim_take_i && !victim_q[PlaceTest];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      test_victim_q <= 1'b0;
-      test_victim_head_q <= '0;
-      test_victim_back_q <= 1'b0;
-      test_victim_back_head_q <= '0;
+      victim_q <= '0;
+      victim_head_q <= '0;
+      victim_back_q <= '0;
+      victim_back_head_q <= '0;
     end else begin
-      if (take_test_victim) begin
-        test_victim_q <= test_victim_back_q;
-        test_victim_head_q <= test_victim_back_head_q;
-        test_victim_back_q <= 1'b0;
-      end
-      if (replace_test) begin
-        if (take_test_victim ? !test_victim_back_q : !test_victim_q) begin
-          test_victim_q <= 1'b1;
-          test_victim_head_q <= ring_test_q.head;
-        end else begin
-          test_victim_back_q <= 1'b1;
-          test_victim_back_head_q <= ring_test_q.head;
+      for (int place = 0; place < NumPlaces; place++) begin
+        if (take_victim[place]) begin
+          victim_q[place] <= victim_back_q[place];
+          victim_head_q[place] <= victim_back_head_q[place];
+          victim_back_q[place] <= 1'b0;
+        end
+        if (replace[place]) begin
+          if (take_victim[place] ? !victim_back_q[place] : !victim_q[place]) begin
+            victim_q[place] <= 1'b1;
+            victim_head_q[place] <= replaced_head[place];
+          end else begin
+            victim_back_q[place] <= 1'b1;
+            victim_back_head_q[place] <= replaced_head[place];
+          end
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      other_victim_q <= 1'b0;
-      other_victim_head_q <= '0;
-      other_victim_back_q <= 1'b0;
-      other_victim_back_head_q <= '0;
-    end else begin
-      if (take_other_victim) begin
-        other_victim_q <= other_victim_back_q;
-        other_victim_head_q <= other_victim_back_head_q;
-        other_victim_back_q <= 1'b0;
-      end
-      if (replace_other) begin
-        if (take_other_victim ? !other_victim_back_q : !other_victim_q) begin
-          other_victim_q <= 1'b1;
-          other_victim_head_q <= ring_other_q.head;
-        end else begin
-          other_victim_back_q <= 1'b1;
-          other_victim_back_head_q <= ring_other_q.head;
-        end
-      end
-    end
-  end
-
-  assign victim_valid_o = test_victim_q || other_victim_q;
-  assign victim_head_o  = test_victim_q ? test_victim_head_q : other_victim_head_q;
+  assign victim_valid_o = |victim_q;
+  assign victim_head_o = victim_q[PlaceTest] ? victim_head_q[PlaceTest] : victim_head_q[PlaceOther];
 
   // room as the generator sees it
   always_comb begin
@@ -447,7 +438,9 @@ module lrs_egress_queues
       head_o[q]  = head_q[q].entry;
       stale_o[q] = (stale_now[q] != '0);
     end
-    busy_o[RingQueue] = ring_test_waiting || ring_other_waiting;
+    // A waiting frame that the held frame may replace is not started, and nothing behind it.
+    busy_o[RingQueue] = (ring_test_waiting || ring_other_waiting)
+        && !(held_frozen && !ring_head_test);
     head_o[RingQueue] = ring_head_test ? ring_test_q : ring_other_q;
   end
 
@@ -487,44 +480,50 @@ module lrs_egress_queues
   `LRS_ASSERT(NoRingEnqAndDeq, !(ring_enq && ring_deq), clk_i, rst_ni)
   `LRS_ASSERT(TestCutFreesPlace, ring_test_cut_o |=> ring_test_valid_q && !ring_test_sending_q,
               clk_i, rst_ni)
-  `LRS_ASSERT(TestCutNoVictim, ring_test_cut_o |-> !replace_test, clk_i, rst_ni)
+  `LRS_ASSERT(TestCutNoVictim, ring_test_cut_o |-> !replace[PlaceTest], clk_i, rst_ni)
   `LRS_ASSERT(NoOtherOverSent, ring_enq && !enq_i.ring_test |-> !ring_other_sending_q, clk_i,
               rst_ni)
-  `LRS_ASSERT(ReplaceOnlyNonUrgent, replace_other |-> enq_i.urgent && !ring_other_q.urgent, clk_i,
-              rst_ni)
+  `LRS_ASSERT(ReplaceOnlyNonUrgent, replace[PlaceOther] |-> enq_i.urgent && !ring_other_q.urgent,
+              clk_i, rst_ni)
+  `LRS_ASSERT(
+      HeldPlaceForEngine,
+      ring_enq && !enq_i.ring_test && held && !enq_engine_i |-> enq_i.urgent && !ring_hold_i.urgent,
+      clk_i, rst_ni)
+  `LRS_ASSERT(HeldFrameNotStarted,
+              ring_deq && held && ring_hold_i.urgent && !ring_head_test |-> ring_other_q.urgent,
+              clk_i, rst_ni)
   `LRS_ASSERT(UrgentNeverBehindNonUrgent, ring_urgent_waits |-> head_o[RingQueue].urgent, clk_i,
               rst_ni)
   if (!HasRing) begin : gen_local_checks
     `LRS_ASSERT(RingQueueUnused, !ring_test_valid_q && !ring_other_valid_q && !victim_valid_o,
                 clk_i, rst_ni)
   end
-  `LRS_ASSERT(TestVictimRoom, replace_test |-> !test_victims_full, clk_i, rst_ni)
-  `LRS_ASSERT(OtherVictimRoom, replace_other |-> !other_victims_full, clk_i, rst_ni)
-  `LRS_ASSERT(TestVictimsInOrder, test_victim_back_q |-> test_victim_q, clk_i, rst_ni)
-  `LRS_ASSERT(OtherVictimsInOrder, other_victim_back_q |-> other_victim_q, clk_i, rst_ni)
   `LRS_ASSERT(VictimTakenOnce, victim_take_i |-> victim_valid_o, clk_i, rst_ni)
-  `LRS_ASSERT(VictimNotHead,
-              test_victim_q && ring_test_valid_q |-> test_victim_head_q != ring_test_q.head, clk_i,
-              rst_ni)
-  `LRS_ASSERT(VictimBackNotHead, test_victim_back_q && ring_test_valid_q
-                                 |-> test_victim_back_head_q != ring_test_q.head, clk_i, rst_ni)
-  `LRS_ASSERT(VictimsApart, test_victims_full |-> test_victim_head_q != test_victim_back_head_q,
-              clk_i, rst_ni)
-  `LRS_ASSERT(VictimNotHeadOther,
-              other_victim_q && ring_other_valid_q |-> other_victim_head_q != ring_other_q.head,
-              clk_i, rst_ni)
-  `LRS_ASSERT(VictimBackNotHeadOther, other_victim_back_q && ring_other_valid_q
-                                      |-> other_victim_back_head_q != ring_other_q.head, clk_i,
-              rst_ni)
-  `LRS_ASSERT(VictimsApartOther,
-              other_victims_full |-> other_victim_head_q != other_victim_back_head_q, clk_i, rst_ni)
+  for (genvar place = 0; place < NumPlaces; place++) begin : gen_victim_checks
+    logic place_valid;
+
+    assign place_valid = (place == PlaceTest) ? ring_test_valid_q : ring_other_valid_q;
+
+    `LRS_ASSERT(VictimRoom, replace[place] |-> !victims_full[place], clk_i, rst_ni)
+    `LRS_ASSERT(VictimsInOrder, victim_back_q[place] |-> victim_q[place], clk_i, rst_ni)
+    `LRS_ASSERT(VictimNotHead,
+                victim_q[place] && place_valid |-> victim_head_q[place] != replaced_head[place],
+                clk_i, rst_ni)
+    `LRS_ASSERT(
+        VictimBackNotHead,
+        victim_back_q[place] && place_valid |-> victim_back_head_q[place] != replaced_head[place],
+        clk_i, rst_ni)
+    `LRS_ASSERT(VictimsApart,
+                victims_full[place] |-> victim_head_q[place] != victim_back_head_q[place], clk_i,
+                rst_ni)
+  end
   for (genvar q = 0; q < NumDataQueues; q++) begin : gen_data_checks
     `LRS_ASSERT(StaleWithinFrames, stale_q[q] <= frames_q[q], clk_i, rst_ni)
     `LRS_ASSERT(FramesMatchDepth, (frames_q[q] == '0) == (depth_q[q] == '0), clk_i, rst_ni)
     `LRS_ASSERT(FramesWithinCells, frames_q[q] <= FramesW'(depth_q[q]), clk_i, rst_ni)
   end
   `LRS_ASSERT(StrictPriority, deq_i |-> ((busy_o >> (int'(deq_queue_i) + 1)) == '0), clk_i, rst_ni)
-  `LRS_ASSERT_KNOWN(ControlKnown, {enq_commit_i, deq_i, deq_send_i, ring_done_i, victim_take_i},
-                    clk_i, rst_ni)
+  `LRS_ASSERT_KNOWN(ControlKnown, {enq_commit_i, deq_i, deq_send_i, ring_done_i, victim_take_i,
+                                   ring_hold_i}, clk_i, rst_ni)
 
 endmodule

@@ -6,7 +6,9 @@
 // shifts in behind them. Only one frame is in flight, so the next request waits until the
 // classifier reports the decision for this one. A request for another frame than a test frame
 // also waits until the ring-control queues of its ports would take it, while a test frame goes at
-// once, because it replaces or cuts the test frame there.
+// once, because it replaces or cuts the test frame there. From the take until the classifier's
+// decision we hold that place on each port of the frame, so a relayed frame cannot take it while
+// our frame is written to the buffer and classified.
 module lrs_ring_tx
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -24,6 +26,7 @@ module lrs_ring_tx
     input  ring_tx_req_t                    req_i,
     input  logic                            done_i,
     output logic         [NumRingPorts-1:0] notify_busy_o,
+    output ring_hold_t   [NumRingPorts-1:0] hold_o,
     output logic                            src_valid_o,
     input  logic                            src_ready_i,
     output word_t                           src_word_o,
@@ -61,6 +64,8 @@ module lrs_ring_tx
   logic                                room_ok;
   logic       [NumRingPorts-1:0]       port_blocked;
   logic       [NumRingPorts-1:0]       notify_q;
+  ring_hold_t [NumRingPorts-1:0]       hold_q;
+  ring_hold_t [NumRingPorts-1:0]       hold_new;
   logic                                nothing_up;
   logic                                start;
   logic                                src_fire;
@@ -174,6 +179,29 @@ module lrs_ring_tx
 
   assign notify_busy_o = notify_q | ((start && req_i.notify) ? mask_up : '0);
 
+  // place hold of a frame other than a test frame
+  // The hold is raised in the cycle of the take, because a relayed frame enqueued in that cycle
+  // was not seen by the room check. A disable drops it at once, and the frame then meets the
+  // places as a relayed frame would.
+  always_comb begin
+    for (int p = 0; p < NumRingPorts; p++) begin
+      hold_new[p].held   = start && !is_test && mask_up[p];
+      hold_new[p].urgent = start && !is_test && mask_up[p] && req_i.urgent;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (!enable_i || done_i) begin
+      hold_q <= '0;
+    end else if (start) begin
+      hold_q <= hold_new;
+    end
+  end
+
+  assign hold_o = enable_i ? (hold_q | hold_new) : '0;
+
   assign src_valid_o = (state_q == GEN_SEND);
   assign src_word_o = '{data: words_q[0], bytes: 2'd3, last: (count_q == LastWord)};
   assign src_ctrl_o = ctrl_q;
@@ -201,6 +229,14 @@ module lrs_ring_tx
               state_q != GEN_IDLE |-> notify_q == (ctrl_q.notify ? mask_t'(ctrl_q.mask) : '0),
               clk_i, rst_ni)
   `LRS_ASSERT(TakenWithRoom, start |-> room_ok, clk_i, rst_ni)
+  `LRS_ASSERT(HoldOnlyInFlight, hold_q != '0 |-> state_q != GEN_IDLE && !ctrl_q.tstamp, clk_i,
+              rst_ni)
+  `LRS_ASSERT(HoldDroppedAtDisable, !enable_i |=> hold_q == '0, clk_i, rst_ni)
+  `LRS_ASSERT(HoldEndsAtDecision, done_i |=> hold_q == '0, clk_i, rst_ni)
+  for (genvar p = 0; p < NumRingPorts; p++) begin : gen_hold_checks
+    `LRS_ASSERT(HoldOnFramePorts, hold_q[p].held |-> ctrl_q.mask[p], clk_i, rst_ni)
+    `LRS_ASSERT(HoldUrgentIsHeld, hold_o[p].urgent |-> hold_o[p].held, clk_i, rst_ni)
+  end
   `LRS_ASSERT(OneFrameInFlight, inflight_q <= 2'd1, clk_i, rst_ni)
   `LRS_ASSERT(NewFrameAfterDone, src_fire && seen_q == '0 |-> inflight_q == '0, clk_i, rst_ni)
   `LRS_ASSERT(DoneForFrameInFlight, done_i |-> inflight_q == 2'd1 && !src_valid_o, clk_i, rst_ni)

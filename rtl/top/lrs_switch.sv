@@ -210,6 +210,7 @@ module lrs_switch
   logic                 enq_valid;
   logic                 enq_ready;
   enq_t                 enq_request;
+  logic                 enq_engine;
   enq_t                 enq_final;
   port_mask_t           enq_accept;
   port_mask_t           enq_offer;
@@ -236,6 +237,7 @@ module lrs_switch
     .enq_valid_o     (enq_valid),
     .enq_ready_i     (enq_ready),
     .enq_o           (enq_request),
+    .enq_engine_o    (enq_engine),
     .enq_accept_i    (enq_accept),
     .ring_rx_valid_o (ring_rx_valid),
     .ring_rx_port_o  (ring_rx_port),
@@ -354,6 +356,9 @@ module lrs_switch
   lrs_ring_pkg::ring_room_t [NumPorts-1:0] ring_room;
   logic [NumPorts-1:0] notify_busy;
   // verilator lint_on UNUSEDSIGNAL
+  lrs_ring_pkg::ring_hold_t [NumPorts-1:0] ring_hold;
+
+  assign ring_hold[NumPorts-1:NumRingPorts] = '0;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_egress
     lrs_egress #(
@@ -368,6 +373,8 @@ module lrs_switch
       .enq_accept_o (enq_accept[port]),
       .enq_offer_i  (enq_offer[port]),
       .enq_commit_i (enq_offer[port] & enq_accept[port]),
+      .enq_engine_i (enq_engine),
+      .ring_hold_i  (ring_hold[port]),
       .buf_req_o    (buf_req[BufReqEgress0+port]),
       .buf_o        (buf_req_data[BufReqEgress0+port]),
       .buf_gnt_i    (buf_gnt[BufReqEgress0+port]),
@@ -486,6 +493,7 @@ module lrs_switch
     .req_i       (ring_tx),
     .done_i      (ring_src_done),
     .notify_busy_o(ring_tx_notify_busy),
+    .hold_o      (ring_hold[NumRingPorts-1:0]),
     .src_valid_o (src_valid[SrcRing]),
     .src_ready_i (src_ready[SrcRing]),
     .src_word_o  (src_word[SrcRing]),

@@ -25,6 +25,8 @@ module tb_egress_env
   logic                            enq_accept;
   logic                            enq_offer;
   logic                            enq_commit;
+  logic                            enq_engine;
+  lrs_ring_pkg::ring_hold_t        ring_hold;
   logic                            buf_req;
   buf_req_t                        buf_out;
   logic                            buf_gnt;
@@ -58,6 +60,8 @@ module tb_egress_env
       .enq_accept_o (enq_accept),
       .enq_offer_i  (enq_offer),
       .enq_commit_i (enq_commit),
+      .enq_engine_i (enq_engine),
+      .ring_hold_i  (ring_hold),
       .buf_req_o    (buf_req),
       .buf_o        (buf_out),
       .buf_gnt_i    (buf_gnt),
@@ -143,6 +147,7 @@ module tb_egress_env
   int              stream_other_at;
   bit              force_test;
   bit              force_test_urgent;
+  int              hold_percent;  // chance per cycle that the generator's hold changes
   int              last_sent_id;
 
   // flushes of this port since time zero, kept apart from the 4-bit epoch
@@ -194,6 +199,11 @@ module tb_egress_env
   int              n_room_high;
   int              n_room_other_busy;
   int              n_room_replaceable;
+  int              n_hold_shut;
+  int              n_hold_urgent_over;
+  int              n_hold_engine_in;
+  int              n_hold_frozen;
+  int              n_hold_frozen_data;
   int              n_urgent_first;
   int              n_urgent_behind_sent;
   int              n_test_cut_offers;
@@ -265,6 +275,21 @@ module tb_egress_env
     return 0;
   endfunction
 
+  // A frame that the generator's held urgent frame may replace waits, and so does the queue.
+  function automatic bit ring_frozen();
+    tb_frame head;
+    if (!HasRing || !ring_hold.held || !ring_hold.urgent || queues[QUEUE_RING].size() == 0)
+      return 0;
+    head = queues[QUEUE_RING][ring_head_index()];
+    return !head.ring_test && !head.urgent;
+  endfunction
+
+  // While the generator holds the place of other frames, another frame finds it taken, unless it
+  // is urgent and the held frame is not.
+  function automatic bit hold_shuts(enq_t e);
+    return HasRing && !e.ring_test && ring_hold.held && !enq_engine && !(e.urgent && !ring_hold.urgent);
+  endfunction
+
   // A test frame takes the place of a waiting test frame, cuts the one being sent or takes the free
   // place. Another frame gets in while its place is free, or when it is urgent and the frame
   // waiting there is not. A frame that would replace another is refused while both replaced-frame
@@ -278,6 +303,7 @@ module tb_egress_env
       if (ring_tests() == 0) return 1;
       return window_exact ? victims[0].size() < 2 : replaced_pending == 0;
     end
+    if (hold_shuts(e)) return 0;
     if (in_flight != null && !in_flight.ring_test) return 0;
     if (waiting == null) return 1;
     return e.urgent && !waiting.urgent && victims[1].size() < 2;
@@ -622,6 +648,16 @@ module tb_egress_env
       enq = enq_t'({$urandom, $urandom});
       enq.ncells = frame_cells_t'($urandom_range(MaxFrameCells, 1));
     end
+
+    // generator's hold and the mark of its frames
+    if (hold_percent == 0) begin
+      ring_hold = '0;
+    end else if ($urandom_range(99) < hold_percent) begin
+      ring_hold.held = bit'($urandom_range(2) != 0);
+      ring_hold.urgent = ring_hold.held && bit'($urandom_range(1));
+    end
+    if (offered != null && hold_percent != 0) offered.engine = bit'($urandom_range(99) < 40);
+    enq_engine = (offered != null) ? offered.engine : bit'($urandom_range(1));
   endtask
 
   task automatic check_tx();
@@ -776,7 +812,8 @@ module tb_egress_env
       top = -1;
       for (int q = 0; q < NumDataQueues; q++) if (queues[q].size() != 0) top = q;
       if (held != null) top = NumQueues;
-      if (queues[QUEUE_RING].size() != 0) top = int'(QUEUE_RING);
+      if (queues[QUEUE_RING].size() != 0 && !ring_frozen()) top = int'(QUEUE_RING);
+      if (ring_frozen() && top >= 0 && top < int'(QUEUE_RING)) n_hold_frozen_data++;
       if (top < 0) begin
         fail("dequeue from empty queues");
       end else begin
@@ -848,6 +885,12 @@ module tb_egress_env
            ));
     end
     if (tail_drop !== (enq_offer && !model_accept_now)) fail("tail drop mismatch");
+    if (ring_frozen()) n_hold_frozen++;
+    if (offered != null && ring_hold.held && !offered.ring_test && offered.queue == QUEUE_RING) begin
+      if (hold_shuts(enq)) n_hold_shut++;
+      else if (enq_commit && !offered.engine) n_hold_urgent_over++;
+      else if (enq_commit) n_hold_engine_in++;
+    end
     if (window_exact && offered != null && offered.queue == QUEUE_RING && offered.ring_test) begin
       n_window_offers++;
       if (!model_accept_now) n_window_refused++;
@@ -1063,6 +1106,8 @@ module tb_egress_env
     enq = '0;
     enq_offer = 0;
     enq_commit = 0;
+    enq_engine = 0;
+    ring_hold = '0;
     buf_gnt = 0;
     buf_rvalid = 0;
     buf_rdata = '0;
@@ -1271,6 +1316,7 @@ module tb_egress_env
     slow_walk_percent = 0;
     urgent_percent = 0;
     force_urgent = 0;
+    hold_percent = 0;
     repeat (4) @(negedge clk_i);
     reset_req = 0;
 
@@ -1371,6 +1417,18 @@ module tb_egress_env
       wait_drained(200000);
       urgent_percent = 20;
 
+      // place of other frames held for the generator's frame, with the generator's frames marked
+      tx_mode = TX_RANDOM;
+      tx_percent = 30;
+      ring_percent = 50;
+      urgent_percent = 50;
+      enq_percent = 30;
+      hold_percent = 4;
+      repeat (12000) @(negedge clk_i);
+      hold_percent = 0;
+      wait_drained(200000);
+      urgent_percent = 20;
+
       // test frame cut by a newer test frame, urgent and not, early and part-way out
       for (int round = 0; round < 8; round++) test_cut_round(round[0], round[1]);
 
@@ -1447,6 +1505,12 @@ module tb_egress_env
       require("notify busy while a notify frame is sent", n_notify_sending);
       require("room: other place taken", n_room_other_busy);
       require("room: other place replaceable", n_room_replaceable);
+      require("hold: frame refused at the held place", n_hold_shut);
+      require("hold: urgent frame over a held frame that is not urgent", n_hold_urgent_over);
+      require("hold: generator's frame accepted at the held place", n_hold_engine_in);
+      require("hold: waiting frame kept for the held urgent frame", n_hold_frozen);
+      require("hold: data frame sent while the ring queue waits for the held frame",
+              n_hold_frozen_data);
       require("urgent frame sent ahead of an earlier non-urgent one", n_urgent_first);
       require("urgent frame waiting behind a non-urgent frame being sent", n_urgent_behind_sent);
       require("test frame cut by a newer test frame", n_test_cuts);
@@ -1491,6 +1555,10 @@ module tb_egress_env
              n_urgent_first, n_urgent_replaced, n_other_refused_sending);
     $display("port %0d: %0d test cuts (%0d before any word, %0d urgent), %0d sent whole", Port,
              n_test_cuts, n_test_cut_silent, n_test_cut_urgent, n_test_sent_whole);
+    if (HasRing)
+      $display("port %0d: hold %0d refused, %0d urgent over it, %0d generator frames in, %0d cycles kept, %0d data taken then",
+               Port, n_hold_shut, n_hold_urgent_over, n_hold_engine_in, n_hold_frozen,
+               n_hold_frozen_data);
     if (HasRing)
       $display("port %0d: release window %0d offers, %0d refused, %0d with one waiting, %0d handed over",
                Port, n_window_offers, n_window_refused, n_window_one_waiting, n_window_handed);

@@ -12,6 +12,7 @@ package tb_egress_pkg;
     bit               ring_test;
     bit               urgent;
     bit               notify;
+    bit               engine;
     bit               tstamp;
     epoch_t           epoch;
     int               lookup_flushes;
