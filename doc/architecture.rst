@@ -90,7 +90,9 @@ Timers count the 1 µs tick. Every comparison of 16-bit sequences is serial. The
 
 The restart hold sits in ``lrs_ring`` in front of the two roles. A 16-bit count of microsecond ticks restarts at a core reset and at every falling edge of the enable, and the manager role gets its enable only once the count has reached ``RegRingHold``. A flag remembers that the engine has started, so raising the hold while the engine runs stops nothing. While the manager waits, ``lrs_ring`` shows the disabled status with the hold bit and blocks both ring ports itself, because the register file already follows the engine's port states from the enable on.
 
-Each ring-control place keeps its replaced frames in a two-entry queue of head cells until the port's release register takes them, so a replacement is refused only when two replaced frames of one place still wait. The manager answers a link-up report only while it is not older than its own topology-change sequence, which needs no table of reports because a report written before the latest closing change is covered by it.
+Each ring-control place keeps its replaced frames in a two-entry queue of head cells until the port's release register takes them, so a replacement is refused only when two replaced frames of one place still wait. The two places share one copy of that logic, indexed by place.
+
+The generator checks the ring-control places when it takes a frame, but the frame needs 30 to 45 cycles through the buffer and the classifier before it is offered to the queues. We close that gap with a hold rather than a second try. The generator raises a hold with the frame's urgency on each port of the frame from its take until the classifier reports the decision, and the classifier marks the generator's own frame at its enqueue. A held egress unit gives the place of other frames only to that frame, or to an urgent relayed frame when the held one is not urgent, and it keeps a waiting frame that the held urgent frame may replace from being started. The hold is gated by the engine's enable, so a disable drops it at once. The manager answers a link-up report only while it is not older than its own topology-change sequence, which needs no table of reports because a report written before the latest closing change is covered by it.
 
 Memories
 --------

@@ -268,3 +268,23 @@ The cases below came from the ring engine's known issues after its first top-lev
      - high
      - The engine holds an enabled manager until ``RegRingHold`` microseconds have passed since the disable or the core reset, with the hold shown in ``RegRingStatus`` bit 6.
      - ``tb_ring_engine`` ``restart_hold``, ``ring_restart_hold``
+
+Ring-control place held for the generator
+-----------------------------------------
+
+The case below came from the top-level test ``ring_queued_copies`` after release 1.0. Its fix was worked through against the specification's rules for the ring-control places before the RTL changed, and it had no separate review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K6
+     - A client's generator takes a link-up report while the place for other frames on port 0 is free, and a relayed link-up report reaches port 0's queue in the 30 to 45 cycles before the engine's frame does. The relayed frame takes the place, and the engine's copy is refused on port 0 as a tail drop although it counts as sent. Sending the refused copy again closed only part of the race and went on sending after a disable.
+     - medium
+     - The generator holds the place on each port of its frame from the take to the cycle after the enqueue, and the classifier marks the generator's frames. A held place refuses every other frame of its kind, except an urgent one over a held frame that is not urgent, and a waiting frame that a held urgent frame may replace is not started. A disable drops the hold at once.
+     - ``tb_egress`` hold phase, formal ``ring_held_for_engine`` and ``ring_held_not_started``. ``ring_queued_copies`` still fails, for the reason given in the README.

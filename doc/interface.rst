@@ -653,7 +653,7 @@ The ring engine runs the ring protocol on ports 0 and 1. ``RegCtrl`` bit 2 makes
 
 While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) starts it from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0. A client starts in the cycle after the write's access phase, and so does a manager unless the restart hold below delays it. Ports 0 and 1 are Blocking from that cycle up to and including the cycle in which the engine starts, and follow the engine from the next cycle.
 
-Disabling the engine (bit 0 from 1 to 0) stops it in the cycle after the write's access phase. The counts, flushes and interrupt causes that it decided up to and including that access phase still take effect, and nothing that it would have done later does. A round that lost both its frames counts them in two consecutive cycles, so a disable that falls between the two counts one. A frame that the generator has already taken is written into the buffer whole and counted as sent, and it leaves on each ring port it was taken for unless that port is Disabled when the frame reaches the head of its queue. A frame still waiting for the generator is dropped and not counted, and so is every repeat that has not been taken. From the cycle after the write, ports 0 and 1 take their ``RegPortState`` states (the reset value blocks both), held ports and returned marks are forgotten, and both drop windows are closed, so a data frame that ends after the write is not dropped in a window. From the first read after the write, ``RegRingStatus``, ``RegRingSeq`` and ``RegRingMiss`` read 0 and the round-trip registers read their reset values. ``RegRingCnt`` keeps its counts, which only a write or a core reset clears. Note that the written states apply at once, so software that disables a manager on a closed ring should leave one ring port Blocking in ``RegPortState``.
+Disabling the engine (bit 0 from 1 to 0) stops it in the cycle after the write's access phase. The counts, flushes and interrupt causes that it decided up to and including that access phase still take effect, and nothing that it would have done later does. A round that lost both its frames counts them in two consecutive cycles, so a disable that falls between the two counts one. A frame that the generator has already taken is written into the buffer whole and counted as sent, and it is offered to the ring-control queue of each ring port it was taken for. The disable drops the hold on those places (see Urgent frames), so the frame is accepted or refused there as a relayed frame would be, and an accepted one leaves unless its port is Disabled when the frame reaches the head of its queue. A frame still waiting for the generator is dropped and not counted, and so is every repeat that has not been taken. From the cycle after the write, ports 0 and 1 take their ``RegPortState`` states (the reset value blocks both), held ports and returned marks are forgotten, and both drop windows are closed, so a data frame that ends after the write is not dropped in a window. From the first read after the write, ``RegRingStatus``, ``RegRingSeq`` and ``RegRingMiss`` read 0 and the round-trip registers read their reset values. ``RegRingCnt`` keeps its counts, which only a write or a core reset clears. Note that the written states apply at once, so software that disables a manager on a closed ring should leave one ring port Blocking in ``RegPortState``.
 
 Restart hold
 ~~~~~~~~~~~~
@@ -696,7 +696,7 @@ A ring port shows Blocking in its first cycle after leaving Disabled, and the st
 Frames the engine sends
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every frame follows the ring-control layout. Bytes 6 to 11 carry the station address. Each frame is stored once and sent on every ring port in its port set that is not Disabled. The engine waits for room in the ring-control queues instead of dropping its own frames, and it has at most one frame between its generator and the queues at a time. When several frames are due, link-down reports go first, then topology changes, test frames and link-up reports.
+Every frame follows the ring-control layout. Bytes 6 to 11 carry the station address. Each frame is stored once and sent on every ring port in its port set that is not Disabled. The engine waits for room in the ring-control queues instead of dropping its own frames, holds that room until its frame arrives (see Urgent frames), and has at most one frame between its generator and the queues at a time. When several frames are due, link-down reports go first, then topology changes, test frames and link-up reports.
 
 .. list-table::
    :header-rows: 1
@@ -752,6 +752,17 @@ A ring-control frame is urgent when it is a link-down report, a topology change 
 A link that goes down does not cut the data frame in transmission on its port. The MAC sends the rest of the frame into the failed link and counts it as sent, and the frame is not sent again. A client still queues the ring-control frames it relays on a Disabled port, and they are discarded as they reach the head of the queue. An urgent one cuts the data frame only if the MAC takes a word before that discard, so the frame may end with the complemented FCS or be sent whole. A data frame cut in this way, or cut before the link went down and not sent again by then, is discarded and counted in the port's discard counter, because the port is not Forwarding when the frame is tried again.
 
 A ring-control queue has one place for a test frame and one for a frame of another type, and a frame being sent keeps its place until it has been handed to the MAC, so the queue never holds more than two frames. A test frame that arrives while another test frame waits replaces it, and the one replaced is released unsent and counted as a discard. A test frame that arrives while another test frame is being sent cuts that frame short, as an urgent frame cuts a data frame, and takes its place. The cut frame is not sent again and is counted as a discard. A frame of another type that arrives while its place is taken is dropped and counted as a tail drop, except that an urgent frame replaces a waiting frame that is not urgent (counted as a discard). The engine waits for its frame's place instead: its test frames take their place as a relayed one would, and its other frames wait until they would be accepted. A frame dropped this way is made good by the repeats and the next round.
+
+The generator takes a frame of another type than a test frame only when the places of all its ports would accept it, but the frame reaches the queues 30 to 45 cycles later, after it has been written into the buffer and classified. The generator therefore holds the place for other frames on each port of the frame, from the cycle in which it takes the frame up to and including the cycle after the frame's enqueue. A held place is kept for the engine's frame as though that frame already waited there:
+
+* The engine's own frame (the classifier marks the frames of the generator's source) is accepted or refused by the rules above.
+* Any other frame of another type offered to a held place is dropped and counted as a tail drop, because it finds the place taken.
+* The exception is an urgent frame offered while the held frame is not urgent. It is accepted as usual (into the free place, or replacing a waiting frame that is not urgent), because it would have replaced the engine's frame had that frame been queued at its take. The engine's frame is then refused on that port, counted as a tail drop there, and still counted as sent in ``RegRingCnt``.
+* While the held frame is urgent and a frame that is not urgent waits in the place, that waiting frame is not started, and neither is any ring-control frame behind it, so the engine's frame finds it waiting and replaces it. Data frames can be started meanwhile, and the engine's frame cuts them as any urgent frame does.
+
+A test frame raises no hold, and a hold never refuses a test frame. Disabling the engine drops every hold from the cycle after the write's access phase, and a core reset clears them, so no place stays held for a frame that the engine no longer owns. A held place whose port becomes Disabled stays held, and the frames in it are discarded at the head of the queue as usual.
+
+The hold drops no urgent relayed frame that these rules would have kept had the engine's frame reached the queue in the cycle of its take. Only a client relays, and the only urgent frames a client makes are link-down reports. A report goes out on the ring port opposite the failed one, and the frames relayed into that port arrive through the failed link, so they meet the report only once that link has returned. For example, a client whose port 1 comes back while it is still repeating link-down reports on port 0 can receive on port 1 the topology change marked open that ends them. If that frame reaches port 0's queue while a report holds the place, it is dropped there, exactly as when it arrives behind a report already waiting, and the neighbour gets the change from the manager's repeats.
 
 A replaced frame leaves through the port's release register, which it shares with the frames that the port has finished sending and the queue heads it discards. Each place keeps up to two replaced frames until they are handed to that register. A frame replaced in cycle t (the enqueue cycle of the frame that replaces it) waits from cycle t + 1 until the cycle in which it is handed over, which is the cycle in which it is counted as a discard and the cycle before the port requests its release. It is handed over in the first cycle from t + 1 in which no release request of the port is pending, the reader has no finished frame to release, and no replaced frame ahead of it waits. The replaced frames of the test place go first, oldest first, then those of the other place, and a queue head to be discarded waits while any replaced frame waits. A frame offered in any cycle is accepted or refused as if no replaced frame waited, unless both registers of its place hold a waiting frame at the start of that cycle (one handed over in that cycle still counts). In that case a frame that would replace another in the place is refused and counted as a tail drop, while a frame that would take a free place or cut a test frame being sent is accepted as usual. For example, a test frame that replaces a waiting one in cycle t, while a release request of the port is pending up to cycle t + 4 and the reader has nothing to release, leaves its replaced frame waiting in cycles t + 1 to t + 5, and it is handed over in cycle t + 5. A second test frame offered in any of those cycles replaces the waiting test frame and is accepted, and a third one offered while both replaced frames still wait is refused. In the switch a test place is replaced at most once per 64-byte frame time (430 cycles), because only a client relays test frames and only a manager makes them, and the place for other frames at most once per frame it sends, because the urgent frame that replaces cannot be replaced in turn. A replaced frame waits only for the port's own release and the releases that the queue manager serves before it, so no frame is refused this way there.
 

@@ -18,7 +18,7 @@ Unit testbenches
    * - ``tb_qm``
      - Writers, arbiter and queue manager with a behavioural consumer: data integrity, reserve for ring-control cells under a full buffer, truncation, reference counts with releases in one cycle, free count back to 512, reset in mid-traffic
    * - ``tb_egress``
-     - Strict priority and per-queue order, tail drop against thresholds, the ring-control queue's two places with replacement and urgency, urgent cut of a data frame and its resend or discard, discard by port state and by epoch, no underrun at line rate, and a test frame offered in every cycle while replaced frames wait for the release register (release grants 0 to 12 cycles late), with every acceptance, handover and release request checked cycle by cycle against two replaced-frame registers per place
+     - Strict priority and per-queue order, tail drop against thresholds, the ring-control queue's two places with replacement and urgency, urgent cut of a data frame and its resend or discard, discard by port state and by epoch, no underrun at line rate, and a test frame offered in every cycle while replaced frames wait for the release register (release grants 0 to 12 cycles late), with every acceptance, handover and release request checked cycle by cycle against two replaced-frame registers per place, and a random hold of the place for the generator's frame with marked generator frames (other frames refused, an urgent frame over a held frame that is not urgent, a waiting frame kept back for a held urgent frame while data frames go)
    * - ``tb_cls``
      - Forwarding masks for every row of the destination table, multicast bins from an independent CRC, ring-control relay and consumption, relay urgency, blocked sources and frames blocked at any moment of their reception, drop windows by overlap, epochs taken from the lookup, destinations purged at enqueue across 20 flushes
    * - ``tb_afifo``
@@ -134,7 +134,7 @@ The tests below check single rules of the ring engine at the pins and registers,
    * - Identical link-up copies queued behind each other: a copy waits behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports and is counted too (S = 124 µs)
      - ``ring_queued_copies``
 
-Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place.
+Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. No test aims at a disable of the engine while the generator holds a place. The generator's assertions check in every run that no hold outlives a disable.
 
 Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency and the opening then follow from the test-round rules alone, and the tests check each round at the pins.
 
@@ -222,7 +222,7 @@ The directed tests below each check one rule of the ring engine section, with ev
    * - Restart hold of 300 µs: an early enable, a late one, a disable of one cycle and one during the wait, the hold raised and lowered during the wait and written 0, raised while running, a client, and an enable right after a core reset
      - ``restart_hold``
 
-The formal target (``dv/formal``) proves the FDB flush bound, the ring-control queue's places and order, and the manager's single blocking port, and checks the queue manager's cells to a bounded depth. Its checkers are also bound into ``tb_fdb``, ``tb_egress``, ``tb_qm`` and ``tb_ring_engine``.
+The formal target (``dv/formal``) proves the FDB flush bound, the ring-control queue's places and order (a place held for the generator included), and the manager's single blocking port, and checks the queue manager's cells to a bounded depth. Its checkers are also bound into ``tb_fdb``, ``tb_egress``, ``tb_qm`` and ``tb_ring_engine``.
 
 Coverage
 --------
