@@ -148,6 +148,8 @@ module tb_egress_env
   bit              force_test;
   bit              force_test_urgent;
   int              hold_percent;  // chance per cycle that the generator's hold changes
+  bit              hold_forced;  // a directed round drives the hold
+  int              force_other;  // 1 a relayed frame of the other place, 2 the generator's urgent one
   int              last_sent_id;
 
   // flushes of this port since time zero, kept apart from the 4-bit epoch
@@ -628,6 +630,10 @@ module tb_egress_env
     end else if (force_urgent != 0 && HasRing) begin
       offered = make_frame(1);
       if (offered != null && model_accept(enq_of(offered))) force_urgent--;
+    end else if (force_other != 0 && HasRing) begin
+      offered = make_ring(0, force_other == 2);
+      if (offered != null) offered.engine = (force_other == 2);
+      force_other = 0;
     end else if (force_test && HasRing) begin
       offered = make_frame(1);
       if (offered != null) begin
@@ -650,7 +656,9 @@ module tb_egress_env
     end
 
     // generator's hold and the mark of its frames
-    if (hold_percent == 0) begin
+    if (hold_forced) begin
+      // left as the round set it
+    end else if (hold_percent == 0) begin
       ring_hold = '0;
     end else if ($urandom_range(99) < hold_percent) begin
       ring_hold.held = bit'($urandom_range(2) != 0);
@@ -1202,6 +1210,44 @@ module tb_egress_env
     state = PORT_FORWARDING;
   endtask
 
+  // A frame of the other place waits behind a data frame being sent when the generator holds the
+  // place for an urgent frame. The waiting frame must stay put while the next data frame goes, and
+  // the generator's frame then replaces it and cuts that data frame.
+  task automatic hold_round();
+    int start;
+    int frozen_data = n_hold_frozen_data;
+    wait_drained(100000);
+    state = PORT_FORWARDING;
+    tx_mode = TX_HOLD;
+    force_data = 1;
+    start = cycle;
+    while (!(sent.size() != 0 && sent[0].queue == QUEUE_DATA0) && cycle - start < 10000) begin
+      @(negedge clk_i);
+    end
+    force_other = 1;
+    while (force_other != 0) @(negedge clk_i);
+    force_data = 1;
+    while (force_data) @(negedge clk_i);
+    repeat (4) @(negedge clk_i);
+    if (waiting_other() == null || queues[QUEUE_DATA0].size() == 0) begin
+      fail("hold round: no frame waiting in the other place or no data frame queued");
+    end
+    hold_forced = 1;
+    ring_hold = '{held: 1'b1, urgent: 1'b1};
+    tx_mode = TX_ALWAYS;
+    start = cycle;
+    while (n_hold_frozen_data == frozen_data && cycle - start < 10000) @(negedge clk_i);
+    repeat ($urandom_range(40, 5)) @(negedge clk_i);
+    force_other = 2;
+    while (force_other != 0) @(negedge clk_i);
+    @(negedge clk_i);
+    hold_forced = 0;
+    tx_mode = TX_RANDOM;
+    tx_percent = 50;
+    wait_drained(100000);
+    if (n_hold_frozen_data == frozen_data) fail("hold round: no data frame sent past the kept frame");
+  endtask
+
   // A test frame being sent meets a newer test frame, urgent or not. The one being sent is cut and
   // released unsent as one discard, and the newer one goes out whole. Early offers meet the frame
   // before its first word has reached the consumer.
@@ -1317,6 +1363,8 @@ module tb_egress_env
     urgent_percent = 0;
     force_urgent = 0;
     hold_percent = 0;
+    hold_forced = 0;
+    force_other = 0;
     repeat (4) @(negedge clk_i);
     reset_req = 0;
 
@@ -1427,6 +1475,7 @@ module tb_egress_env
       repeat (12000) @(negedge clk_i);
       hold_percent = 0;
       wait_drained(200000);
+      for (int round = 0; round < 4; round++) hold_round();
       urgent_percent = 20;
 
       // test frame cut by a newer test frame, urgent and not, early and part-way out
