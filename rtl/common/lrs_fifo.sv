@@ -85,7 +85,8 @@ module lrs_fifo #(
 
   // checks
   `LRS_ASSERT(NoPushWhenFull, count_q == FullCount |-> !in_ready_o, clk_i, rst_ni)
-  `LRS_ASSERT(NoPopWhenEmpty, out_valid_o |-> count_q != '0, clk_i, rst_ni)
+  `LRS_ASSERT(OutHeldUntilPopped,
+              out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o), clk_i, rst_ni)
   if ((1 << CountW) - 1 != Depth) begin : gen_count_check
     `LRS_ASSERT(CountInRange, count_q <= FullCount, clk_i, rst_ni)
   end
