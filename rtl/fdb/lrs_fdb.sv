@@ -626,7 +626,8 @@ module lrs_fdb
   `LRS_ASSERT_KNOWN(a_rsp_known, rsp_valid_o ? rsp_o : '0, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(a_cpu_rsp_known, cpu_done_o ? cpu_rsp_o : '0, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(a_epochs_known, epochs_o, clk_i, rst_ni)
-  `LRS_ASSERT(a_no_ready_in_clear, init_busy |-> !req_ready_o && !cpu_ready_o, clk_i, rst_ni)
+  `LRS_ASSERT(a_clear_alone, init_busy |-> !s1_valid_q && !s2_valid_q && s3_we_q == '0, clk_i,
+              rst_ni)
 
   // same-set stall
   `LRS_ASSERT(a_set_s2_s1,
