@@ -466,6 +466,25 @@ module lrs_mac
   assign rx_wait = rx_valid_o && !rx_ready_i;
   assign tx_wait = tx_valid_i && !tx_ready_o && !rmii_down_o;
 
+`ifndef SYNTHESIS
+  // sum of the receive error counters, FCS up to overflow
+  logic [34:0] error_total, error_next;
+  logic [1:0] error_step;
+  logic error_room;
+
+  assign error_step = 2'(rx_done_q && rx_err_q != '0) + 2'(rx_drop_q);
+  assign error_next = error_total + 35'(error_step);
+
+  always_comb begin
+    error_total = '0;
+    error_room  = 1'b1;
+    for (int k = int'(MAC_CNT_FCS); k <= int'(MAC_CNT_OVERFLOW); k++) begin
+      error_total += 35'(cnt_q[k]);
+      error_room &= (cnt_q[k] != '1) && !cnt_clr_i[k];
+    end
+  end
+`endif
+
   `LRS_ASSERT(RxHeldUntilReady, rx_wait |=> rx_valid_o && $stable({rx_word_o, rx_status_o}), clk_i,
               rst_ni)
   `LRS_ASSERT(TxHeldUntilReady, tx_wait |=> rmii_down_o || (tx_valid_i && $stable(tx_word_i)),
@@ -473,10 +492,8 @@ module lrs_mac
   `LRS_ASSERT(RxStatusKnown, rx_valid_o && rx_word_o.last |-> !$isunknown(rx_status_o), clk_i,
               rst_ni)
   `LRS_ASSERT(RxWordKnown, rx_valid_o |-> !$isunknown(rx_word_o), clk_i, rst_ni)
-  `LRS_ASSERT(OneErrorCounterPerFrame, $onehot0({step[MAC_CNT_FCS], step[MAC_CNT_ALIGN],
-                                                 step[MAC_CNT_RUNT], step[MAC_CNT_OVERSIZE],
-                                                 step[MAC_CNT_RX_ER], step[MAC_CNT_ABORTED],
-                                                 step[MAC_CNT_OVERFLOW]}), clk_i, rst_ni)
+  `LRS_ASSERT(OneErrorCountPerBadFrame, error_room |=> error_total == $past(error_next), clk_i,
+              rst_ni)
   `LRS_ASSERT(NoPushWhileDown, tx_in_held |-> !tx_push, clk_i, rst_ni)
   `LRS_ASSERT(DropOneStep, rx_drop |-> $onehot(rx_drop_core ^ rx_drop_seen_q), clk_i, rst_ni)
   `LRS_ASSERT(SkipEndsAtFrameEnd, tx_skip_q && !tx_in_held && tx_accept && tx_end |=> !tx_skip_q,
