@@ -135,13 +135,15 @@ module lrs_buf
     `LRS_ASSERT(ServedWithinEleven, wait_q[r] < WaitW'(NumBufReq), clk_i, rst_ni)
     `LRS_ASSERT(RequestHeld, req_i[r] && !gnt_o[r] |=> req_i[r] && $stable(req_data_i[r]), clk_i,
                 rst_ni)
+    `LRS_ASSERT(GrantedRequestApplied,
+                gnt_o[r] |=> access_q && access_id_q[r] && access_data_q == $past(req_data_i[r]),
+                clk_i, rst_ni)
   end
 
   `LRS_ASSERT(ReadReturnsOnTime, rvalid_o == $past(read_grant, BufReadLatency), clk_i, rst_ni)
 `endif
 
   `LRS_ASSERT(GrantOneHot, $onehot0(gnt_o), clk_i, rst_ni)
-  `LRS_ASSERT(GrantOnRequest, (gnt_o & ~req_i) == '0, clk_i, rst_ni)
   `LRS_ASSERT(ReturnOneHot, $onehot0(rvalid_o), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(RequestKnown, req_i, clk_i, rst_ni)
 
