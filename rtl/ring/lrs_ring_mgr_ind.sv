@@ -82,7 +82,10 @@ module lrs_ring_mgr_ind
 
   // checks
   `LRS_ASSERT(CountBounded, count_q <= count_t'(2), clk_i, rst_ni)
-  `LRS_ASSERT(QuietUntracked, !track_i |-> !open_o, clk_i, rst_ni)
+  `LRS_ASSERT(RepeatCountsOnce,
+              count_q == count_t'(1) && report_i && report == first_q && down_i == '0 |-> !open_o,
+              clk_i, rst_ni)
+  `LRS_ASSERT(OpenHeldWhileTracking, open_o |=> open_o || !track_i, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {track_i, report_i, down_i}, clk_i, rst_ni)
 
 endmodule
