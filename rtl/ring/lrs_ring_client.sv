@@ -106,6 +106,7 @@ module lrs_ring_client
   ports_t down_expire;
   ports_t up_start;
   ports_t up_clear;
+  logic   report_lost;
   ports_t up_running;
   ports_t up_expire;
 
@@ -236,6 +237,7 @@ module lrs_ring_client
     down_clear = '0;
     up_start = '0;
     up_clear = '0;
+    report_lost = 1'b0;
 
     // sequences seen
     if (test_newer) begin
@@ -317,6 +319,7 @@ module lrs_ring_client
         // dropped while this port is down.
         client_d.down_pend[1-p] = '0;
         if (client_d.held[1-p]) begin
+          report_lost |= (client_d.up_pend[1-p] == '1);
           client_d.up_pend[1-p] = pend_add(client_d.up_pend[1-p]);
         end
       end
@@ -327,6 +330,7 @@ module lrs_ring_client
         client_d.noted_test[p] = client_d.last_test;
         client_d.noted_topo[p] = client_d.last_topo;
         client_d.held_age[p] = '0;
+        report_lost |= (client_d.up_pend[p] == '1);
         client_d.up_pend[p] = pend_add(client_d.up_pend[p]);
         client_d.irq.state_change = 1'b1;
         up_start[p] = 1'b1;
@@ -338,11 +342,13 @@ module lrs_ring_client
     // queued behind it.
     for (int p = 0; p < NumRingPorts; p++) begin
       if (down_expire[p] && client_d.down_left[p] != '0 && !down_clear[p] && !down_start[p]) begin
+        report_lost |= (client_d.down_pend[p] == '1);
         client_d.down_pend[p] = pend_add(client_d.down_pend[p]);
         client_d.down_left[p] = client_d.down_left[p] - 1'b1;
         down_start[p] = (client_d.down_left[p] != '0);
       end
       if (up_expire[p] && client_d.held[p] && !up_clear[p] && !up_start[p]) begin
+        report_lost |= (client_d.up_pend[p] == '1);
         client_d.up_pend[p] = pend_add(client_d.up_pend[p]);
         up_start[p] = 1'b1;
       end
@@ -443,6 +449,22 @@ module lrs_ring_client
   end
 
   // checks
+`ifndef SYNTHESIS
+  // The pending count drops a copy once four wait, which the specification allows only after
+  // the generator has held the offered frame for three repeat spacings. We time that hold.
+  logic [31:0] offer_held_us_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_held_us_q <= '0;
+    end else if (!tx_valid_o || tx_ready_i) begin
+      offer_held_us_q <= '0;
+    end else if (tick_us_i) begin
+      offer_held_us_q <= offer_held_us_q + 1'b1;
+    end
+  end
+`endif
+
   `LRS_ASSERT(TxStable,
               tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || (tx_valid_o && $stable(tx_o)),
               clk_i, rst_ni)
@@ -466,6 +488,8 @@ module lrs_ring_client
   `LRS_ASSERT(ChangeFlushesAndOpens,
               enable_i && change |=> flush_o && window_open_o == ports_t'(1 << $past(rx_other)),
               clk_i, rst_ni)
+  `LRS_ASSERT(ReportLostOnlyAfterLongHold,
+              report_lost |-> offer_held_us_q >= 3 * 32'(cfg_i.spacing_us), clk_i, rst_ni)
   `LRS_ASSERT(WindowWithFlush, window_open_o != '0 |-> flush_o, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(OutputsKnown, {tx_valid_o, flush_o, window_open_o, events_o, irq_o, state_o},
                     clk_i, rst_ni)

@@ -160,6 +160,7 @@ module lrs_ring_mgr
   logic repeat_start;
   logic repeat_expire;
   logic repeat_running;
+  logic copy_lost;
 
   lrs_ring_timer #(
       .Width(16)
@@ -411,6 +412,7 @@ module lrs_ring_mgr
     mgr_d.end_count = 1'b0;
     start_urgent = 1'b0;
     repeat_start = 1'b0;
+    copy_lost = 1'b0;
 
     // frames received
     if (both_back) begin
@@ -562,6 +564,7 @@ module lrs_ring_mgr
     end else if (repeat_expire && mgr_q.topo_left != '0) begin
       mgr_d.flush = 1'b1;
       mgr_d.window = '1;
+      copy_lost = (mgr_d.topo_pend == '1);
       mgr_d.topo_pend = pend_add(mgr_d.topo_pend);
       mgr_d.topo_left = mgr_q.topo_left - 1'b1;
       repeat_start = (mgr_q.topo_left > repeat_t'(1));
@@ -679,6 +682,20 @@ module lrs_ring_mgr
 
   // checks
 `ifndef SYNTHESIS
+  // The pending count drops a copy once four wait, which the specification allows only after
+  // the generator has held the offered frame for three repeat spacings. We time that hold.
+  logic [31:0] offer_held_us_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_held_us_q <= '0;
+    end else if (!tx_valid_o || tx_ready_i) begin
+      offer_held_us_q <= '0;
+    end else if (tick_us_i) begin
+      offer_held_us_q <= offer_held_us_q + 1'b1;
+    end
+  end
+
   logic both_forward;
   logic blocks_expected;
   logic topo_waits;
@@ -746,6 +763,8 @@ module lrs_ring_mgr
   `LRS_ASSERT(AgeBounded, mgr_q.close_age <= AgeMax, clk_i, rst_ni)
   `LRS_ASSERT(LostOwedOnce, mgr_q.end_lost_owed |-> !mgr_q.end_count, clk_i, rst_ni)
   `LRS_ASSERT(CountApartFromReturn, !(mgr_q.end_count && test_return), clk_i, rst_ni)
+  `LRS_ASSERT(CopyLostOnlyAfterLongHold,
+              copy_lost |-> offer_held_us_q >= 3 * 32'(cfg_i.spacing_us), clk_i, rst_ni)
   `LRS_ASSERT(RepeatTimed, enable_i && mgr_q.topo_left != '0 |-> repeat_running || repeat_expire,
               clk_i, rst_ni)
   `LRS_ASSERT(AnsweredUpAsksNothing,
