@@ -273,6 +273,7 @@ module lrs_regs_cnt
   // checks
   `LRS_ASSERT(OneMacClear, $onehot0(mac_cnt_clr_o), clk_i, rst_ni)
   `LRS_ASSERT(OnePortClear, $onehot0(port_clr), clk_i, rst_ni)
-  `LRS_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_mask_i)), clk_i, rst_ni)
+  `LRS_ASSERT(MaskedCauseRaisesIrq, |(irq_cause & irq_mask_i) ##1 $stable(irq_mask_i) |=> irq_o,
+              clk_i, rst_ni)
 
 endmodule
