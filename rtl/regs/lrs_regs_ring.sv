@@ -252,8 +252,7 @@ module lrs_regs_ring
       step[k]  = cnt_step_t'(events_q[k]);
       clear[k] = write_i && cnt_hit && 32'(cnt_sel) == k;
     end
-    step[RCNT_WINDOW_DROP] = cnt_step_t'(events_q[RCNT_WINDOW_DROP]) +
-        cnt_step_t'(window_drop_q[0]) + cnt_step_t'(window_drop_q[1]);
+    step[RCNT_WINDOW_DROP] = cnt_step_t'(window_drop_q[0]) + cnt_step_t'(window_drop_q[1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,6 +293,7 @@ module lrs_regs_ring
   `LRS_ASSERT(RepeatsInRange, 32'(repeats_q) >= RepeatsMin, clk_i, rst_ni)
   `LRS_ASSERT(SpacingInRange, 32'(spacing_q) >= SpacingMinUs, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(EventsKnown, {events_i, window_drop_i}, clk_i, rst_ni)
+  `LRS_ASSERT(NoEngineWindowDrop, !events_i[RCNT_WINDOW_DROP], clk_i, rst_ni)
   `LRS_COVER(WindowDropCounted, |window_drop_q, clk_i, rst_ni)
 
 endmodule
