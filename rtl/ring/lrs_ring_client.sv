@@ -94,7 +94,9 @@ module lrs_ring_client
 
   client_t client_q, client_d;
 
-  // Reports that fall due while the generator is busy wait in a small count, so none is lost.
+  // Reports that fall due while the generator is busy wait in a count that saturates at three.
+  // A report beyond that is dropped. The repeats alone fill it only while the generator holds a
+  // frame for three repeat spacings.
   function automatic pend_t pend_add(pend_t count);
     return (count == '1) ? count : count + 1'b1;
   endfunction

@@ -117,7 +117,8 @@ module lrs_ring_mgr
   assign primary   = cfg_i.swap;
   assign secondary = !cfg_i.swap;
 
-  // Copies that fall due while the generator is busy wait in a small count, so none is lost.
+  // Copies that fall due while the generator is busy wait in a count that saturates at three.
+  // A copy beyond that is dropped, which needs the generator held for three repeat spacings.
   function automatic pend_t pend_add(pend_t count);
     return (count == '1) ? count : count + 1'b1;
   endfunction
