@@ -36,7 +36,9 @@ lint:
 	$(SLANG) -q --top lrs_switch -f $(RTL_F)
 	$(SLANG) -q --top lrs_switch -DSYNTHESIS -f $(RTL_F) $(SRAM_MODEL_FILES)
 
-test: test-header test-unit test-vl test-top test-top-vl
+# Make starts prerequisites in order, so the long harness builds go first. The top-level runs
+# follow further down.
+test: $(BUILD)/vl/tb_ring/sim $(BUILD)/vl/tb_single/sim test-vl-ring test-header test-unit test-vl
 
 field = $(word $(2),$(subst :, ,$(1)))
 
@@ -110,6 +112,9 @@ DPI_SRC := dv/tb/lrs_dpi.c
 DPI_LIB := $(BUILD)/dpi/liblrs_dpi.so
 PCAP_CHECK := python3 dv/scripts/check_pcaps.py
 
+# The library is built when make first reaches the simulator runs. They all wait on it, so make
+# moves on to the later goals and starts formal and the mutants early, which would otherwise start
+# only once every test had been started.
 $(DPI_LIB): $(DPI_SRC)
 	@mkdir -p $(dir $@)
 	gcc -O2 -shared -fPIC -o $@ $< -lz
@@ -165,6 +170,11 @@ test-top-vl: test-top-vl-$(call run_name,$(1))
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 
+# The test list is kept longest first, and each Verilator run stands beside its simulator run, so
+# the long runs of both start early and the short ones fill the end.
+test: $(foreach t,$(TOP_TESTS),test-top-vl-$(call run_name,$(t)) test-top-$(call run_name,$(t))) \
+	test-top test-top-vl
+
 # one Verilator build per harness
 TB_SOURCES := $(DPI_SRC) $(shell cat $(RTL_F) dv/tb/tb.f dv/model/model.f 2>/dev/null | grep -v '^[+-]') \
 	$(wildcard dv/tests/*.svh dv/model/*.svh dv/tb/*.svh rtl/common/*.svh) dv/tb/vl_testbench.mk
@@ -178,9 +188,12 @@ $(BUILD)/vl/tb_%/sim: $(TB_SOURCES) $(COV_CONFIG) $(COV_POINTS)
 	  -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/tb/vl_testbench.mk \
 	  -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
 
-# one-line faults on copies of the RTL, and the proofs of the equivalent ones
-mutants:
+# one-line faults on copies of the RTL, and the proofs of the equivalent ones, side by side
+.PHONY: mutants-run mutants-equiv
+mutants: mutants-run mutants-equiv
+mutants-run:
 	dv/mutants/run.sh
+mutants-equiv:
 	dv/mutants/equiv/run.sh
 
 clean:

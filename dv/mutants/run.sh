@@ -5,22 +5,22 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 work=build/mutants
+jobs=${MUTANT_JOBS:-4}
 mkdir -p "$work"
-survivors=0
 declare -A resolved
 while IFS=$'\t' read -r id outcome reason; do
   [[ "$id" == \#* || -z "$id" ]] && continue
   resolved[$id]=$outcome
 done < dv/mutants/resolved.tsv
 
-# Arguments, if any, name the rows to run.
-while IFS=$'\t' read -r id file line kind old new target; do
-  [[ "$id" == \#* ]] && continue
-  [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
-  copy="$work/$id"
+# one row: copy, edit, run its test, and leave a one-line verdict in the copy
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
+  local copy="$work/$id" drawn_at status
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv tools model syn Makefile "$copy"/
+
   # Edits above the drawn line move it, so the line is found again as the same occurrence of the
   # drawn text that it was in the file when its row was committed.
   drawn_at=$(git log --format=%H -S "$id"$'\t'"$file"$'\t'"$line"$'\t' --reverse -- "$table" | head -n 1)
@@ -42,25 +42,48 @@ lines[k] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   then
-    echo "$id GONE  $file:$line no longer holds the drawn text"
+    echo "GONE $id GONE  $file:$line no longer holds the drawn text" > "$copy/verdict"
+    return
+  fi
+
+  # one job a copy, as the rows run side by side
+  make -C "$copy" --no-print-directory -j1 SEEDS=1 "$target" > "$copy/run.log" 2>&1
+  status=$?
+  if [[ $status -eq 0 && -n "${resolved[$id]:-}" ]]; then
+    echo "ok $id survived, ${resolved[$id]} (see dv/mutants/resolved.tsv)"
+  elif [[ $status -eq 0 ]]; then
+    echo "SURVIVED $id SURVIVED  $file:$line ($target)"
+  elif grep -qE "ERROR|FATAL|FAIL |Assertion|failed|watchdog" "$copy/run.log" \
+       && ! grep -qE "^%Error|error: |syntax error" "$copy/run.log"; then
+    echo "ok $id killed  $file:$line ($target)"
+  else
+    echo "NOBUILD $id NO BUILD  $file:$line, see $copy/run.log"
+  fi > "$copy/verdict"
+}
+
+# Arguments, if any, name the rows to run.
+rows=()
+while IFS=$'\t' read -r id file line kind old new target; do
+  [[ "$id" == \#* ]] && continue
+  [[ $# -gt 0 && " $* " != *" $id "* ]] && continue
+  rows+=("$id")
+  rm -f "$work/$id/verdict"
+  while (( $(jobs -rp | wc -l) >= jobs )); do wait -n; done
+  run_row "$id" "$file" "$line" "$old" "$new" "$target" < /dev/null &
+done < "$table"
+wait
+
+# verdicts in table order; a row that left none counts against the run
+survivors=0
+for id in "${rows[@]}"; do
+  if [[ ! -s "$work/$id/verdict" ]]; then
+    echo "$id NO VERDICT, see $work/$id"
     survivors=$((survivors + 1))
     continue
   fi
-  log="$copy/run.log"
-  make -C "$copy" --no-print-directory SEEDS=1 "$target" > "$log" 2>&1
-  status=$?
-  if [[ $status -eq 0 && -n "${resolved[$id]:-}" ]]; then
-    echo "$id survived, ${resolved[$id]} (see dv/mutants/resolved.tsv)"
-  elif [[ $status -eq 0 ]]; then
-    echo "$id SURVIVED  $file:$line ($target)"
-    survivors=$((survivors + 1))
-  elif grep -qE "ERROR|FATAL|FAIL |Assertion|failed|watchdog" "$log" \
-       && ! grep -qE "^%Error|error: |syntax error" "$log"; then
-    echo "$id killed  $file:$line ($target)"
-  else
-    echo "$id NO BUILD  $file:$line, see $log"
-    survivors=$((survivors + 1))
-  fi
-done < "$table"
+  read -r kind text < "$work/$id/verdict"
+  echo "$text"
+  [[ "$kind" == ok ]] || survivors=$((survivors + 1))
+done
 echo "mutants not killed: $survivors"
 [[ $survivors -eq 0 ]]
