@@ -66,7 +66,7 @@ test-vl-$(call field,$(1),1):
 	@mkdir -p $$(BUILD)/vl/$(call field,$(1),1)
 	@echo "verilator $(call field,$(1),3)"
 	@$$(VERILATOR) $$(VL_FLAGS) $$(VL_COV_FLAGS) --timescale 1ns/1ps --top-module $(call field,$(1),3) \
-	  -f $(call field,$(1),2) -Mdir $$(BUILD)/vl/$(call field,$(1),1) -o sim \
+	  -f $(call field,$(1),2) -MAKEFLAGS OPT_FAST=-O1 -Mdir $$(BUILD)/vl/$(call field,$(1),1) -o sim \
 	  > $$(BUILD)/vl/$(call field,$(1),1)/build.log 2>&1 \
 	  || { tail -n 30 $$(BUILD)/vl/$(call field,$(1),1)/build.log; exit 1; }
 	@for seed in $$(SEEDS); do \
