@@ -25,6 +25,8 @@ VL_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 COV_CONFIG := dv/coverage/coverage.vlt
 COV_POINTS := dv/coverage/lrs_cover_points.sv
 VL_COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
+# the unit builds' share of dv/tb/vl_testbench.mk
+VL_UNIT_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 VL_ERROR_LINE := '^\(\[[0-9]*\] \)\?%Error'
 
 .PHONY: all lint test elab mutants test-unit test-vl test-top test-top-vl clean
@@ -66,7 +68,7 @@ test-vl-$(call field,$(1),1):
 	@mkdir -p $$(BUILD)/vl/$(call field,$(1),1)
 	@echo "verilator $(call field,$(1),3)"
 	@$$(VERILATOR) $$(VL_FLAGS) $$(VL_COV_FLAGS) --timescale 1ns/1ps --top-module $(call field,$(1),3) \
-	  -f $(call field,$(1),2) -MAKEFLAGS OPT_FAST=-O1 -Mdir $$(BUILD)/vl/$(call field,$(1),1) -o sim \
+	  -f $(call field,$(1),2) $$(VL_UNIT_OPT) -Mdir $$(BUILD)/vl/$(call field,$(1),1) -o sim \
 	  > $$(BUILD)/vl/$(call field,$(1),1)/build.log 2>&1 \
 	  || { tail -n 30 $$(BUILD)/vl/$(call field,$(1),1)/build.log; exit 1; }
 	@for seed in $$(SEEDS); do \

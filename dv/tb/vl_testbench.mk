@@ -1,7 +1,8 @@
 # Extra rules for the Verilator builds of the top-level harnesses
-# The generated model is built at -O1, which compiles in about half the time of the default -Os
-# and runs no slower.
+# The model and Verilator's own library are built at -O1, which compiles in about half the time
+# of the default -Os and runs no slower.
 OPT_FAST := -O1
+OPT_GLOBAL := -O1
 
 # Every test task of a harness is inlined into one initial coroutine, which the C++ compiler takes
 # many minutes to optimise, so the harness module's own files are built without optimisation. The
