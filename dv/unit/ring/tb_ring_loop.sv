@@ -387,14 +387,20 @@ module tb_ring_loop
   always @(posedge clk_i) begin
     if (rst_ni && invariants_on) begin
       bit all_up, all_forwarding;
+      bit intact[2];
 
-      // no loop of forwarding ports
+      // No loop of forwarding ports. A one-way fault stops frames in its direction, so a loop
+      // also needs one direction that no link loses.
       all_up = 1;
       all_forwarding = 1;
-      for (int l = 0; l < NumLinks; l++) all_up &= link_up[l];
+      intact = '{1, 1};
+      for (int l = 0; l < NumLinks; l++) begin
+        all_up &= link_up[l];
+        for (int d = 0; d < 2; d++) intact[d] &= !cut_one_way[l][d];
+      end
       for (int s = 0; s < NumStations; s++)
       for (int p = 0; p < 2; p++) all_forwarding &= (effective(s, p) == PORT_FORWARDING);
-      check(!(all_up && all_forwarding), "data loop");
+      check(!(all_up && all_forwarding && (intact[0] || intact[1])), "data loop");
 
       // held ports block
       for (int s = 1; s < NumStations; s++) begin
