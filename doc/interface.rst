@@ -793,6 +793,8 @@ A closed manager answers each report once. It ignores a link-up report whose byt
 
 If the ring is open and that round ends with neither frame back, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. If it returns in both directions, the ring closes as above.
 
+This also holds when the round's own loss opens the ring, from closed or from one-way loss. The round started after the reported port was noted and its frames pass a held port, so losing both shows a break elsewhere, and holding the port would only cut off the switches behind it until a repeat of the report brings another round. The release then takes the place of the opening change in the same cycle. The topology-change sequence steps once for the opening and once for the release, and only the release is sent, with the second sequence.
+
 A manager that receives a test frame whose origin is not its station address counts it, sets ``RegRingStatus`` bit 2 and, if the bit was clear, the other-manager interrupt cause. While the bit is set its secondary is Blocking and the manager does not open. The bit clears once N × P µs pass without such a frame. A manager consumes every ring-control frame it receives. It flushes ports 0 and 1 on every topology change it receives.
 
 Clients

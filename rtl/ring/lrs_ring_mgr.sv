@@ -96,6 +96,8 @@ module lrs_ring_mgr
     ports_t                         end_lost;
     logic                           end_urgent;
     logic                           end_lost_owed;
+    logic                           end_probe_lost;
+    ring_seq_t                      end_seq;
   } mgr_t;
 
   // Links start as up, so a ring port that is down at the enable counts as failing then.
@@ -349,6 +351,7 @@ module lrs_ring_mgr
   logic      one_way_now;
   logic      closing_now;
   logic      release_now;
+  logic      open_release;
   logic      one_way_end;
   logic      announce;
   logic      announce_open;
@@ -393,10 +396,14 @@ module lrs_ring_mgr
     endcase
   end
 
+  // A link-up round that opens the ring by its own loss also owes the release. The release
+  // takes the place of the opening change, with the sequence stepped once for each.
+  assign open_release = open_now && shared_hit && mgr_q.end_probe_lost;
+
   assign announce = open_now || close_now || probe_close || release_now;
   assign announce_open = open_now || release_now;
-  assign announce_release = release_now;
-  assign announce_seq = mgr_q.topo_seq + 1'b1;
+  assign announce_release = release_now || open_release;
+  assign announce_seq = mgr_q.topo_seq + (open_release ? ring_seq_t'(2) : ring_seq_t'(1));
 
   // next state
   always_comb begin
@@ -557,7 +564,7 @@ module lrs_ring_mgr
       mgr_d.topo_pend = pend_t'(1);
       mgr_d.topo_open = announce_open;
       mgr_d.topo_release = announce_release;
-      mgr_d.topo_field = announce_release ? mgr_q.test_seq : announce_seq;
+      mgr_d.topo_field = release_now ? mgr_q.test_seq : open_release ? mgr_q.end_seq : announce_seq;
       mgr_d.topo_left = (cfg_i.repeats > repeat_t'(1)) ? cfg_i.repeats - 1'b1 : '0;
       repeat_start = (cfg_i.repeats > repeat_t'(1));
     end else if (repeat_expire && mgr_q.topo_left != '0) begin
@@ -577,6 +584,8 @@ module lrs_ring_mgr
       mgr_d.end_count  = 1'b1;
       mgr_d.end_lost   = lost;
       mgr_d.end_urgent = mgr_q.round_urgent;
+      mgr_d.end_seq    = mgr_q.test_seq;
+      mgr_d.end_probe_lost = mgr_q.probe && none_back;
       if (mgr_q.round_urgent && none_back) begin
         mgr_d.mark  = mgr_d.mark & ~mgr_q.armed;
         mgr_d.armed = '0;
@@ -686,6 +695,7 @@ module lrs_ring_mgr
   logic topo_stays;
   logic repeat_due;
   logic test_loaded;
+  logic release_field_ok;
 
   assign both_forward = (state_o == {PORT_FORWARDING, PORT_FORWARDING});
   // The port states follow a swap one cycle after the enable, and the register file blocks both
@@ -693,16 +703,19 @@ module lrs_ring_mgr
   logic enabled_q;
   logic both_seen_q;
   ring_seq_t test_seq_q;
+  ring_seq_t end_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enabled_q   <= 1'b0;
       both_seen_q <= 1'b0;
       test_seq_q  <= '0;
+      end_seq_q   <= '0;
     end else begin
       enabled_q   <= enable_i;
       both_seen_q <= enable_i && (both_seen_q || both_back);
       test_seq_q  <= mgr_q.test_seq;
+      end_seq_q   <= mgr_q.end_seq;
     end
   end
 
@@ -712,6 +725,7 @@ module lrs_ring_mgr
       || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO && !tx_ready_i));
   assign repeat_due = enable_i && repeat_expire && mgr_q.topo_left != '0;
   assign test_loaded = tx_valid_o && tx_o.kind == RING_TEST;
+  assign release_field_ok = mgr_q.topo_open && mgr_q.topo_field == end_seq_q;
 
   `LRS_ASSERT(TxStable,
               tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || (tx_valid_o && $stable(tx_o)),
@@ -731,6 +745,9 @@ module lrs_ring_mgr
   `LRS_ASSERT(RepeatFlushes, repeat_due |=> flush_o && window_open_o == '1, clk_i, rst_ni)
   `LRS_ASSERT(RepeatWaits, repeat_due && link_i != '0 |=> topo_waits, clk_i, rst_ni)
   `LRS_ASSERT(CloseAfterBlock, enable_i && close_now |-> state_o[secondary] == PORT_BLOCKING,
+              clk_i, rst_ni)
+  `LRS_ASSERT(OpenReleaseFields,
+              enable_i && open_release |=> !enable_i || (mgr_q.topo_release && release_field_ok),
               clk_i, rst_ni)
   `LRS_ASSERT(OneAnnounce, $onehot0({open_now, close_now, probe_close, release_now}), clk_i, rst_ni)
   `LRS_ASSERT(ReportKeepsOpen,
