@@ -664,8 +664,12 @@ class lrs_ring_engine_model;
   // A topology change is sent R times, the first at once. Every copy flushes and opens both
   // drop windows. A newer change takes over the remaining copies.
   function void start_topo(logic [7:0] flags, ring_seq_t seq, ring_seq_t topo, bit urgent);
+    // A newer change replaces every unsent copy of the older one, also its last copy when no
+    // repeat is left.
     if (topo_pending) begin
       stop_race(RING_TOPO, -1, topo_next, topo_req);
+    end else if (change_waiting()) begin
+      stop_race(RING_TOPO, -1, ticks + race_ticks + 1, topo_req);
     end
     if (topo_open && topo_repeat) close_slack(0, 0);
     topo_req = '0;
