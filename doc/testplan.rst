@@ -219,6 +219,8 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``closed_test_release``
    * - A closed manager answers a link-up report once, ignores its repeats, lets the closing change withdraw a round asked for during the report's round, and answers a report that carries its new sequence
      - ``link_up_answers``
+   * - A normal round and then a link-up report's urgent round lose both frames on a closed manager (N = 3). The urgent round opens the ring, the topology-change sequence steps twice, and the release naming that round goes out R times with no opening change before it
+     - ``link_up_opening_release``
    * - Restart hold of 300 µs: an early enable, a late one, a disable of one cycle and one during the wait, the hold raised and lowered during the wait and written 0, raised while running, a client, and an enable right after a core reset
      - ``restart_hold``
    * - A manager decides a topology change (an opening on a port down or on a lost urgent round, and a closing) while the generator is held back, once for a wait below W and once for a wait past S = 150 µs and P = 100 µs, both drawn from the seed. Both drop windows stay open with the start of the decision until the change is taken, and the change taken is the one the model decided. The windows come from the window unit, fed by the engine and by a busy hold of 2 to 30 µs for every test frame and change taken, and are compared in every cycle with a window model that closes W µs after the last hold (W = 8 to 24 µs, R = 2)

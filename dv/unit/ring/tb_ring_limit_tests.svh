@@ -534,6 +534,54 @@ task automatic link_up_answers();
   stop();
 endtask
 
+// A normal round and then the urgent round of a link-up report lose both frames on a closed ring
+// (N = 3). The urgent round opens the ring, and the release takes the place of the opening change:
+// the topology-change sequence steps twice, and only the release goes out, R times.
+task automatic link_up_opening_release();
+  ring_seq_t topo, seq, failed;
+  longint since;
+  int releases, others;
+  $display("tb_ring_engine: link-up round that opens a closed ring by its own loss");
+  reset_network();
+  start(base_cfg(1));
+  wait_test(3);
+  wait_us(45);
+  topo = status.topo_seq;
+  echo = '{0, 0};
+  seq  = last_test;
+  wait_test(seq + 1'b1);
+  wait_us(30);
+  since = cycle;
+  inject(1, RING_LINK_UP, 8'h00, status.test_seq, status.topo_seq, 1, Other);
+  failed = seq + 2'd2;
+  wait_test(failed);
+  check(sent[$].urgent, "the report's round is not urgent");
+  wait_state(RING_OPEN, 70, "opening by the report's round");
+  wait_us(2 * 150 + 20);
+  check(counted(RCNT_OPENED) == 1, "opening not counted once");
+
+  releases = 0;
+  others = 0;
+  foreach (sent[i]) begin
+    if (sent_at[i] < since || sent[i].kind != RING_TOPO) continue;
+    if (sent[i].flags == 8'h05 && sent[i].seq == topo + 2'd2 && sent[i].topo_seq == failed)
+      releases++;
+    else others++;
+  end
+  check(releases == 3 && others == 0 && status.topo_seq == topo + 2'd2, $sformatf(
+        "%0d releases, %0d other changes, topology sequence %0d, expected 3, 0 and %0d",
+        releases,
+        others,
+        status.topo_seq,
+        topo + 2'd2
+        ));
+
+  echo = '{1, 1};
+  wait_state(RING_CLOSED, 250, "heal");
+  wait_us(2 * 150 + 20);
+  stop();
+endtask
+
 // ---------------------------------------------------------------------------------------
 // Restart hold
 // ---------------------------------------------------------------------------------------
@@ -760,6 +808,7 @@ task automatic run_limit_tests();
   held_wrap();
   closed_test_release();
   link_up_answers();
+  link_up_opening_release();
   restart_hold();
   stale_age();
 endtask
