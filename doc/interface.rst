@@ -826,7 +826,9 @@ Finer points
 ~~~~~~~~~~~~
 
 * A ring port counts as up at the enable, so a port that is down then is taken as failing. A manager with a port down opens at once. A client flushes and reports it if its other port is up.
-* A frame that falls due while none of its ports is up is dropped, not sent later. Repeats run every S µs from the moment the previous copy fell due, whenever the generator took it. A newer topology change replaces the unsent copies of an older one.
+* A frame that falls due while none of its ports is up is dropped, not sent later. Repeats run every S µs from the moment the previous copy fell due, whenever the generator took it. A newer topology change replaces the copies of an older one that the engine has not yet offered to the generator. A copy already offered when the newer change is decided is still taken, sent and counted, ahead of the newer change.
+* A test frame carries the ring state (flag bit 0) and the topology-change sequence of the moment the engine offers it to the generator, not those of its round's start. Topology changes are offered first, so a test frame that waits behind one carries the state that the change announces.
+* A round's test frame that the engine has not offered to the generator by the end of its round is dropped and not counted. One that is offered but not yet taken then is still taken and counted as sent, but it does not count as sent for its round, which therefore counts no loss in its direction. If it comes back, it counts as late.
 * A copy of a report or topology change that falls due while an identical copy still waits for the generator is queued behind it, not merged. Both are sent, one after the other, and each is counted in ``RegRingCnt`` when the generator takes it, so a link-down report sent R times counts R. Once none of a report's ports is up any more, the copies waiting behind the one offered to the generator are dropped and not counted, and the copy already offered is taken, dropped there and still counted as sent. For example, a held client port whose repeat falls due in the cycle its other ring port fails sends its link-up report twice in a row and counts two. At most four copies of one report or change wait at once (one offered to the generator and three behind it), and a copy that falls due beyond that is dropped uncounted. Ring-control queues drain within a few frame times, so the generator is never held back the 3 × S µs that this needs.
 * A manager flushes ports 0 and 1 on every topology change it receives, its own returning ones included, and opens no drop window on receiving one. One of its own ports going down flushes only when that opens the ring.
 * A test frame that acts as a topology change also stops link-down reports as a topology change marked open would, and it is not counted as a received topology change.

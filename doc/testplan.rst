@@ -225,10 +225,10 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``restart_hold``
    * - A manager decides a topology change (an opening on a port down or on a lost urgent round, and a closing) while the generator is held back, once for a wait below W and once for a wait past S = 150 µs and P = 100 µs, both drawn from the seed. Both drop windows stay open with the start of the decision until the change is taken, and the change taken is the one the model decided. The windows come from the window unit, fed by the engine and by a busy hold of 2 to 30 µs for every test frame and change taken, and are compared in every cycle with a window model that closes W µs after the last hold (W = 8 to 24 µs, R = 2)
      - ``held_change_windows``
-   * - A closing change waits, and a port goes down during the wait, which decides an opening. The windows stay open from the closing decision to the take of the opening with the start of the first decision, the opening is taken, and no copy of the closing change other than the one already offered is taken. The specification does not say whether that offered copy is still sent, so either outcome passes.
+   * - A closing change waits, and a port goes down during the wait, which decides an opening. The windows stay open from the closing decision to the take of the opening with the start of the first decision, the opening is taken, and no copy of the closing change other than the one already offered is taken. The specification has the offered copy sent, but the test and the model accept either outcome.
      - ``replaced_change_windows``
 
-Holding the generator past the end of a round reaches two more cases that the specification leaves open. A round's test frame that the generator has not taken when the round ends may be sent late or left out, and a test frame that waited across a topology change may carry the ring state and topology-change sequence of its round's start or those of its take. The model accepts either in both cases. In the runs made so far, the engine left such a frame out and wrote the state of the take.
+Holding the generator past the end of a round reaches two more cases, which the finer points of the ring engine section settle: a round's test frame that the engine offered to the generator before the round ended is still sent late, one that it had not offered is left out, and a test frame carries the ring state and topology-change sequence of the moment it is offered. The model still accepts a late frame sent or left out, and either its round's state or that of its take, so these tests do not check the two rules. In the runs made so far, the engine left such a frame out and wrote the state of the take.
 
 The formal target (``dv/formal``) proves the FDB flush bound, the ring-control queue's places and order, and the manager's single blocking port, and checks the queue manager's cells to a bounded depth. Its checkers are also bound into ``tb_fdb``, ``tb_egress``, ``tb_qm`` and ``tb_ring_engine``.
 
