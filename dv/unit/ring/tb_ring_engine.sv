@@ -545,6 +545,9 @@ module tb_ring_engine;
     run_limit_tests();
     run_window_tests();
 
+    // Runs after the others, which draw the same stimulus for every seed as before it was added.
+    link_up_opening_release();
+
     at_negedge();
     loop_clock_on = 1'b1;
     loop_start = 1'b1;

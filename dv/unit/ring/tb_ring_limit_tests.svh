@@ -808,7 +808,6 @@ task automatic run_limit_tests();
   held_wrap();
   closed_test_release();
   link_up_answers();
-  link_up_opening_release();
   restart_hold();
   stale_age();
 endtask
