@@ -8,5 +8,11 @@ bind lrs_ring_mgr lrs_ring_mgr_props u_mgr_props (
     .flush_o      (flush_o),
     .window_open_o(window_open_o),
     .state_o      (state_o),
-    .status_o     (status_o)
+    .status_o     (status_o),
+    .link_i       (link_i),
+    .tx_valid_o   (tx_valid_o),
+    .tx_o         (tx_o),
+    .announce     (announce),
+    .repeat_due   (repeat_expire && mgr_q.topo_left != '0),
+    .topo_pend    (mgr_q.topo_pend)
 );

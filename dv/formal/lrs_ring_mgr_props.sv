@@ -2,7 +2,8 @@
 //
 // A manager opens both drop windows together, with a flush, whenever it decides a topology change
 // (its sequence steps). A flush without windows comes only from a topology change received two
-// cycles before, after the input register and the decision.
+// cycles before, after the input register and the decision. While a copy of a decided change
+// waits for the generator, both windows are requested in every cycle.
 module lrs_ring_mgr_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -15,7 +16,14 @@ module lrs_ring_mgr_props
     input logic                            flush_o,
     input logic         [NumRingPorts-1:0] window_open_o,
     input port_state_e  [NumRingPorts-1:0] state_o,
-    input ring_status_t                    status_o
+    input ring_status_t                    status_o,
+    input logic         [NumRingPorts-1:0] link_i,
+    input logic                            tx_valid_o,
+    input ring_tx_req_t                    tx_o,
+    // instants at which a copy falls due, and the due count for the induction lemma
+    input logic                            announce,
+    input logic                            repeat_due,
+    input logic         [             1:0] topo_pend
 );
 
   logic ring_shut, both_forward;
@@ -42,6 +50,39 @@ module lrs_ring_mgr_props
     end
   end
 
+  // Copies of the latest decided change that have fallen due and wait behind the offered frame.
+  // A newer change replaces them, at most three wait, and none is kept while both ring ports
+  // are down.
+  logic [1:0] behind_q, behind_d;
+  logic change_offered, change_waits, hold_missing;
+
+  always_comb begin
+    behind_d = behind_q;
+    if (!tx_valid_o && link_i != '0 && behind_q != '0) begin
+      behind_d = behind_q - 1'b1;
+    end
+    if (announce) begin
+      behind_d = 2'd1;
+    end else if (repeat_due && behind_d != 2'd3) begin
+      behind_d = behind_d + 1'b1;
+    end
+    if (link_i == '0 || !enable_i) begin
+      behind_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_q <= '0;
+    end else begin
+      behind_q <= behind_d;
+    end
+  end
+
+  assign change_offered = tx_valid_o && tx_o.kind == RING_TOPO;
+  assign change_waits = behind_q != '0 || change_offered;
+  assign hold_missing = change_waits && window_open_o != '1;
+
   assign window_split = window_open_o != '0 && window_open_o != '1;
   assign change_unmarked = enable_i && was_enabled_q && status_o.topo_seq != topo_seq_q
       && !(flush_o && window_open_o == '1);
@@ -54,6 +95,8 @@ module lrs_ring_mgr_props
       mgr_windows_together : assert (!window_split);
       mgr_change_opens : assert (!change_unmarked);
       mgr_flush_cause : assert (!flush_unexplained);
+      mgr_change_holds_windows : assert (!hold_missing);
+      lemma_mgr_copies : assert (behind_q == topo_pend);
     end
   end
 `else
@@ -70,6 +113,9 @@ module lrs_ring_mgr_props
   a_mgr_flush_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_unexplained)
   else $error("%m: manager flush without windows and without a received topology change");
+  a_mgr_change_holds_windows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !hold_missing)
+  else $error("%m: decided topology change waits for the generator without both windows");
 `endif
 
 endmodule
