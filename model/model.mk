@@ -30,8 +30,10 @@ $(MODEL_DIR)/ring_restart.m: model/ring.m
 	grep -q '^  MaxLinkEvents: $(EVENTS_LINKS);' $@
 	grep -q '^  MaxRestarts: $(EVENTS_RESTARTS);' $@
 
+# Unpacked states take about 15% more memory and save about 15% of the checking time.
 $(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m model/model.mk
-	$(RUMUR) --threads $(MODEL_THREADS) --colour off --deadlock-detection stuck --output $@ $<
+	$(RUMUR) --threads $(MODEL_THREADS) --colour off --deadlock-detection stuck --pack-state off \
+	  --output $@ $<
 
 $(MODEL_DIR)/%.bin: $(MODEL_DIR)/%.c
 	$(CC) -std=gnu11 -O2 -mcx16 -o $@ $< -lpthread

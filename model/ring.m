@@ -353,6 +353,47 @@ begin
   if DataFrames > 0 then window[st][p] := true; end;
 end;
 
+-- Values that no rule reads again before writing them are cleared, so that
+-- states differing only in them are stored once. An open manager writes its
+-- miss counts at the end of a round that returned both ways before any
+-- closed mode reads them, and writes its close round when it closes. The
+-- close round is read only by link-down reports, the round of a release
+-- only by the change that carries it, and the fresh and probe flags only
+-- when a round comes back both ways. A client's last test sequence matters
+-- only at its own link events. Once the data frame has left every link, the
+-- receipts, the waiver for a lost change and the drop windows act on nothing.
+procedure Forget();
+begin
+  if mode = Open then
+    missAll := 0;
+    for p: Port do missDir[p] := 0; end;
+    undefine closeRound;
+  else
+    fresh := false;
+  end;
+  if events = MaxLinkEvents &
+     !exists st: Station do exists p: Port do HoldsKind(chan[st][p], LinkDown) end end &
+     !exists c: Client do exists p: Port do downPend[c][p] > 0 end end then
+    undefine closeRound;
+  end;
+  if changePend[0] = 0 & changePend[1] = 0 then undefine changeRound; end;
+  if returned[0] & returned[1] then
+    fresh := false;
+    probe := false;
+  end;
+  if events = MaxLinkEvents then
+    for c: Client do lastTest[c] := 0; end;
+  end;
+  if DataFrames = 0 |
+     (injected & forall st: Station do forall p: Port do chan[st][p].data = NoCopy end end) then
+    changeLost := false;
+    for st: Station do
+      got[st] := injected;
+      for p: Port do window[st][p] := false; end;
+    end;
+  end;
+end;
+
 -- A data copy is received whole only if its port forwarded and its drop
 -- window was shut at every moment of its reception. Run at the end of every
 -- rule, so every state between two rules counts as a moment.
@@ -367,6 +408,7 @@ begin
       end;
     end;
   end;
+  Forget();
 end;
 
 -- manager actions
@@ -503,6 +545,7 @@ begin
   -- A report from before a restart cannot be judged by the restarted
   -- sequences, so every report is stale until a round has come back.
   case LinkDown:
+    if mode = Open then return; end;
     if (Newer(closeRound, f.tseq) & !FaultAcceptStaleReports) |
        (restarting & !FaultNoRestartFlag) then
       return;
