@@ -131,7 +131,7 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_cpu_window``
    * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs)
      - ``ring_second_return``
-   * - Identical link-up copies queued behind each other: a copy waits behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports and is counted too (S = 124 µs)
+   * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs).
      - ``ring_queued_copies``
 
 Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``. No test aims at a disable of the engine while the generator holds a place. The generator's assertions check in every run that no hold outlives a disable.

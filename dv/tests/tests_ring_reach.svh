@@ -419,24 +419,51 @@ task automatic test_ring_second_return();
   rule_end_probes();
 endtask
 
+// Take time of the link-up copy that falls due near due_at, from polls of S1's count, which
+// steps when the generator takes a copy. A read samples in its setup phase, so the time is that
+// of the first poll that saw the step. Returns -1 when no copy was taken.
+task automatic reach_take_time(realtime due_at, output realtime taken_at);
+  int unsigned first_count, count;
+  realtime polled_at;
+  case_wait_until(due_at - 3_000.0);
+  case_get_cnt(1, RCNT_UP_SENT, first_count);
+  taken_at = -1.0;
+  while ($realtime < due_at + 3_000.0) begin
+    polled_at = $realtime;
+    case_get_cnt(1, RCNT_UP_SENT, count);
+    if (count != first_count) begin
+      taken_at = polled_at;
+      return;
+    end
+  end
+endtask
+
 // Identical link-up copies queued behind each other. The manager is disabled, so S1 holds its
-// port 1 after a flap and repeats its link-up report every S = 124 us. A copy falls due while
-// S1's port 0 sends a tagged 1522-byte frame with a relayed report of another station waiting
-// behind it, so the copy cannot go out before that report has been handed over, which can be up
-// to about 129 us later. The next copy then falls due while the first still waits, and must be
-// queued behind it: both leave one after the other on both ring ports, and each is counted. The
-// due times are counted in steps of S from the port's return, and the frame and report are placed
-// from their own latencies measured first. Each attempt moves them a little, until one attempt
-// shows the first copy waiting past the next one's due time.
+// port 1 after a flap and repeats its link-up report every S = 124 us. Shortly before a copy is
+// taken, S1's port 0 starts a tagged 1522-byte frame, and a relayed report of another station is
+// queued behind it, so the copy cannot be taken before that report has been handed over, about
+// 127 us later. The next copy then falls due while the first still waits for the generator, and
+// must be queued behind it: both leave one after the other on both ring ports, each is counted,
+// and neither is dropped.
+//
+// The repeat timer may end up to 1 us early, so the take times are found by polling the count
+// at two idle copies, and the attempts are placed from them and from the latencies measured
+// first. An attempt counts only if the report was queued before the take and was still being
+// handed over when the next copy fell due. A report that reaches the queue after the take meets
+// the place held for the copy and is refused as a tail drop, which the attempt checks and then
+// leaves uncounted. Two attempts must count.
 task automatic test_ring_queued_copies();
   localparam int Spacing = 124;
-  localparam int Attempts = 5;
-  localparam realtime BigNs = 1522 * 80.0;
-  realtime offsets[Attempts] = '{1_200.0, 1_800.0, 0.7e3, 2_300.0, 1_500.0};
+  localparam int Attempts = 6;
+  localparam int Needed = 2;
+  realtime offsets[Attempts] = '{2_000.0, 2_400.0, 1_700.0, 2_200.0, 1_900.0, 2_500.0};
   case_sent found[$];
   lrs_frame big, stranger;
-  realtime restored_at, schedule_at, copy_latency, big_latency, relay_latency, sent, at;
-  bit reached = 0;
+  realtime restored_at, schedule_at, copy_latency, big_latency, relay_latency, sent;
+  realtime tick = 64 * CorePeriod / (1.0 + CorePpm[1] * 1.0e-6);
+  realtime probe_due, taken[2], period;
+  int ticks;
+  int reached = 0;
 
   rule_enable(100, 3, 3, Spacing, 16);
   wait_us(100.0);
@@ -482,27 +509,49 @@ task automatic test_ring_queued_copies();
            copy_latency / 1000.0, big_latency / 1000.0, relay_latency / 1000.0);
   case_expect_status(1, 8'h21, 8'h33, "holding port 1 with no manager running");
 
-  for (int attempt = 0; attempt < Attempts && !reached; attempt++) begin
-    case_sent stranger_sent, copies[$];
-    realtime due_at, big_at, stranger_end;
-    int unsigned sent_before, sent_after, drops_before, drops_after;
+  // take times of two idle copies
+  probe_due = schedule_at;
+  while (probe_due < $realtime + 5_000.0) probe_due += Spacing * 1000.0;
+  for (int i = 0; i < 2; i++) begin
+    reach_take_time(probe_due + i * Spacing * 1000.0, taken[i]);
+    if (taken[i] < 0.0) begin
+      tb_error($sformatf("S1 took no link-up copy within 3 us of %0.2f us",
+                         (probe_due + i * Spacing * 1000.0) / 1000.0));
+      return;
+    end
+  end
+  // Whole ticks between the takes, so that the poll steps do not add up over the attempts
+  ticks = int'((taken[1] - taken[0]) / tick);
+  period = ticks * tick;
+  $display("ring_queued_copies: idle copies taken %0.2f and %0.2f us after their nominal due times, %0d ticks apart",
+           (taken[0] - probe_due) / 1000.0, (taken[1] - probe_due - Spacing * 1000.0) / 1000.0,
+           ticks);
+  if (ticks != Spacing && ticks != Spacing - 1)
+    tb_error($sformatf("S1 took two link-up copies %0d ticks apart, expected S - 1 to S", ticks));
 
-    // Copies fall due every S from the port's return, whenever they leave, so the due times
-    // come from the return and not from copies that may have waited.
-    due_at = schedule_at;
-    while (due_at - offsets[attempt] - big_latency < $realtime + 2_000.0)
-      due_at += Spacing * 1000.0;
-    big_at = due_at - offsets[attempt];
+  for (int attempt = 0; attempt < Attempts && reached < Needed; attempt++) begin
+    case_sent stranger_sent, copies[$], later[$];
+    realtime take_at, big_at, stranger_end, window_end;
+    int unsigned sent_before, sent_after, drops_before, drops_after;
+    int neighbour_drops;
+    string times = "";
+
+    // Copies fall due every period from the port's return, whenever they leave, so the take
+    // times are counted on from the idle copies and not from copies that may have waited.
+    take_at = taken[1];
+    while (take_at - offsets[attempt] - big_latency < $realtime + 2_000.0) take_at += period;
+    big_at = take_at - offsets[attempt];
     big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1522, 0, 1);
     case_wait_until(big_at - big_latency);
     inject(1, 2, big);
     // the report is queued about 1 us after the frame's SFD
     case_wait_until(big_at + 1_000.0 - relay_latency + 800.0);
     stranger = case_spoof(1, 1, CaseUp, 8'h00, 501 + attempt, 0, RuleStranger);
-    case_wait_until(due_at - 2_000.0);
+    case_wait_until(take_at - 2_000.0);
     case_get_cnt(1, RCNT_UP_SENT, sent_before);
     case_port_cnt(1, 0, PortCntTailDrop, drops_before);
-    case_wait_until(due_at + Spacing * 1000.0 + 20_000.0);
+    window_end = take_at + period + 20_000.0;
+    case_wait_until(window_end);
     case_get_cnt(1, RCNT_UP_SENT, sent_after);
     case_port_cnt(1, 0, PortCntTailDrop, drops_after);
 
@@ -511,40 +560,51 @@ task automatic test_ring_queued_copies();
       if (case_log[1][0].frames[i].ring && case_log[1][0].frames[i].origin == RuleStranger &&
           case_log[1][0].frames[i].at > big_at - 20_000.0)
         stranger_sent = case_log[1][0].frames[i];
-    rule_frames(1, 0, CaseUp, switch_mac(1), due_at - 2_000.0, due_at + Spacing * 1000.0 + 20_000.0,
-                copies);
-    if (stranger_sent == null || copies.size() == 0) begin
-      tb_error($sformatf("attempt %0d: S1 sent no relayed report or no copy of its own on port 0",
-                         attempt));
+    rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, window_end, copies);
+    if (copies.size() == 0) begin
+      tb_error($sformatf("attempt %0d: S1 sent no copy of its own on port 0", attempt));
       continue;
     end
-    stranger_end = stranger_sent.at + ReachFrameNs;
-    $display("ring_queued_copies: attempt %0d, frame %0.2f us before the due time, relayed report ends %0.2f us after it, %0d copies, the first %0.2f us after it, %0d counted, %0d tail drops on port 0",
-             attempt, (due_at - model_sfd(1, 0, big.uid, big_at - 20_000.0)) / 1000.0,
-             (stranger_end - due_at) / 1000.0, copies.size(), (copies[0].at - due_at) / 1000.0,
-             sent_after - sent_before, drops_after - drops_before);
-    begin
-      case_sent later[$];
-      string times = "";
-      case_wait_until(due_at + 2.0 * Spacing * 1000.0 + 20_000.0);
-      rule_frames(1, 0, CaseUp, switch_mac(1), due_at - 2_000.0, $realtime, later);
-      foreach (later[i]) times = {times, $sformatf(" %0.2f", (later[i].at - due_at) / 1000.0)};
-      $display("ring_queued_copies: attempt %0d, copies on port 0 at%s us after the due time", attempt,
-               times);
-      if (later.size() != 3)
-        foreach (case_log[1][0].frames[i]) begin
-          case_sent entry = case_log[1][0].frames[i];
-          if (entry.at > due_at - 130_000.0 && entry.at < $realtime)
-            $display("  S1 port 0 at %0.2f us: %s type %0d uid %0d origin %012h%s", (entry.at - due_at) / 1000.0,
-                     entry.ring ? "ring" : "data", entry.kind, entry.uid, entry.origin,
-                     entry.aborted ? " aborted" : "");
-        end
+
+    // S2 repeats its own link-up report, which S1 relays into the same place, so the tail drops
+    // expected on port 0 are S2's copies that did not get through, plus the report if refused.
+    case_wait_until(take_at + 2.0 * period + 20_000.0);
+    rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, $realtime, later);
+    foreach (later[i]) times = {times, $sformatf(" %0.2f", (later[i].at - take_at) / 1000.0)};
+    rule_frames(2, 0, CaseUp, switch_mac(2), take_at - 20_000.0, take_at + period + 5_000.0,
+                found);
+    neighbour_drops = found.size();
+    rule_frames(1, 0, CaseUp, switch_mac(2), take_at - 2_000.0, take_at + period + 60_000.0,
+                found);
+    neighbour_drops -= found.size();
+    if (drops_after - drops_before != neighbour_drops + (stranger_sent == null))
+      tb_error($sformatf("attempt %0d: %0d tail drops on port 0, expected %0d for S2's copies and %0d for the relayed report",
+                         attempt, drops_after - drops_before, neighbour_drops,
+                         stranger_sent == null));
+
+    // A report that reaches the queue after the take finds the place held or taken for the copy.
+    if (stranger_sent == null) begin
+      $display("ring_queued_copies: attempt %0d not reached, frame %0.2f us before the take, the relayed report met the place held for the copy and was dropped, copies on port 0 at%s us after the take",
+               attempt, (take_at - model_sfd(1, 0, big.uid, big_at - 20_000.0)) / 1000.0, times);
+      continue;
     end
 
     // The copy waited past the next due time only if the report ahead of it was still being
-    // handed over then. The margin covers the MAC's transmit FIFO and the microsecond timer.
-    if (stranger_end - 1_500.0 < due_at + Spacing * 1000.0 || copies[0].at < stranger_end) continue;
-    reached = 1;
+    // handed over then. The margin covers the MAC's transmit FIFO, and the next copy is due
+    // at most a few cycles before its take.
+    stranger_end = stranger_sent.at + ReachFrameNs;
+    if (stranger_end - 1_500.0 < take_at + period + 200.0 || copies[0].at < stranger_end) begin
+      $display("ring_queued_copies: attempt %0d not reached, frame %0.2f us before the take, relayed report ends %0.2f us after it, copies on port 0 at%s us after it",
+               attempt, (take_at - model_sfd(1, 0, big.uid, big_at - 20_000.0)) / 1000.0,
+               (stranger_end - take_at) / 1000.0, times);
+      continue;
+    end
+    reached++;
+    $display("ring_queued_copies: attempt %0d reached, frame %0.2f us before the take, relayed report ends %0.2f us after it, copies on port 0 at%s us after it, %0d counted, %0d tail drops on port 0",
+             attempt, (take_at - model_sfd(1, 0, big.uid, big_at - 20_000.0)) / 1000.0,
+             (stranger_end - take_at) / 1000.0, times, sent_after - sent_before,
+             drops_after - drops_before);
+
     if (copies.size() < 2 || copies[1].at > copies[0].at + 2 * ReachFrameNs + 2_000.0)
       tb_error($sformatf("attempt %0d: the copy due while an identical one waited did not follow it at once",
                          attempt));
@@ -553,15 +613,14 @@ task automatic test_ring_queued_copies();
                          attempt, sent_after - sent_before));
     if (copies.size() >= 2 && !rule_same_bytes(copies[0], copies[1], 64))
       tb_error($sformatf("attempt %0d: the queued copies differ", attempt));
-    rule_frames(1, 1, CaseUp, switch_mac(1), due_at - 2_000.0, due_at + Spacing * 1000.0 + 20_000.0,
-                found);
+    rule_frames(1, 1, CaseUp, switch_mac(1), take_at - 2_000.0, window_end, found);
     if (found.size() != copies.size())
       tb_error($sformatf("attempt %0d: S1 sent %0d copies on port 1 and %0d on port 0", attempt,
                          found.size(), copies.size()));
   end
-  if (!reached)
-    tb_error($sformatf("in %0d attempts no link-up copy waited past the next one's due time",
-                       Attempts));
+  if (reached < Needed)
+    tb_error($sformatf("%0d of %0d attempts had a link-up copy wait past the next one's due time, expected %0d",
+                       reached, Attempts, Needed));
 
   env[0].write(RegRingCtrl, 32'h1);
   model_expect_released(1, 600.0, "after the manager came back");
@@ -579,7 +638,7 @@ endfunction
 
 task automatic run_reach_test(string name);
   case (name)
-    "ring_queued_copies": case_begin(2_800);
+    "ring_queued_copies": case_begin(4_600);
     "ring_cpu_window": case_begin(2_300);
     default: case_begin(2_000);
   endcase
