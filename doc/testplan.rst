@@ -133,8 +133,10 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_second_return``
    * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs).
      - ``ring_queued_copies``
+   * - A client disabled while its generator holds a place for a link-up copy: the disable ends a few cycles after the take, found by polling ``RegRingCnt``, and a relayed report reaches port 0's queue about 20 cycles after the take, before the copy. The hold is dropped, so the report is sent, and the copy is counted once, refused on port 0 as a tail drop and sent on port 1 only. While it looks for the take with the engine enabled, the same run shows that a report reaching the queue just after a take is dropped at the held place and one just before it is sent ahead of the copy (S = 124 µs).
+     - ``ring_disable_hold``
 
-Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``. No test aims at a disable of the engine while the generator holds a place. The generator's assertions check in every run that no hold outlives a disable.
+Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``. The generator's assertions also check in every run that no hold outlives a disable.
 
 Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency and the opening then follow from the test-round rules alone, and the tests check each round at the pins.
 

@@ -629,16 +629,176 @@ task automatic test_ring_queued_copies();
   rule_end_probes();
 endtask
 
+// A client disabled while its generator holds a place for a link-up copy. S0 and S2 are disabled,
+// so S1 holds its port 1 after a flap and is the only switch that repeats a report. The take
+// times come from polls of the count, and a relayed report of another station, played at
+// several offsets around a take with the engine enabled, finds where the report meets the take:
+// earlier it is sent ahead of the copy, later it meets the held place and is dropped. The disable
+// is then written to end a few cycles after a take, with the report due about 20 cycles after
+// the take, before the copy can reach the queues 30 to 45 cycles after it. The disable drops the
+// hold, so the report takes the free place on port 0, and the copy, counted as sent, is refused
+// there as a relayed frame would be and leaves on port 1 only. No copy follows.
+task automatic test_ring_disable_hold();
+  localparam int Spacing = 124;
+  localparam int Steps = 6;
+  localparam int ReportLead = 20;
+  localparam int DisableLead = 2;
+  realtime tick = 64 * CorePeriod / (1.0 + CorePpm[1] * 1.0e-6);
+  realtime cycle = CorePeriod / (1.0 + CorePpm[1] * 1.0e-6);
+  case_sent found[$];
+  realtime restored_at, schedule_at, relay_latency, sent, probe_due, taken[2], period;
+  realtime write_time, read_time, take_at, early, late, offset, at;
+  int ticks;
+  int seq = 600;
+  int unsigned sent_before, sent_after, drops_before, drops_after;
+  logic [31:0] value;
+
+  rule_enable(100, 3, 3, Spacing, 16);
+  wait_us(100.0);
+  env[0].write(RegRingCtrl, 32'h0);
+  env[2].write(RegRingCtrl, 32'h0);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  sb.change_begin();
+  cut_ring_cable(1, 0.0);
+  wait_us(20.0);
+  restore_ring_cable(1);
+  restored_at = $realtime;
+  // the link was raised 100 ns before restore_ring_cable returned
+  schedule_at = restored_at - 100.0;
+
+  // relay latency on an idle port 0, just after a copy has left
+  case_wait_until(restored_at + 300_000.0);
+  case_expect_status(1, 8'h21, 8'h33, "holding port 1 with no manager running");
+  rule_frames(1, 0, CaseUp, switch_mac(1), 0.0, $realtime, found);
+  if (found.size() == 0) begin
+    tb_error("S1 sent no link-up report after its port 1 came back");
+    return;
+  end
+  sent = found[found.size() - 1].at + 15_000.0;
+  if (sent < $realtime) sent += Spacing * 1000.0;
+  case_wait_until(sent);
+  void'(case_spoof(1, 1, CaseUp, 8'h00, seq, 0, RuleStranger));
+  wait_us(20.0);
+  rule_frames(1, 0, CaseUp, RuleStranger, sent, $realtime, found);
+  if (found.size() != 1) begin
+    tb_error("S1 did not relay the measuring report on port 0");
+    return;
+  end
+  relay_latency = found[0].at - sent;
+
+  // APB access times
+  case_read(1, RegRingHold, value);
+  at = $realtime;
+  case_read(1, RegRingHold, value);
+  read_time = $realtime - at;
+  at = $realtime;
+  env[1].write(RegRingHold, value);
+  write_time = $realtime - at;
+
+  // take times of two idle copies
+  probe_due = schedule_at;
+  while (probe_due < $realtime + 5_000.0) probe_due += Spacing * 1000.0;
+  for (int i = 0; i < 2; i++) begin
+    reach_take_time(probe_due + i * Spacing * 1000.0, taken[i]);
+    if (taken[i] < 0.0) begin
+      tb_error($sformatf("S1 took no link-up copy within 3 us of %0.2f us",
+                         (probe_due + i * Spacing * 1000.0) / 1000.0));
+      return;
+    end
+  end
+  ticks = int'((taken[1] - taken[0]) / tick);
+  period = ticks * tick;
+  take_at = taken[1];
+  $display("ring_disable_hold: relay latency %0.2f us, reads %0.1f and writes %0.1f cycles, copies %0d ticks apart",
+           relay_latency / 1000.0, read_time / cycle, write_time / cycle, ticks);
+  if (ticks != Spacing && ticks != Spacing - 1)
+    tb_error($sformatf("S1 took two link-up copies %0d ticks apart, expected S - 1 to S", ticks));
+
+  // Where the report meets the take. The offset is the report's time in the queue from the
+  // take, as far as the idle relay latency tells, less about 0.8 us from the queue to the SFD.
+  early = -1_500.0;
+  late = 1_500.0;
+  for (int step = 0; step < Steps; step++) begin
+    bit ahead;
+    case_sent copies[$];
+    offset = (early + late) / 2.0;
+    seq++;
+    while (take_at + offset - relay_latency + 800.0 < $realtime + 2_000.0) take_at += period;
+    case_wait_until(take_at + offset - relay_latency + 800.0);
+    void'(case_spoof(1, 1, CaseUp, 8'h00, seq, 0, RuleStranger));
+    case_wait_until(take_at + 20_000.0);
+    ahead = case_relayed(1, 0, CaseUp, RuleStranger, seq) == 1;
+    rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, $realtime, copies);
+    $display("ring_disable_hold: report %0.3f us from the take was %s, copy %0.2f us after the take",
+             offset / 1000.0, ahead ? "sent ahead of the copy" : "dropped",
+             copies.size() ? (copies[0].at - take_at) / 1000.0 : -1.0);
+    if (copies.size() != 1)
+      tb_error($sformatf("S1 sent %0d link-up copies on port 0 near one take, expected 1",
+                         copies.size()));
+    if (ahead) early = offset;
+    else late = offset;
+  end
+  if (early == -1_500.0 || late == 1_500.0)
+    tb_error($sformatf("the report met the take at no offset from %0.3f to %0.3f us",
+                       early / 1000.0, late / 1000.0));
+  offset = (early + late) / 2.0 + ReportLead * cycle;
+
+  // the disable
+  while (take_at + offset - relay_latency + 800.0 < $realtime + 2_000.0) take_at += period;
+  seq++;
+  case_get_cnt(1, RCNT_UP_SENT, sent_before);
+  case_port_cnt(1, 0, PortCntTailDrop, drops_before);
+  case_wait_until(take_at + offset - relay_latency + 800.0);
+  void'(case_spoof(1, 1, CaseUp, 8'h00, seq, 0, RuleStranger));
+  case_wait_until(take_at + DisableLead * cycle - write_time);
+  env[1].write(RegRingCtrl, 32'h0);
+  at = $realtime;
+  case_wait_until(take_at + 2.0 * period);
+  case_get_cnt(1, RCNT_UP_SENT, sent_after);
+  case_port_cnt(1, 0, PortCntTailDrop, drops_after);
+  $display("ring_disable_hold: disable ended %0.1f cycles after the polled take, report due %0d cycles after the take, %0d counted, %0d tail drops on port 0",
+           (at - take_at) / cycle, ReportLead, sent_after - sent_before, drops_after - drops_before);
+
+  if (sent_after - sent_before != 1) begin
+    tb_error($sformatf("S1 counted %0d link-up copies around the disable, expected the one taken before it",
+                       sent_after - sent_before));
+  end else begin
+    if (case_relayed(1, 0, CaseUp, RuleStranger, seq) != 1)
+      tb_error("S1 dropped the relayed report that reached port 0 after the disable, so the place stayed held for the copy");
+    rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, $realtime, found);
+    if (found.size() != 0)
+      tb_error($sformatf("S1 sent %0d link-up copies on port 0 after the disable, expected the copy refused behind the report",
+                         found.size()));
+    if (drops_after - drops_before != 1)
+      tb_error($sformatf("S1 counted %0d tail drops on port 0 around the disable, expected 1 for the copy",
+                         drops_after - drops_before));
+    rule_frames(1, 1, CaseUp, switch_mac(1), take_at - 2_000.0, $realtime, found);
+    if (found.size() != 1)
+      tb_error($sformatf("S1 sent %0d link-up copies on port 1 after the disable, expected the one taken",
+                         found.size()));
+  end
+
+  // back to a running ring
+  env[2].write(RegRingCtrl, 32'h1);
+  env[1].write(RegRingCtrl, 32'h1);
+  env[0].write(RegRingCtrl, 32'h1);
+  case_wait_state(0, CaseClosed, 20.0, "after the manager was enabled again", at);
+  case_settle(1_000.0, "after the manager came back");
+  sb.change_end();
+  rule_end_probes();
+endtask
+
 // dispatch
 
 function automatic bit reach_test(string name);
   return name inside {"ring_restart_hold", "ring_cpu_window", "ring_second_return",
-                      "ring_queued_copies"};
+                      "ring_queued_copies", "ring_disable_hold"};
 endfunction
 
 task automatic run_reach_test(string name);
   case (name)
     "ring_queued_copies": case_begin(4_600);
+    "ring_disable_hold": case_begin(3_600);
     "ring_cpu_window": case_begin(2_300);
     default: case_begin(2_000);
   endcase
@@ -648,6 +808,7 @@ task automatic run_reach_test(string name);
     "ring_cpu_window": test_ring_cpu_window();
     "ring_second_return": test_ring_second_return();
     "ring_queued_copies": test_ring_queued_copies();
+    "ring_disable_hold": test_ring_disable_hold();
     default: ;
   endcase
   case_watch_stop();
