@@ -83,7 +83,7 @@ The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3
      - ``ring_two_managers``
    * - Bit errors in one direction only (R8, S3)
      - ``ring_one_way``
-   * - Full-size traffic on an intact ring at P = 100 µs must not open it (S1, R4), and the fast profile at P = 50 µs
+   * - Full-size traffic on an intact ring at P = 100 µs must not open it (S1, R4), and the fast profile at P = 50 µs. No ring-control place refuses a frame: the tail-drop counters of every ring port stay at 0, and the run reports how many test frames were replaced or cut at a client.
      - ``ring_false_open``, ``ring_false_open_fast``
    * - An old test frame arriving after the ring opened (S2)
      - ``ring_late_test``

@@ -1212,12 +1212,20 @@ endtask
 task automatic case_false_open(int interval_us, int run_us);
   int unsigned lost, late;
   int aborts, by_test, by_flush, urgent;
+  realtime started;
 
-  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  for (int s = 0; s < NumSwitches; s++) begin
+    case_clear_cnt(s);
+    for (int p = 0; p < 2; p++) env[s].write(lrs_model_pkg::port_cnt_addr(p, PortCntTailDrop), 0);
+  end
   case_watch_start();
+  started = $realtime;
   case_full_size_flows(280.0, $realtime + run_us * 1000.0);
   wait_us(run_us);
-  case_data_quiet(1_000.0);
+  // Resent frames and urgent rounds add to a load near line rate, so the ring ports take up to
+  // about 700 us to drain once the flows stop.
+  case_data_quiet(2_500.0);
+  case_check_place_refusals(started);
 
   case_cnt_is(0, RCNT_OPENED, 0, $sformatf("under full-size traffic at P = %0d us", interval_us));
   case_cnt_is(0, RCNT_ONE_WAY, 0, $sformatf("under full-size traffic at P = %0d us", interval_us));
@@ -1263,6 +1271,44 @@ task automatic case_false_open(int interval_us, int run_us);
         break;
       end
     end
+endtask
+
+// An intact ring under this load sends no ring-control frame but test frames, and the scoreboard
+// fails any lost data frame, so a tail drop on a ring port can only be a ring-control frame that
+// its place refused. A test frame that a client received and did not pass on was replaced in its
+// place (or cut while being sent), which shows how often the replacement was asked for.
+task automatic case_check_place_refusals(realtime since);
+  int unsigned drops[NumSwitches][2];
+  int refused = 0;
+  int replaced = 0;
+  int cut = 0;
+
+  for (int s = 0; s < NumSwitches; s++)
+    for (int p = 0; p < 2; p++) begin
+      case_port_cnt(s, p, PortCntTailDrop, drops[s][p]);
+      refused += drops[s][p];
+      if (drops[s][p] != 0)
+        tb_error($sformatf("S%0d port %0d counted %0d tail drops on an intact ring, each a refused ring-control frame",
+                           s, p, drops[s][p]));
+    end
+
+  // the neighbour that feeds client s on its port 1 - p, for frames that s relays on port p
+  for (int s = 1; s < NumSwitches; s++)
+    for (int p = 0; p < 2; p++) begin
+      case_port_log upstream = (p == 1) ? case_log[s - 1][1] : case_log[(s + 1) % NumSwitches][0];
+      foreach (upstream.frames[i]) begin
+        case_sent entry = upstream.frames[i];
+        case_sent relayed;
+        if (!entry.ring || !entry.good || entry.kind != CaseTest || entry.origin != switch_mac(0) ||
+            entry.at < since || entry.at > $realtime - 200_000.0)
+          continue;
+        relayed = case_test_frame(s, p, entry.seq);
+        if (relayed == null) replaced++;
+        else if (relayed.aborted) cut++;
+      end
+    end
+  $display("ring-control places: %0d test frames replaced at a client, %0d cut while sent, %0d refused",
+           replaced, cut, refused);
 endtask
 
 task automatic test_ring_false_open();
@@ -2076,11 +2122,11 @@ task automatic run_case_test(string name);
       interval_us = 100;
     end
     "ring_false_open": begin
-      budget_us = 4_800;
+      budget_us = 6_500;
       interval_us = 100;
     end
     "ring_false_open_fast": begin
-      budget_us = 3_800;
+      budget_us = 5_500;
       interval_us = 50;
     end
     "ring_late_test": begin
