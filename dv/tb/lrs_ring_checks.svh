@@ -90,6 +90,7 @@ class lrs_ring_watch;
   int             entry_checked;
   realtime        link_events[NumSwitches][2][$];
   int             polls;
+  int             polls_judged;
 
   function new(lrs_rmii_phy phys[NumSwitches][4], lrs_cable cables[NumSwitches],
                lrs_switch_env envs[NumSwitches]);
@@ -398,6 +399,7 @@ class lrs_ring_watch;
         if (link_events[manager][p][i] > started - 20_000.0) recent = 1;
     if (recent || state_first[1:0] != state_second[1:0] || state_first[2] != state_second[2]) return;
     if (!(state_first[1:0] inside {RING_CLOSED, RING_ONE_WAY}) && !state_first[2]) return;
+    polls_judged++;
     // A secondary whose link is down is Disabled, which blocks as well.
     if (status[2*primary+:2] != lrs_pkg::PORT_FORWARDING ||
         !(status[2*secondary()+:2] inside {lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_DISABLED}))
@@ -514,11 +516,15 @@ class lrs_ring_watch;
                  ring_log[i].cut ? " cut" : "");
   endfunction
 
+  // A run with the engines on must have judged the manager's ports at least once, or invariant
+  // (a) went unchecked.
   function void report();
     int aborted = 0;
     foreach (records[i]) if (records[i].aborted) aborted++;
-    $display("ring checks: %0d frames logged, %0d ring-control, %0d aborted at the sender, %0d register polls, %0d secondary leaks judged, %0d entries judged, %0d stale-port suspects judged, %0d errors",
-             records.size(), ring_log.size(), aborted, polls, leaks_checked, entry_checked,
-             stale_checked, errors);
+    $display("ring checks: %0d frames logged, %0d ring-control, %0d aborted at the sender, %0d register polls, %0d judged, %0d secondary leaks judged, %0d entries judged, %0d stale-port suspects judged, %0d errors",
+             records.size(), ring_log.size(), aborted, polls, polls_judged, leaks_checked,
+             entry_checked, stale_checked, errors);
+    if (ring_mode && polls_judged == 0)
+      error($sformatf("none of %0d register polls judged the manager's ring ports", polls));
   endfunction
 endclass

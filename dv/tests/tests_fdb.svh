@@ -201,6 +201,9 @@ task automatic fdb_race(int kind, int offset, mac_t racer, mac_t rival, ref int 
     apb.read_ok(RegFdbCmd, status);
     polls++;
   end while (status[31] === 1'b1 && polls < 200);
+  if (status[31] !== 1'b0)
+    tb_error($sformatf("FDB race kind %0d offset %0d: command still busy after %0d polls", kind,
+                       offset, polls));
   apb.read_ok(RegFdbEntry, entry);
   answer = {status[1:0], (cmd == lrs_pkg::FDB_CMD_READ && status[1:0] == 2'd0) ? entry[2:0] : 3'd0};
   wait_cycles(100);

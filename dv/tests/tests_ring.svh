@@ -145,6 +145,9 @@ endtask
 task automatic wait_delivered(realtime timeout_ns = 2_000_000.0);
   realtime limit = $realtime + timeout_ns;
   while (sb.outstanding_strict() > 0 && $realtime < limit) #(5_000.0);
+  if (sb.outstanding_strict() > 0)
+    tb_error($sformatf("%0d expected frames still missing %.1f us on", sb.outstanding_strict(),
+                       timeout_ns / 1000.0));
   #(20_000.0);
 endtask
 

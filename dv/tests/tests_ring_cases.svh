@@ -275,11 +275,17 @@ function automatic case_sent case_test_frame(int sw, int port, int seq);
   return null;
 endfunction
 
-// Waits until the manager has sent a new test frame on port, and returns it
+// Waits until the manager has sent a new test frame on port, and returns it. The longest
+// interval is 20 ms, so a wait past 25 ms ends the run, because every caller times its case
+// from that frame.
 task automatic case_next_round(int port, output case_sent frame);
   int seen = case_count(0, port, CaseTest, 0);
   realtime limit = $realtime + 25_000_000.0;
   while (case_count(0, port, CaseTest, 0) == seen && $realtime < limit) wait_us(0.5);
+  if (case_count(0, port, CaseTest, 0) == seen) begin
+    tb_error($sformatf("S0 sent no test frame on port %0d within 25 ms", port));
+    $fatal(1, "the case is timed from the next round and cannot go on without it");
+  end
   frame = case_last(0, port, CaseTest, 0);
 endtask
 
@@ -588,12 +594,18 @@ task automatic case_full_size_flows(real period_us, realtime stop_at, int len = 
 endtask
 
 // Test frames that the manager sent and got back or lost, from the counters read before and
-// after: every frame is either back, lost or still on the ring
-task automatic case_check_round_balance(int unsigned earlier[NumRingCnt], string when);
+// after: every frame is either back, lost or still on the ring. The rounds counted must be the
+// rounds seen at the pins since the first read, give or take one at either read.
+task automatic case_check_round_balance(int unsigned earlier[NumRingCnt], realtime since,
+                                        string when);
   int unsigned now[NumRingCnt];
-  int sent, settled;
+  int sent, settled, at_pins;
   for (int k = 0; k < NumRingCnt; k++) case_get_cnt(0, ring_cnt_e'(k), now[k]);
   sent = now[RCNT_TEST_SENT] - earlier[RCNT_TEST_SENT];
+  at_pins = case_count(0, 0, CaseTest, 0, since);
+  if (sent < at_pins - 1 || sent > at_pins + 1)
+    tb_error($sformatf("S0 counted %0d rounds %s, and %0d test frames left its primary", sent,
+                       when, at_pins));
   settled = (now[RCNT_TEST_RETURNED] - earlier[RCNT_TEST_RETURNED]) +
             (now[RCNT_TEST_LOST] - earlier[RCNT_TEST_LOST]);
   if (settled < 2 * sent - 4 || settled > 2 * sent + 4)
@@ -623,7 +635,8 @@ task automatic case_settle(real timeout_us, string when);
   end
 endtask
 
-// Waits until no data frame has left a ring port for 300 us, so that aborted frames are resent
+// Waits until no data frame has left a ring port for 300 us, so that aborted frames are resent.
+// The abort checks that follow judge resends, so a ring that is still busy at the limit fails.
 task automatic case_data_quiet(real timeout_us);
   realtime limit = $realtime + timeout_us * 1000.0;
   forever begin
@@ -633,7 +646,12 @@ task automatic case_data_quiet(real timeout_us);
         foreach (case_log[s][p].frames[i])
           if (!case_log[s][p].frames[i].ring && case_log[s][p].frames[i].at > last)
             last = case_log[s][p].frames[i].at;
-    if ($realtime - last > 300_000.0 || $realtime > limit) return;
+    if ($realtime - last > 300_000.0) return;
+    if ($realtime > limit) begin
+      tb_error($sformatf("data frames still left the ring ports %0.0f us on, the last at %0.2f us, so resends cannot be judged",
+                         timeout_us, last / 1000.0));
+      return;
+    end
     wait_us(10.0);
   end
 endtask
@@ -686,11 +704,13 @@ task automatic test_ring_single_loss();
   case_sent last, lost, urgent, after;
   logic [31:0] miss;
   logic [7:0] causes;
+  realtime counted_at;
 
   case_all_usable(usable);
   case_watch_start();
   case_irq_clear(0);
   case_counts(0, earlier);
+  counted_at = $realtime;
 
   // the next frame S0 sends on its secondary is the next round's direction 1
   case_next_round(1, last);
@@ -716,7 +736,7 @@ task automatic test_ring_single_loss();
   case_cnt_is(0, RCNT_OPENED, 0, "after one spoiled frame");
   case_cnt_is(0, RCNT_TOPO_SENT, earlier[RCNT_TOPO_SENT], "after one spoiled frame");
   case_cnt_is(0, RCNT_ONE_WAY, 0, "after one spoiled frame");
-  case_check_round_balance(earlier, "around one spoiled frame");
+  case_check_round_balance(earlier, counted_at, "around one spoiled frame");
   case_read(0, RegRingMiss, miss);
   if (miss[11:0] != 0) tb_error($sformatf("S0 miss counts 0x%03h after the urgent round returned", miss[11:0]));
   case_expect_status(0, 8'h01, 8'h3F, "after one spoiled frame");
@@ -1546,14 +1566,16 @@ endtask
 task automatic case_lost_changes(bit check_flush);
   bit usable[NumSwitches];
   bit cut[NumSwitches];
-  realtime repaired, closed_at, at;
+  realtime cut_at, repaired, closed_at, at;
   realtime released[2];
   logic [31:0] result, entry;
   int test_seq, topo[3];
   int closing;
+  case_sent opening, first_closing;
 
   case_watch_start();
   sb.change_begin();
+  cut_at = $realtime;
   cut_ring_cable(1, 1000.0);
   case_wait_state(0, CaseOpen, 300.0, "after cable 1 failed", at);
   wait_us(450.0);
@@ -1588,22 +1610,32 @@ task automatic case_lost_changes(bit check_flush);
   if (closing != int'(env[0].model.ring_repeats))
     tb_error($sformatf("S0 sent %0d closing changes on its secondary after the repair, expected one change sent R = %0d times",
                        closing, env[0].model.ring_repeats));
+  first_closing = case_first(0, 1, CaseChange, 0, repaired, 8'h01, 8'h00);
   foreach (case_log[0][1].frames[i]) begin
     case_sent entry = case_log[0][1].frames[i];
-    case_sent first = case_first(0, 1, CaseChange, 0, repaired, 8'h01, 8'h00);
-    if (case_match(entry, CaseChange, 0, repaired, 8'h01, 8'h00) && entry.seq != first.seq)
+    if (case_match(entry, CaseChange, 0, repaired, 8'h01, 8'h00) && entry.seq != first_closing.seq)
       tb_error($sformatf("S0 sent closing change %0d at %0.2f us after closing change %0d",
-                         entry.seq, entry.at / 1000.0, first.seq));
+                         entry.seq, entry.at / 1000.0, first_closing.seq));
   end
   if (case_spoiled[1][0] != closing ||
       case_spoiled[2][1] != case_count(3, 0, CaseChange, 0, repaired, 8'h01, 8'h00))
     tb_error($sformatf("S0 sent %0d closing changes on its secondary and S3 relayed %0d, but %0d and %0d were spoiled on the way to S1 and S2",
                        closing, case_count(3, 0, CaseChange, 0, repaired, 8'h01, 8'h00),
                        case_spoiled[1][0], case_spoiled[2][1]));
-  for (int s = 0; s < 3; s++) ring_seq(s, test_seq, topo[s]);
-  if (topo[1] != topo[0] || topo[2] != topo[0])
-    tb_error($sformatf("change sequences S0 %0d, S1 %0d, S2 %0d: the test frames did not carry the change",
-                       topo[0], topo[1], topo[2]));
+  // the opening and the closing each step the change sequence once
+  opening = case_first(0, 1, CaseChange, 0, cut_at, 8'h01, 8'h01);
+  if (opening == null || first_closing == null) begin
+    tb_error("S0 sent no opening or no closing change on its secondary");
+  end else begin
+    int expected = (opening.seq + 1) & 16'hFFFF;
+    if (first_closing.seq != expected)
+      tb_error($sformatf("S0's closing change has sequence %0d after opening change %0d, expected %0d",
+                         first_closing.seq, opening.seq, expected));
+    for (int s = 0; s < 3; s++) ring_seq(s, test_seq, topo[s]);
+    if (topo[0] != expected || topo[1] != expected || topo[2] != expected)
+      tb_error($sformatf("change sequences S0 %0d, S1 %0d, S2 %0d, expected %0d: the test frames did not carry the change",
+                         topo[0], topo[1], topo[2], expected));
+  end
   closed_at = case_seen(0, 1, CaseBlocking, repaired);
   released[0] = case_seen(1, 1, CaseForwarding, repaired);
   released[1] = case_seen(2, 0, CaseForwarding, repaired);
@@ -2010,10 +2042,12 @@ task automatic test_ring_lost_link_up();
   realtime up_at, at;
   int test_seq, topo[3];
   int unsigned received;
+  case_sent last_round, closing;
 
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
   case_watch_start();
   sb.change_begin();
+  last_round = case_last(0, 0, CaseTest, 0);
 
   // one call per spoiler
   case_spoil(0, 0, CaseDown, 0, 0, $realtime + 500_000.0);
@@ -2033,12 +2067,19 @@ task automatic test_ring_lost_link_up();
   case_get_cnt(0, RCNT_UP_RECEIVED, received);
   if (received == 0) tb_error("S0 received no repeated link-up report");
   case_cnt_range(1, RCNT_UP_SENT, 2, 20, "after the flap");
-  if (case_first(0, 1, CaseChange, 0, up_at, 8'h01, 8'h00) == null)
-    tb_error("S0 sent no closing change after the link-up reports");
-  for (int s = 0; s < 3; s++) ring_seq(s, test_seq, topo[s]);
-  if (topo[1] != topo[0] || topo[2] != topo[0])
-    tb_error($sformatf("change sequences S0 %0d, S1 %0d, S2 %0d after the release", topo[0],
-                       topo[1], topo[2]));
+  closing = case_first(0, 1, CaseChange, 0, up_at, 8'h01, 8'h00);
+  if (closing == null || last_round == null) begin
+    tb_error("S0 sent no test frame before the flap or no closing change after the link-up reports");
+  end else begin
+    int expected = (last_round.topo + 1) & 16'hFFFF;
+    if (closing.seq != expected)
+      tb_error($sformatf("S0's closing change has sequence %0d, its test frames carried %0d before the flap, expected %0d",
+                         closing.seq, last_round.topo, expected));
+    for (int s = 0; s < 3; s++) ring_seq(s, test_seq, topo[s]);
+    if (topo[0] != expected || topo[1] != expected || topo[2] != expected)
+      tb_error($sformatf("change sequences S0 %0d, S1 %0d, S2 %0d after the release, expected %0d",
+                         topo[0], topo[1], topo[2], expected));
+  end
   for (int p = 0; p < 2; p++) case_check_spoiled(0, p, case_spoiled[0][p]);
   case_expect_status(0, 8'h01, 8'h3F, "at the end");
   for (int s = 1; s < NumSwitches; s++) case_expect_status(s, 8'h00, 8'h30, "at the end");

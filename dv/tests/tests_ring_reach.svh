@@ -462,6 +462,10 @@ task automatic test_ring_queued_copies();
   // a copy of S1's own.
   case_wait_until(restored_at + 300_000.0);
   rule_frames(1, 0, CaseUp, switch_mac(1), 0.0, $realtime, found);
+  if (found.size() == 0) begin
+    tb_error("S1 sent no link-up report on port 0 in 300 us while holding its port 1");
+    return;
+  end
   sent = found[found.size() - 1].at + 15_000.0;
   if (sent < $realtime) sent += Spacing * 1000.0;
   case_wait_until(sent);

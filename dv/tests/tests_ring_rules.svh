@@ -127,6 +127,7 @@ function automatic int rule_check_layout(realtime since);
           default: tb_error($sformatf("%s: unknown type", where));
         endcase
       end
+  if (checked == 0) tb_error("no ring-control frame of the switches was logged to lay out");
   return checked;
 endfunction
 
@@ -165,6 +166,7 @@ function automatic int rule_check_relays(realtime since);
                              s, p, entry.kind, entry.seq, entry.at / 1000.0));
       end
     end
+  if (checked == 0) tb_error("no relayed ring-control frame was logged to compare");
   return checked;
 endfunction
 
@@ -327,6 +329,7 @@ task automatic test_ring_report_repeats();
   int test_seq[NumSwitches], topo_seq[NumSwitches];
   int unsigned counts[NumRingCnt];
   logic [31:0] status;
+  int seen_test, seen_topo;
 
   rule_enable(100, 3, Repeats, Spacing, 16);
   wait_us(200.0);
@@ -337,9 +340,17 @@ task automatic test_ring_report_repeats();
   case_watch_start();
 
   // mid-round, when both test frames have passed every client
+  // The round's frames have passed every client, so each has seen the sequences it carries.
   case_next_round(1, round);
   case_wait_until(round.at + 40_000.0);
-  for (int s = 0; s < 3; s++) ring_seq(s, test_seq[s], topo_seq[s]);
+  seen_test = round.seq;
+  seen_topo = round.topo;
+  for (int s = 0; s < 3; s++) begin
+    ring_seq(s, test_seq[s], topo_seq[s]);
+    if (test_seq[s] != seen_test || topo_seq[s] != seen_topo)
+      tb_error($sformatf("S%0d RegRingSeq holds %0d and %0d while round %0d with change %0d is under way",
+                         s, test_seq[s], topo_seq[s], seen_test, seen_topo));
+  end
   sb.change_begin();
   cut_at = $realtime;
   repair_at = cut_at + 1000.0 * (Repeats * Spacing + 80);
@@ -357,17 +368,16 @@ task automatic test_ring_report_repeats();
   rule_frames(1, 0, CaseDown, switch_mac(1), cut_at, repair_at, found);
   rule_check_repeats(found, Repeats, Spacing, "S1's link-down reports");
   foreach (found[i])
-    if (found[i].seq != test_seq[1] || found[i].topo != topo_seq[1] || found[i].data[20] != 1)
+    if (found[i].seq != seen_test || found[i].topo != seen_topo || found[i].data[20] != 1)
       tb_error($sformatf("S1's link-down report %0d: sequences %0d and %0d, port %0d, expected %0d, %0d and port 1",
-                         i, found[i].seq, found[i].topo, found[i].data[20], test_seq[1],
-                         topo_seq[1]));
+                         i, found[i].seq, found[i].topo, found[i].data[20], seen_test, seen_topo));
   case_cnt_is(1, RCNT_DOWN_SENT, Repeats, "after its reports");
   rule_frames(2, 1, CaseDown, switch_mac(2), cut_at, repair_at, found);
   rule_check_repeats(found, 1, Spacing, "S2's link-down reports, stopped by the opening change");
   foreach (found[i])
-    if (found[i].seq != test_seq[2] || found[i].topo != topo_seq[2] || found[i].data[20] != 0)
+    if (found[i].seq != seen_test || found[i].topo != seen_topo || found[i].data[20] != 0)
       tb_error($sformatf("S2's link-down report: sequences %0d and %0d, port %0d, expected %0d, %0d and port 0",
-                         found[i].seq, found[i].topo, found[i].data[20], test_seq[2], topo_seq[2]));
+                         found[i].seq, found[i].topo, found[i].data[20], seen_test, seen_topo));
   case_cnt_is(2, RCNT_DOWN_SENT, 1, "after the opening change reached it");
   case_cnt_is(0, RCNT_DOWN_RECEIVED, Repeats + 1, "after the reports");
   case_cnt_is(0, RCNT_STALE_REPORT, 0, "after the reports");
@@ -378,17 +388,17 @@ task automatic test_ring_report_repeats();
     rule_frames(0, p, CaseChange, switch_mac(0), cut_at, repair_at, found);
     rule_check_repeats(found, Repeats, Spacing, $sformatf("S0's opening change on port %0d", p));
     foreach (found[i])
-      if (found[i].flags != 8'h01 || found[i].seq != ((topo_seq[0] + 1) & 16'hFFFF))
+      if (found[i].flags != 8'h01 || found[i].seq != ((seen_topo + 1) & 16'hFFFF))
         tb_error($sformatf("S0's opening change %0d on port %0d: flags 0x%02h sequence %0d, expected 0x01 and %0d",
-                           i, p, found[i].flags, found[i].seq, topo_seq[0] + 1));
+                           i, p, found[i].flags, found[i].seq, seen_topo + 1));
   end
   case_cnt_is(0, RCNT_TOPO_SENT, Repeats, "after the opening");
   rule_frames(0, 0, CaseTest, switch_mac(0), open_at + 2_000.0, repair_at, found);
   if (found.size() < 3) tb_error($sformatf("S0 sent %0d rounds while open", found.size()));
   foreach (found[i])
-    if (!found[i].flags[0] || found[i].topo != ((topo_seq[0] + 1) & 16'hFFFF))
+    if (!found[i].flags[0] || found[i].topo != ((seen_topo + 1) & 16'hFFFF))
       tb_error($sformatf("test frame %0d of the open ring: flags 0x%02h, change sequence %0d, expected bit 0 and %0d",
-                         found[i].seq, found[i].flags, found[i].topo, topo_seq[0] + 1));
+                         found[i].seq, found[i].flags, found[i].topo, seen_topo + 1));
 
   // the repair: both returning ports are held and report on both ring ports
   restore_ring_cable(1);
@@ -421,8 +431,8 @@ task automatic test_ring_report_repeats();
     rule_check_repeats(found, -1, Spacing, $sformatf("S%0d's link-up reports", c));
     foreach (found[i])
       if (found[i].data[20] != (c == 1 ? 1 : 0) ||
-          (c == 1 && (found[i].seq != test_seq[1] || found[i].topo != topo_seq[1])) ||
-          (c == 2 && found[i].topo != ((topo_seq[0] + 1) & 16'hFFFF)))
+          (c == 1 && (found[i].seq != seen_test || found[i].topo != seen_topo)) ||
+          (c == 2 && found[i].topo != ((seen_topo + 1) & 16'hFFFF)))
         tb_error($sformatf("S%0d's link-up report %0d: sequences %0d and %0d, port %0d", c, i,
                            found[i].seq, found[i].topo, found[i].data[20]));
   end
@@ -435,9 +445,9 @@ task automatic test_ring_report_repeats();
                        found.size(), other.size()));
   end else begin
     case_sent copies[$];
-    if (found[0].flags != 8'h00 || found[0].seq != ((topo_seq[0] + 2) & 16'hFFFF))
+    if (found[0].flags != 8'h00 || found[0].seq != ((seen_topo + 2) & 16'hFFFF))
       tb_error($sformatf("S0's closing change: flags 0x%02h sequence %0d, expected 0x00 and %0d",
-                         found[0].flags, found[0].seq, topo_seq[0] + 2));
+                         found[0].flags, found[0].seq, seen_topo + 2));
     foreach (found[i]) if (found[i].seq == found[0].seq) copies.push_back(found[i]);
     rule_check_repeats(copies, -1, Spacing, "S0's closing change");
     if (copies.size() != Repeats && copies.size() == found.size())
@@ -545,7 +555,7 @@ endtask
 task automatic test_ring_restart();
   case_sent first, second;
   realtime enabled_at, at;
-  int test_seq, topo_seq, manager_test, manager_topo;
+  int test_seq, topo_seq;
   logic [31:0] last, min, max, status;
 
   rule_enable(100, 3, 3, 124, 16);
@@ -612,13 +622,13 @@ task automatic test_ring_restart();
   end
   wait_us(400.0);
   sb.change_end();
-  ring_seq(0, manager_test, manager_topo);
-  for (int s = 1; s < NumSwitches; s++) begin
+  // The restart begins at change 0, and the opening and the closing step it once each.
+  for (int s = 0; s < NumSwitches; s++) begin
     ring_seq(s, test_seq, topo_seq);
-    if (topo_seq != manager_topo)
-      tb_error($sformatf("S%0d change sequence %0d, the manager's is %0d", s, topo_seq,
-                         manager_topo));
-    case_expect_status(s, 8'h01, 8'h3F, "at the end");
+    if (topo_seq != 2)
+      tb_error($sformatf("S%0d change sequence %0d after an opening and a closing from the restart, expected 2",
+                         s, topo_seq));
+    if (s > 0) case_expect_status(s, 8'h01, 8'h3F, "at the end");
   end
   case_expect_status(0, 8'h01, 8'h3F, "at the end");
   $display("ring_restart: %0d ring-control frames laid out, %0d relays compared",
@@ -851,6 +861,10 @@ task automatic rule_next_relay(output realtime at);
   int seen = case_count(2, 1, CaseTest, 0);
   realtime limit = $realtime + 1_000_000.0;
   while (case_count(2, 1, CaseTest, 0) == seen && $realtime < limit) wait_us(0.5);
+  if (case_count(2, 1, CaseTest, 0) == seen) begin
+    tb_error("S2 relayed no test frame on port 1 within 1 ms");
+    $fatal(1, "the case is timed from the next relay and cannot go on without it");
+  end
   at = case_last(2, 1, CaseTest, 0).at;
 endtask
 
