@@ -724,6 +724,7 @@ task automatic test_ring_disable_hold();
   late = 1_500.0;
   for (int step = 0; step < Steps; step++) begin
     bit ahead;
+    string outcome;
     case_sent copies[$];
     offset = (early + late) / 2.0;
     seq++;
@@ -733,9 +734,10 @@ task automatic test_ring_disable_hold();
     case_wait_until(take_at + 20_000.0);
     ahead = case_relayed(1, 0, CaseUp, RuleStranger, seq) == 1;
     rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, $realtime, copies);
+    outcome = "dropped";
+    if (ahead) outcome = "sent ahead of the copy";
     $display("ring_disable_hold: report %0.3f us from the take was %s, copy %0.2f us after the take",
-             offset / 1000.0, ahead ? "sent ahead of the copy" : "dropped",
-             copies.size() ? (copies[0].at - take_at) / 1000.0 : -1.0);
+             offset / 1000.0, outcome, copies.size() ? (copies[0].at - take_at) / 1000.0 : -1.0);
     if (copies.size() != 1)
       tb_error($sformatf("S1 sent %0d link-up copies on port 0 near one take, expected 1",
                          copies.size()));
