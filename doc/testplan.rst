@@ -56,7 +56,9 @@ Top-level tests
 Ring tests
 ----------
 
-The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` sets a hold of its own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame.
+The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` sets a hold of its own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports.
+
+A test never passes without the check it names. Every wait with a limit (for a state, a counter, a frame at the pins, the ring going quiet before aborts are judged, or delivery to the scoreboard) fails the run with a message when the limit passes, and a wait that a case is timed from ends the run there. The layout and relay checks and the window checks fail when they find no frame to judge. Expected sequence numbers come from the frames at the pins and the protocol rules (for example, an opening and a closing each step the change sequence once), and ``RegRingSeq`` is compared with them rather than taken as the expected value.
 
 .. list-table::
    :header-rows: 1
@@ -83,7 +85,7 @@ The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3
      - ``ring_two_managers``
    * - Bit errors in one direction only (R8, S3)
      - ``ring_one_way``
-   * - Full-size traffic on an intact ring at P = 100 µs must not open it (S1, R4), and the fast profile at P = 50 µs
+   * - Full-size traffic on an intact ring at P = 100 µs must not open it (S1, R4), and the fast profile at P = 50 µs. No ring-control place refuses a frame: the tail-drop counters of every ring port stay at 0, and the run reports how many test frames were replaced or cut at a client.
      - ``ring_false_open``, ``ring_false_open_fast``
    * - An old test frame arriving after the ring opened (S2)
      - ``ring_late_test``
@@ -131,10 +133,12 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_cpu_window``
    * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs)
      - ``ring_second_return``
-   * - Identical link-up copies queued behind each other: a copy waits behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports and is counted too (S = 124 µs)
+   * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs).
      - ``ring_queued_copies``
+   * - A client disabled while its generator holds a place for a link-up copy: the disable ends a few cycles after the take, found by polling ``RegRingCnt``, and a relayed report reaches port 0's queue about 20 cycles after the take, before the copy. The hold is dropped, so the report is sent, and the copy is counted once, refused on port 0 as a tail drop and sent on port 1 only. While it looks for the take with the engine enabled, the same run shows that a report reaching the queue just after a take is dropped at the held place and one just before it is sent ahead of the copy (S = 124 µs).
+     - ``ring_disable_hold``
 
-Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``. No test aims at a disable of the engine while the generator holds a place. The generator's assertions check in every run that no hold outlives a disable.
+Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``. The generator's assertions also check in every run that no hold outlives a disable.
 
 Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency and the opening then follow from the test-round rules alone, and the tests check each round at the pins.
 
