@@ -181,7 +181,7 @@ test: $(foreach t,$(TOP_TESTS),test-top-vl-$(call run_name,$(t)) test-top-$(call
 TB_SOURCES := $(DPI_SRC) $(shell cat $(RTL_F) dv/tb/tb.f dv/model/model.f 2>/dev/null | grep -v '^[+-]') \
 	$(wildcard dv/tests/*.svh dv/model/*.svh dv/tb/*.svh rtl/common/*.svh) dv/tb/vl_testbench.mk
 
-# The test plan's cover points are bound into the harness builds only.
+# The test plan's cover points are bound into the harness builds and the ring engine's unit build.
 $(BUILD)/vl/tb_%/sim: $(TB_SOURCES) $(COV_CONFIG) $(COV_POINTS)
 	@mkdir -p $(dir $@)
 	@echo "verilator build tb_$*"

@@ -287,4 +287,4 @@ The case below came from the top-level test ``ring_queued_copies`` after release
      - A client's generator takes a link-up report while the place for other frames on port 0 is free, and a relayed link-up report reaches port 0's queue in the 30 to 45 cycles before the engine's frame does. The relayed frame takes the place, and the engine's copy is refused on port 0 as a tail drop although it counts as sent. Sending the refused copy again closed only part of the race and went on sending after a disable.
      - medium
      - The generator holds the place on each port of its frame from the take to the cycle after the enqueue, and the classifier marks the generator's frames. A held place refuses every other frame of its kind, except an urgent one over a held frame that is not urgent, and a waiting frame that a held urgent frame may replace is not started. A disable drops the hold at once.
-     - ``tb_egress`` hold phase, formal ``ring_held_for_engine`` and ``ring_held_not_started``. ``ring_queued_copies`` still fails, for the reason given in the README.
+     - ``tb_egress`` hold phase, formal ``ring_held_for_engine`` and ``ring_held_not_started``. ``ring_queued_copies`` (copies behind a relayed report) and ``ring_disable_hold`` (a disable during the hold).
