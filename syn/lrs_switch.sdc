@@ -10,15 +10,49 @@ for {set port 0} {$port < $rmii_ports} {incr port} {
   create_clock -name clk_rmii$port -period $rmii_period [get_ports "rmii_ref_clk_i\[$port\]"]
 }
 
-# Every crossing between the core and an RMII clock, or between two RMII clocks, passes a
-# two-flop synchronizer, a Gray-coded synchronizer or an asynchronous FIFO with Gray pointers,
-# so no path between these clocks is timed.
-set_clock_groups -asynchronous -name core_rmii \
-  -group [get_clocks clk_core] \
-  -group [get_clocks clk_rmii0] \
-  -group [get_clocks clk_rmii1] \
-  -group [get_clocks clk_rmii2] \
-  -group [get_clocks clk_rmii3]
+# clock crossings
+# The clocks are unrelated, so we bound every crossing by one core period, the shorter of the
+# two, instead of cutting it. A Gray count (time base, FIFO pointers, start tokens, receive
+# drops) then samples within one step, the FIFO reset handshake lands no later than the pointers
+# it clears, and the FIFO read mux settles long before its entry is read. Clock latency is left
+# out because the two trees have no phase relation to keep.
+set crossing_max $core_period
+
+# Each query must match something, because an empty list would constrain nothing.
+proc crossing_cells {pattern} {
+  set cells [get_cells $pattern]
+  if {[llength $cells] == 0} {
+    error "no cells match $pattern"
+  }
+  return $cells
+}
+
+for {set port 0} {$port < $rmii_ports} {incr port} {
+  set mac "g_mac\\\[$port\\\].u_mac"
+  set core [get_clocks clk_core]
+  set rmii [get_clocks clk_rmii$port]
+
+  # synchronizers of both directions, whose first stages take the crossing
+  set syncs [concat \
+    [crossing_cells "$mac.u_time_sync.stage_q*"] \
+    [crossing_cells "$mac.u_token_sync.stage_q*"] \
+    [crossing_cells "$mac.u_drop_sync.stage_q*"] \
+    [crossing_cells "$mac.u_*_fifo.u_sync_*.stage_q*"]]
+  set_max_delay $crossing_max -ignore_clock_latency -from $core -to $syncs
+  set_max_delay $crossing_max -ignore_clock_latency -from $rmii -to $syncs
+
+  # FIFO storage read from the other clock
+  set_max_delay $crossing_max -ignore_clock_latency \
+    -from [crossing_cells "$mac.u_tx_fifo.mem_q*"] -to $rmii
+  set_max_delay $crossing_max -ignore_clock_latency \
+    -from [crossing_cells "$mac.u_rx_fifo.mem_q*"] -to $core
+  set_max_delay $crossing_max -ignore_clock_latency \
+    -from [crossing_cells "$mac.u_result_fifo.mem_q*"] -to $core
+
+  # The core reset enters the RMII domain through a reset synchronizer, a plain two-flop
+  # synchronizer of one bit, so this is the one crossing that is not timed.
+  set_false_path -from $core -to [crossing_cells "$mac.u_core_rst_sync.stage_q*"]
+}
 
 # RMII ports
 # The PHY drives receive data 2 ns to 14 ns after the reference clock edge and needs 4 ns setup
