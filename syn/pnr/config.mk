@@ -55,7 +55,15 @@ export POST_FINAL_REPORT_TCL = $(layout_dir)/signoff.tcl
 export BUFFER_PORTS_ARGS = -buffer_cell sg13g2_buf_4
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN = 0.2
+
+# The repairs run on global-route estimates, and the final extraction takes up to 0.09 ns off
+# the fast corner's hold slack of the paths into the SRAM data pins, so hold repair aims at
+# 0.35 ns to keep 0.2 ns after routing. That costs some 18,000 more hold buffers than 0.2 ns.
+export HOLD_SLACK_MARGIN = 0.35
+
+# A net of an SRAM read register passed its limit (0.31 pF against 0.30 pF) only on the
+# final extraction, so the repairs keep a fifth of each capacitance limit in hand.
+export CAP_MARGIN = 20
 
 # Decap cells break rule M1.b of the PDK's DRC deck, so the rows are filled with fill cells alone.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2

@@ -1,0 +1,128 @@
+"""Window of the routed layout for the PDK's DRC, and the count of its markers."""
+
+import argparse
+import sys
+from pathlib import Path
+
+
+def parse_box(text):
+    values = [float(value) for value in text.split(",")]
+    if len(values) != 4 or values[0] >= values[2] or values[1] >= values[3]:
+        raise argparse.ArgumentTypeError(f"window {text}: give x0,y0,x1,y1 in um")
+    return values
+
+
+def clip(args):
+    import klayout.db as db
+
+    x0, y0, x1, y1 = args.window
+    border = args.border
+    layout = db.Layout()
+    layout.read(str(args.gds))
+    top = layout.cell(args.top)
+    if top is None:
+        print(f"drc window: no cell {args.top} in {args.gds}", file=sys.stderr)
+        return 1
+    box = db.DBox(x0 - border, y0 - border, x1 + border, y1 + border)
+    window = layout.clip(top.cell_index(), box.to_itype(layout.dbu))
+    layout.cell(window).name = f"{args.top}_window"
+    options = db.SaveLayoutOptions()
+    options.select_cell(window)
+    layout.write(str(args.output), options)
+    return 0
+
+
+# Shapes cut at the edge of the clip give false width, spacing, enclosure and latch-up
+# markers, so a marker counts only where its box lies wholly inside the window, and the band of
+# the border around it is only checked as the surroundings of the window. A deep run reports a
+# marker once in its cell, so it is counted at every placement of that cell in the window.
+def count(args):
+    import klayout.db as db
+    import klayout.rdb as rdb
+
+    window = db.DBox(*args.window)
+    databases = sorted(args.folder.glob("*.lyrdb"))
+    if not databases:
+        print(f"drc window: no DRC database in {args.folder}", file=sys.stderr)
+        return 1
+    rules = {}
+    outside = 0
+    for database in databases:
+        report = rdb.ReportDatabase("")
+        report.load(str(database))
+        placements = {}
+
+        def place(cell_id):
+            if cell_id not in placements:
+                cell = report.cell_by_id(cell_id)
+                references = list(cell.each_reference())
+                if cell.name() == report.top_cell_name:
+                    placements[cell_id] = [db.DCplxTrans()]
+                elif not references:
+                    raise ValueError(f"cell {cell.name()} is not placed in the top cell")
+                else:
+                    placements[cell_id] = [parent * reference.trans
+                                           for reference in references
+                                           for parent in place(reference.parent_cell_id)]
+            return placements[cell_id]
+
+        for item in report.each_item():
+            rule = report.category_by_id(item.category_id()).name().strip("'")
+            boxes = [shape_box(value) for value in item.each_value()]
+            boxes = [box for box in boxes if box is not None]
+            if not boxes:
+                print(f"drc window: {database.name}: item of {rule} without a shape", file=sys.stderr)
+                return 1
+            local = db.DBox()
+            for box in boxes:
+                local += box
+            try:
+                transforms = place(item.cell_id())
+            except ValueError as error:
+                print(f"drc window: {database.name}: {error}", file=sys.stderr)
+                return 1
+            for transform in transforms:
+                placed = transform * local
+                if window.contains(placed.p1) and window.contains(placed.p2):
+                    rules[rule] = rules.get(rule, 0) + 1
+                else:
+                    outside += 1
+    x0, y0, x1, y1 = args.window
+    lines = [f"window {x0:g} {y0:g} {x1:g} {y1:g}", f"border {args.border:g} {outside}"]
+    lines.extend(f"rule {rule} {rules[rule]}" for rule in sorted(rules))
+    lines.append("end")
+    args.output.write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return 0
+
+
+def shape_box(value):
+    for test, shape in (("is_polygon", "polygon"), ("is_edge_pair", "edge_pair"),
+                        ("is_box", "box"), ("is_edge", "edge"), ("is_path", "path")):
+        if getattr(value, test)():
+            shape = getattr(value, shape)()
+            return shape if test == "is_box" else shape.bbox()
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("step", choices=["clip", "count"])
+    parser.add_argument("--window", type=parse_box, required=True)
+    parser.add_argument("--border", type=float, default=30.0)
+    parser.add_argument("--gds", type=Path)
+    parser.add_argument("--top")
+    parser.add_argument("--folder", type=Path)
+    parser.add_argument("--output", type=Path, required=True)
+    args = parser.parse_args()
+    if args.step == "clip":
+        if args.gds is None or args.top is None:
+            parser.error("clip needs --gds and --top")
+        return clip(args)
+    if args.folder is None:
+        parser.error("count needs --folder")
+    return count(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
