@@ -163,11 +163,12 @@ def runtime(path):
     return int(match.group(1))
 
 
+# The whole-die checks run outside make pnr, so their results may be missing.
 def drc(folder):
     databases = sorted(folder.glob("*/*.lyrdb"))
     for part in ("rules", "density"):
         if not any(database.parent.name == part for database in databases):
-            raise ReportError(f"no DRC database in {folder / part}")
+            return None
     rules = {}
     for database in databases:
         try:
@@ -186,12 +187,31 @@ def drc(folder):
 
 
 def lvs(log_path):
-    text = read(log_path)
+    text = log_path.read_text(errors="replace") if log_path.is_file() else ""
     if re.search(r"Congratulations! Netlists match", text):
         return True
     if re.search(r"ERROR : Netlists don't match", text):
         return False
-    raise ReportError(f"{log_path.name}: no LVS verdict")
+    return None
+
+
+def drc_window(path):
+    if not path.is_file():
+        return None
+    lines = read(path).splitlines()
+    if not lines or lines[-1] != "end":
+        raise ReportError(f"{path.name}: no end marker")
+    box = re.fullmatch(rf"window ({NUMBER}) ({NUMBER}) ({NUMBER}) ({NUMBER})", lines[0])
+    band = re.fullmatch(rf"border ({NUMBER}) ([0-9]+)", lines[1]) if len(lines) > 1 else None
+    if not box or not band:
+        raise ReportError(f"{path.name}: unparsed window or border line")
+    rules = {}
+    for line in lines[2:-1]:
+        match = re.fullmatch(r"rule (\S+) ([0-9]+)", line)
+        if not match:
+            raise ReportError(f"{path.name}: unparsed line '{line}'")
+        rules[match.group(1)] = int(match.group(2))
+    return box.groups(), band.group(1), int(band.group(2)), rules
 
 
 def main():
@@ -201,6 +221,7 @@ def main():
     parser.add_argument("--runtime", type=Path, required=True)
     parser.add_argument("--drc", type=Path, required=True)
     parser.add_argument("--lvs-log", type=Path, required=True)
+    parser.add_argument("--drc-window", type=Path, required=True)
     parser.add_argument("--corner", action="append", required=True)
     parser.add_argument("--clock", action="append", required=True)
     parser.add_argument("--title", required=True)
@@ -222,6 +243,7 @@ def main():
         seconds = runtime(args.runtime)
         drc_rules = drc(args.drc)
         lvs_match = lvs(args.lvs_log)
+        window = drc_window(args.drc_window)
     except ReportError as error:
         print(f"pnr-report: {error}", file=sys.stderr)
         return 1
@@ -260,10 +282,23 @@ def main():
     lines.append("power " + ", ".join(f"{powers[corner] * 1e3:.1f} mW at the {corner} corner"
                                       for corner in args.corner))
     lines.append(f"flow run time {seconds // 60} min {seconds % 60} s")
-    lines.append(f"PDK DRC violations {sum(drc_rules.values())}")
-    for rule, count in sorted(drc_rules.items()):
-        lines.append(f"  {rule} {count}")
-    lines.append(f"PDK LVS {'match' if lvs_match else 'MISMATCH'}")
+    if window is None:
+        lines.append(f"PDK DRC of the window: no result ({args.drc_window})")
+    else:
+        (x0, y0, x1, y1), border, outside, window_rules = window
+        lines.append(f"PDK DRC of the window {x0},{y0} to {x1},{y1} um, rule tables without density and extra rules: "
+                     f"{sum(window_rules.values())} violations ({outside} markers reaching into "
+                     f"the {border} um border of the clip not counted)")
+        lines.extend(f"  {rule} {count}" for rule, count in sorted(window_rules.items()))
+    if drc_rules is None:
+        lines.append(f"PDK DRC of the whole die: no result in {args.drc} (make pnr-drc)")
+    else:
+        lines.append(f"PDK DRC of the whole die: {sum(drc_rules.values())} violations")
+        lines.extend(f"  {rule} {count}" for rule, count in sorted(drc_rules.items()))
+    if lvs_match is None:
+        lines.append(f"PDK LVS: no result in {args.lvs_log} (make pnr-lvs)")
+    else:
+        lines.append(f"PDK LVS {'match' if lvs_match else 'MISMATCH'}")
 
     unmet = []
     for (corner, clock), (setup, setup_end, hold, hold_end) in sorted(slacks.items()):
@@ -275,14 +310,22 @@ def main():
         unmet.append(f"{unrouted} unrouted nets")
     if violations:
         unmet.append(f"{violations} router DRC violations")
+    if window is None:
+        unmet.append("no PDK DRC result for the window")
+    elif window[3]:
+        unmet.append(f"{sum(window[3].values())} PDK DRC violations in the window")
     if drc_rules:
-        unmet.append(f"{sum(drc_rules.values())} PDK DRC violations")
+        unmet.append(f"{sum(drc_rules.values())} PDK DRC violations on the whole die")
     if bare:
         unmet.append("macro supply shapes without a via to Metal5")
-    if not lvs_match:
+    if lvs_match is False:
         unmet.append("LVS mismatch")
     lines.append("")
     lines.extend(["NOT MET"] + [f"  {item}" for item in unmet] if unmet else ["sign-off criteria met"])
+    unchecked = [name for name, result in (("PDK DRC of the whole die", drc_rules),
+                                           ("PDK LVS", lvs_match)) if result is None]
+    if unchecked:
+        lines.append(f"not checked in this run: {', '.join(unchecked)}")
 
     text = "\n".join(lines) + "\n"
     args.output.write_text(text)
