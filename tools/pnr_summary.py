@@ -286,9 +286,10 @@ def main():
         lines.append(f"PDK DRC of the window: no result ({args.drc_window})")
     else:
         (x0, y0, x1, y1), border, outside, window_rules = window
-        lines.append(f"PDK DRC of the window {x0},{y0} to {x1},{y1} um, rule tables without density and extra rules: "
-                     f"{sum(window_rules.values())} violations ({outside} markers reaching into "
-                     f"the {border} um border of the clip not counted)")
+        lines.append(f"PDK DRC of the window {x0},{y0} to {x1},{y1} um, rule tables without "
+                     f"density and extra rules: {sum(window_rules.values())} violations "
+                     f"({outside} markers reaching into the {border} um border of the clip "
+                     f"not counted)")
         lines.extend(f"  {rule} {count}" for rule, count in sorted(window_rules.items()))
     if drc_rules is None:
         lines.append(f"PDK DRC of the whole die: no result in {args.drc} (make pnr-drc)")
