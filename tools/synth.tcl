@@ -104,13 +104,20 @@ report_cell_usage -flat > $out/cells.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 
 # per-clock reports
-# All clocks are asynchronous to each other, so the paths that a clock captures are also the
-# paths that it launches.
+# The clock crossings are timed by set_max_delay, so the paths that a clock captures from the
+# other clocks go to a report of their own. The failing report holds every path to the clock.
 set handle [open $out/clocks.txt w]
 foreach clock [all_clocks] {
   set name [get_name $clock]
+  set others {}
+  foreach other [all_clocks] {
+    if {[get_name $other] ne $name} {
+      lappend others $other
+    }
+  }
   puts $handle "$name [get_property $clock period]"
-  report_checks -to $clock -group_count $path_count > $out/paths_$name.rpt
+  report_checks -from $clock -to $clock -group_count $path_count > $out/paths_$name.rpt
+  report_checks -from $others -to $clock -group_count $path_count > $out/crossings_$name.rpt
   report_checks -to $clock -group_count 1000000 -slack_max 0 -format end > $out/failing_$name.rpt
 }
 close $handle

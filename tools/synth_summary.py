@@ -62,8 +62,11 @@ def clocks(folder, expected):
     return found
 
 
-def paths(folder, clock):
-    text = read(folder / f"paths_{clock}.rpt")
+def paths(folder, clock, crossing=False):
+    report = f"{'crossings' if crossing else 'paths'}_{clock}.rpt"
+    text = read(folder / report)
+    if crossing and text.strip() == "no path is found":
+        return []
     blocks = re.split(r"^(?=Endpoint )", text, flags=re.M)
     parsed = []
     for block in blocks:
@@ -73,19 +76,20 @@ def paths(folder, clock):
                         rf"Startpoint (\S+), (?:rising|falling) edge of (\S+)\n", block)
         slack = re.search(rf"^\s+({NUMBER})\s+slack \((?:MET|met|violated)\)", block, re.M)
         if not head or not slack:
-            raise ReportError(f"paths_{clock}.rpt: unparsed path\n{block[:400]}")
-        if head.group(4) != clock:
-            raise ReportError(f"paths_{clock}.rpt: path launched by {head.group(4)}")
+            raise ReportError(f"{report}: unparsed path\n{block[:400]}")
+        if (head.group(4) != clock) != crossing:
+            raise ReportError(f"{report}: path launched by {head.group(4)}")
         cells = [cell for pin, cell in re.findall(r"\S+/(\S+) -> \S+ \((\S+)\)", block)
                  if pin not in ("CLK", "A_CLK")]
         parsed.append({
             "end": head.group(1),
             "slack": float(head.group(2)),
             "start": head.group(3),
+            "launch": head.group(4),
             "cells": cells,
         })
     if not parsed:
-        raise ReportError(f"paths_{clock}.rpt: no timed path")
+        raise ReportError(f"{report}: no timed path")
     return parsed
 
 
@@ -152,23 +156,30 @@ def summary(args):
         f"RTL: {args.rtl}",
         "",
         "Setup timing of the netlist with ideal clocks, wires by fan-out and no layout repair.",
-        "Hold is not timed at this step.",
-        f"{'clock':<12} {'period':>8} {'WNS':>9} {'TNS':>11} {'failing':>8}",
+        "Hold is not timed at this step. The crossings are the paths that the clock captures from",
+        "another clock, each bounded by its set_max_delay.",
+        f"{'clock':<12} {'period':>8} {'WNS':>9} {'crossing':>9} {'TNS':>11} {'failing':>8}",
     ]
     worst = {}
+    crossings = {}
     groups = {}
     for clock in args.clock:
         clock_paths = paths(folder, clock)
+        crossing_paths = paths(folder, clock, crossing=True)
         ends = failing(folder, clock)
         slacks = [slack for _, slack, _ in ends]
         wns = clock_paths[0]["slack"]
+        crossing_wns = crossing_paths[0]["slack"] if crossing_paths else None
         tns = sum(slacks)
-        if (wns < 0) != bool(slacks):
+        if (min(wns, crossing_wns if crossing_paths else wns) < 0) != bool(slacks):
             raise ReportError(f"{clock}: worst slack {wns} disagrees with {len(slacks)} failing ends")
         worst[clock] = clock_paths
+        crossings[clock] = crossing_paths
         groups[clock] = failing_groups(ends)
-        lines.append(f"{clock:<12} {periods[clock]:8.3f} {wns:9.3f} {tns:11.3f} {len(slacks):8d}")
-    # The clocks share no timed path, so their failing ends add up to the whole.
+        crossing_text = "-" if crossing_wns is None else f"{crossing_wns:.3f}"
+        lines.append(f"{clock:<12} {periods[clock]:8.3f} {wns:9.3f} {crossing_text:>9} {tns:11.3f} "
+                     f"{len(slacks):8d}")
+    # Every endpoint is captured by one clock, so the failing ends of the clocks add up to the whole.
     clock_tns = sum(sum(slack for _, slack, _ in failing(folder, clock)) for clock in args.clock)
     if abs(clock_tns - figures["total negative slack"]) > 0.01 + 1e-4 * abs(clock_tns):
         raise ReportError(f"clock TNS {clock_tns:.3f} differs from the total "
@@ -191,6 +202,12 @@ def summary(args):
             lines.append(f"{path['slack']:8.3f} {len(path['cells']):3d}  {path['start']} -> {path['end']}")
             lines.append(f"{'':13}{logic_mix(path['cells'])}")
 
+    lines += ["", "Worst crossing paths (launch clock, levels of logic)"]
+    for clock in args.clock:
+        for path in crossings[clock][:3]:
+            lines.append(f"{path['slack']:8.3f} {len(path['cells']):3d}  {path['launch']} -> {clock}  "
+                         f"{path['start']} -> {path['end']}")
+
     lines += ["", "Failing endpoints by register, with the startpoint of each worst path",
               f"{'clock':<12} {'worst':>8} {'ends':>6}  start -> end"]
     for clock in args.clock:
@@ -203,7 +220,13 @@ def summary(args):
         lines.append("TIMING MISSED: " + " ".join(misses))
     else:
         lines.append("timing met on every clock")
-    return "\n".join(lines) + "\n"
+
+    # A crossing over its bound is a fault of the crossing logic, which the layout cannot mend.
+    late = [f"{path['launch']} -> {clock} {path['slack']:.3f} ns at {path['end']}"
+            for clock in args.clock for path in crossings[clock][:1] if path["slack"] < 0]
+    if late:
+        lines.append("CROSSING OVER ITS BOUND: " + "; ".join(late))
+    return "\n".join(lines) + "\n", late
 
 
 def main():
@@ -218,12 +241,15 @@ def main():
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
     try:
-        text = summary(args)
+        text, late = summary(args)
     except (ReportError, ValueError) as error:
         print(f"synth: FAIL: {error}", file=sys.stderr)
         return 1
     Path(args.output).write_text(text)
     print(text, end="")
+    if late:
+        print("synth: FAIL: crossing over its bound", file=sys.stderr)
+        return 1
     return 0
 
 
