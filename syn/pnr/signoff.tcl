@@ -4,21 +4,64 @@
 set path $::env(REPORTS_DIR)/6_signoff.rpt
 set out [open $path w]
 
+# Worst path end from one clock to another, or an empty string. The bounded crossings form a
+# path group of their own, so the worst end over every group is taken.
+proc worst_end {delay corner launch capture} {
+  set worst ""
+  foreach end [find_timing_paths -path_delay $delay -corner $corner -from $launch -to $capture \
+    -group_path_count 1] {
+    if {$worst eq "" || [$end slack] < [$worst slack]} {
+      set worst $end
+    }
+  }
+  return $worst
+}
+
+proc slack_fields {end} {
+  if {$end eq ""} {
+    return {none -}
+  }
+  return [list [sta::format_time [$end slack] 3] [get_full_name [$end pin]]]
+}
+
 # worst slack by corner and clock
+# A clock's own line holds the paths that it launches and captures, ports included.
 puts $out "section timing"
 foreach corner $::env(CORNERS) {
   foreach clock [all_clocks] {
     set line [list timing $corner [get_name $clock]]
     foreach delay {max min} {
-      set ends [find_timing_paths -path_delay $delay -corner $corner -to $clock -group_path_count 1]
-      if {[llength $ends] == 0} {
-        lappend line none -
-      } else {
-        set end [lindex $ends 0]
-        lappend line [sta::format_time [$end slack] 3] [get_full_name [$end pin]]
-      }
+      lappend line {*}[slack_fields [worst_end $delay $corner $clock $clock]]
     }
     puts $out [join $line " "]
+  }
+}
+
+# clock crossings
+# Setup of a crossing should be bounded by set_max_delay, and the line says whether its worst
+# path is (bounded) or is timed at the clock edges (edges). Hold is timed at the nearest edges
+# of the two clocks. A pair of clocks with no path between them gets none.
+puts $out "section crossings"
+foreach corner $::env(CORNERS) {
+  foreach launch [all_clocks] {
+    foreach capture [all_clocks] {
+      if {[get_name $launch] eq [get_name $capture]} {
+        continue
+      }
+      set setup [worst_end max $corner $launch $capture]
+      set hold [worst_end min $corner $launch $capture]
+      set line [list crossing $corner [get_name $launch] [get_name $capture]]
+      lappend line {*}[slack_fields $setup]
+      if {$setup eq ""} {
+        lappend line -
+      } elseif {[$setup is_path_delay]} {
+        lappend line bounded
+      } else {
+        lappend line edges
+      }
+      lappend line {*}[slack_fields $hold]
+      puts $out [join $line " "]
+    }
   }
 }
 
