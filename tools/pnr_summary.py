@@ -8,7 +8,8 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][-+]?[0-9]+)?"
-SECTIONS = ("timing", "sram", "limits", "routing", "supply", "area", "power slow", "power fast")
+SECTIONS = ("timing", "crossings", "sram", "limits", "routing", "supply", "area", "power slow",
+            "power fast")
 
 
 class ReportError(Exception):
@@ -61,6 +62,34 @@ def timing(lines, corners, clocks):
             if (corner, clock) not in found:
                 raise ReportError(f"timing: no line for {clock} at the {corner} corner")
     return found
+
+
+# Each ordered pair of clocks gets a line, with none where no path joins them.
+def crossings(lines, corners, clocks):
+    found = {}
+    for line in lines:
+        match = re.fullmatch(rf"crossing (\S+) (\S+) (\S+) (?:({NUMBER}) (\S+) (bounded|edges)|none - -) "
+                             rf"(?:({NUMBER}) (\S+)|none -)", line)
+        if not match:
+            raise ReportError(f"crossings: unparsed line '{line}'")
+        corner, launch, capture, setup, setup_end, kind, hold, hold_end = match.groups()
+        if setup is None and hold is None:
+            found[(corner, launch, capture)] = None
+        else:
+            found[(corner, launch, capture)] = (None if setup is None else float(setup), setup_end,
+                                                kind or "-", None if hold is None else float(hold),
+                                                hold_end)
+    for corner in corners:
+        for launch in clocks:
+            for capture in clocks:
+                if launch != capture and (corner, launch, capture) not in found:
+                    raise ReportError(f"crossings: no line for {launch} to {capture} at the "
+                                      f"{corner} corner")
+    return found
+
+
+def figure(value):
+    return "-" if value is None else f"{value:.3f}"
 
 
 def sram(lines):
@@ -231,6 +260,7 @@ def main():
     try:
         sections = split_sections(args.reports / "6_signoff.rpt")
         slacks = timing(sections["timing"], args.corner, args.clock)
+        crossing_slacks = crossings(sections["crossings"], args.corner, args.clock)
         macros = sram(sections["sram"])
         slews, caps, fanouts = map(int, one_line(sections["limits"], "limits",
                                                  r"limits ([0-9]+) ([0-9]+) ([0-9]+)"))
@@ -266,6 +296,32 @@ def main():
         for clock in args.clock:
             setup, _, hold, _ = slacks[(corner, clock)]
             lines.append(f"{corner:8} {clock:10} {setup:8.3f} {hold:8.3f}")
+    lines.append("")
+    lines.append("Clock crossings on extracted wires (ns), setup bounded by set_max_delay (bounded) or")
+    lines.append("timed at the clock edges (edges), hold at the nearest edges")
+    lines.append(f"{'corner':8} {'launch':10} {'capture':10} {'setup':>8} {'':8} {'hold':>8}")
+    unjoined = 0
+    for corner in args.corner:
+        for launch in args.clock:
+            for capture in args.clock:
+                if launch == capture:
+                    continue
+                figures = crossing_slacks[(corner, launch, capture)]
+                if figures is None:
+                    unjoined += 1
+                    continue
+                setup, _, kind, hold, _ = figures
+                lines.append(f"{corner:8} {launch:10} {capture:10} {figure(setup):>8} {kind:8} "
+                             f"{figure(hold):>8}")
+    for corner in args.corner:
+        joined = [figures for (where, _, _), figures in crossing_slacks.items()
+                  if where == corner and figures is not None]
+        setups = [figures[0] for figures in joined if figures[0] is not None]
+        holds = [figures[3] for figures in joined if figures[3] is not None]
+        lines.append(f"worst crossing at the {corner} corner: setup "
+                     f"{figure(min(setups) if setups else None)}, hold "
+                     f"{figure(min(holds) if holds else None)}")
+    lines.append(f"pairs of clocks without a path between them: {unjoined}")
     lines.append("")
     lines.append("SRAM read paths at the slow corner (ns)")
     lines.append(f"{'macro':34} {'clock to data':>13} {'slack':>8}  instance")
@@ -307,6 +363,14 @@ def main():
             unmet.append(f"setup {clock} {corner} {setup:.3f} ns at {setup_end}")
         if hold < 0:
             unmet.append(f"hold {clock} {corner} {hold:.3f} ns at {hold_end}")
+    for (corner, launch, capture), figures in sorted(crossing_slacks.items()):
+        if figures is None:
+            continue
+        setup, setup_end, _, hold, hold_end = figures
+        if setup is not None and setup < 0:
+            unmet.append(f"setup {launch} to {capture} {corner} {setup:.3f} ns at {setup_end}")
+        if hold is not None and hold < 0:
+            unmet.append(f"hold {launch} to {capture} {corner} {hold:.3f} ns at {hold_end}")
     if unrouted:
         unmet.append(f"{unrouted} unrouted nets")
     if violations:
