@@ -8,7 +8,8 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][-+]?[0-9]+)?"
-SECTIONS = ("timing", "sram", "limits", "routing", "supply", "area", "power slow", "power fast")
+SECTIONS = ("timing", "crossings", "sram", "limits", "routing", "supply", "area", "power slow",
+            "power fast")
 
 
 class ReportError(Exception):
@@ -61,6 +62,34 @@ def timing(lines, corners, clocks):
             if (corner, clock) not in found:
                 raise ReportError(f"timing: no line for {clock} at the {corner} corner")
     return found
+
+
+# Each ordered pair of clocks gets a line, with none where no path joins them.
+def crossings(lines, corners, clocks):
+    found = {}
+    for line in lines:
+        match = re.fullmatch(rf"crossing (\S+) (\S+) (\S+) (?:({NUMBER}) (\S+) (bounded|edges)|none - -) "
+                             rf"(?:({NUMBER}) (\S+)|none -)", line)
+        if not match:
+            raise ReportError(f"crossings: unparsed line '{line}'")
+        corner, launch, capture, setup, setup_end, kind, hold, hold_end = match.groups()
+        if setup is None and hold is None:
+            found[(corner, launch, capture)] = None
+        else:
+            found[(corner, launch, capture)] = (None if setup is None else float(setup), setup_end,
+                                                kind or "-", None if hold is None else float(hold),
+                                                hold_end)
+    for corner in corners:
+        for launch in clocks:
+            for capture in clocks:
+                if launch != capture and (corner, launch, capture) not in found:
+                    raise ReportError(f"crossings: no line for {launch} to {capture} at the "
+                                      f"{corner} corner")
+    return found
+
+
+def figure(value):
+    return "-" if value is None else f"{value:.3f}"
 
 
 def sram(lines):
@@ -163,11 +192,12 @@ def runtime(path):
     return int(match.group(1))
 
 
+# The whole-die checks run outside make pnr, so their results may be missing.
 def drc(folder):
     databases = sorted(folder.glob("*/*.lyrdb"))
     for part in ("rules", "density"):
         if not any(database.parent.name == part for database in databases):
-            raise ReportError(f"no DRC database in {folder / part}")
+            return None
     rules = {}
     for database in databases:
         try:
@@ -186,12 +216,31 @@ def drc(folder):
 
 
 def lvs(log_path):
-    text = read(log_path)
+    text = log_path.read_text(errors="replace") if log_path.is_file() else ""
     if re.search(r"Congratulations! Netlists match", text):
         return True
     if re.search(r"ERROR : Netlists don't match", text):
         return False
-    raise ReportError(f"{log_path.name}: no LVS verdict")
+    return None
+
+
+def drc_window(path):
+    if not path.is_file():
+        return None
+    lines = read(path).splitlines()
+    if not lines or lines[-1] != "end":
+        raise ReportError(f"{path.name}: no end marker")
+    box = re.fullmatch(rf"window ({NUMBER}) ({NUMBER}) ({NUMBER}) ({NUMBER})", lines[0])
+    band = re.fullmatch(rf"border ({NUMBER}) ([0-9]+)", lines[1]) if len(lines) > 1 else None
+    if not box or not band:
+        raise ReportError(f"{path.name}: unparsed window or border line")
+    rules = {}
+    for line in lines[2:-1]:
+        match = re.fullmatch(r"rule (\S+) ([0-9]+)", line)
+        if not match:
+            raise ReportError(f"{path.name}: unparsed line '{line}'")
+        rules[match.group(1)] = int(match.group(2))
+    return box.groups(), band.group(1), int(band.group(2)), rules
 
 
 def main():
@@ -201,6 +250,7 @@ def main():
     parser.add_argument("--runtime", type=Path, required=True)
     parser.add_argument("--drc", type=Path, required=True)
     parser.add_argument("--lvs-log", type=Path, required=True)
+    parser.add_argument("--drc-window", type=Path, required=True)
     parser.add_argument("--corner", action="append", required=True)
     parser.add_argument("--clock", action="append", required=True)
     parser.add_argument("--title", required=True)
@@ -210,6 +260,7 @@ def main():
     try:
         sections = split_sections(args.reports / "6_signoff.rpt")
         slacks = timing(sections["timing"], args.corner, args.clock)
+        crossing_slacks = crossings(sections["crossings"], args.corner, args.clock)
         macros = sram(sections["sram"])
         slews, caps, fanouts = map(int, one_line(sections["limits"], "limits",
                                                  r"limits ([0-9]+) ([0-9]+) ([0-9]+)"))
@@ -222,6 +273,7 @@ def main():
         seconds = runtime(args.runtime)
         drc_rules = drc(args.drc)
         lvs_match = lvs(args.lvs_log)
+        window = drc_window(args.drc_window)
     except ReportError as error:
         print(f"pnr-report: {error}", file=sys.stderr)
         return 1
@@ -245,6 +297,32 @@ def main():
             setup, _, hold, _ = slacks[(corner, clock)]
             lines.append(f"{corner:8} {clock:10} {setup:8.3f} {hold:8.3f}")
     lines.append("")
+    lines.append("Clock crossings on extracted wires (ns), setup bounded by set_max_delay (bounded) or")
+    lines.append("timed at the clock edges (edges), hold at the nearest edges")
+    lines.append(f"{'corner':8} {'launch':10} {'capture':10} {'setup':>8} {'':8} {'hold':>8}")
+    unjoined = 0
+    for corner in args.corner:
+        for launch in args.clock:
+            for capture in args.clock:
+                if launch == capture:
+                    continue
+                figures = crossing_slacks[(corner, launch, capture)]
+                if figures is None:
+                    unjoined += 1
+                    continue
+                setup, _, kind, hold, _ = figures
+                lines.append(f"{corner:8} {launch:10} {capture:10} {figure(setup):>8} {kind:8} "
+                             f"{figure(hold):>8}")
+    for corner in args.corner:
+        joined = [figures for (where, _, _), figures in crossing_slacks.items()
+                  if where == corner and figures is not None]
+        setups = [figures[0] for figures in joined if figures[0] is not None]
+        holds = [figures[3] for figures in joined if figures[3] is not None]
+        lines.append(f"worst crossing at the {corner} corner: setup "
+                     f"{figure(min(setups) if setups else None)}, hold "
+                     f"{figure(min(holds) if holds else None)}")
+    lines.append(f"pairs of clocks without a path between them: {unjoined}")
+    lines.append("")
     lines.append("SRAM read paths at the slow corner (ns)")
     lines.append(f"{'macro':34} {'clock to data':>13} {'slack':>8}  instance")
     for macro in sorted(macros, key=lambda macro: macro["slack"]):
@@ -260,10 +338,24 @@ def main():
     lines.append("power " + ", ".join(f"{powers[corner] * 1e3:.1f} mW at the {corner} corner"
                                       for corner in args.corner))
     lines.append(f"flow run time {seconds // 60} min {seconds % 60} s")
-    lines.append(f"PDK DRC violations {sum(drc_rules.values())}")
-    for rule, count in sorted(drc_rules.items()):
-        lines.append(f"  {rule} {count}")
-    lines.append(f"PDK LVS {'match' if lvs_match else 'MISMATCH'}")
+    if window is None:
+        lines.append(f"PDK DRC of the window: no result ({args.drc_window})")
+    else:
+        (x0, y0, x1, y1), border, outside, window_rules = window
+        lines.append(f"PDK DRC of the window {x0},{y0} to {x1},{y1} um, rule tables without "
+                     f"density and extra rules: {sum(window_rules.values())} violations "
+                     f"({outside} markers reaching into the {border} um border of the clip "
+                     f"not counted)")
+        lines.extend(f"  {rule} {count}" for rule, count in sorted(window_rules.items()))
+    if drc_rules is None:
+        lines.append(f"PDK DRC of the whole die: no result in {args.drc} (make pnr-drc)")
+    else:
+        lines.append(f"PDK DRC of the whole die: {sum(drc_rules.values())} violations")
+        lines.extend(f"  {rule} {count}" for rule, count in sorted(drc_rules.items()))
+    if lvs_match is None:
+        lines.append(f"PDK LVS: no result in {args.lvs_log} (make pnr-lvs)")
+    else:
+        lines.append(f"PDK LVS {'match' if lvs_match else 'MISMATCH'}")
 
     unmet = []
     for (corner, clock), (setup, setup_end, hold, hold_end) in sorted(slacks.items()):
@@ -271,18 +363,34 @@ def main():
             unmet.append(f"setup {clock} {corner} {setup:.3f} ns at {setup_end}")
         if hold < 0:
             unmet.append(f"hold {clock} {corner} {hold:.3f} ns at {hold_end}")
+    for (corner, launch, capture), figures in sorted(crossing_slacks.items()):
+        if figures is None:
+            continue
+        setup, setup_end, _, hold, hold_end = figures
+        if setup is not None and setup < 0:
+            unmet.append(f"setup {launch} to {capture} {corner} {setup:.3f} ns at {setup_end}")
+        if hold is not None and hold < 0:
+            unmet.append(f"hold {launch} to {capture} {corner} {hold:.3f} ns at {hold_end}")
     if unrouted:
         unmet.append(f"{unrouted} unrouted nets")
     if violations:
         unmet.append(f"{violations} router DRC violations")
+    if window is None:
+        unmet.append("no PDK DRC result for the window")
+    elif window[3]:
+        unmet.append(f"{sum(window[3].values())} PDK DRC violations in the window")
     if drc_rules:
-        unmet.append(f"{sum(drc_rules.values())} PDK DRC violations")
+        unmet.append(f"{sum(drc_rules.values())} PDK DRC violations on the whole die")
     if bare:
         unmet.append("macro supply shapes without a via to Metal5")
-    if not lvs_match:
+    if lvs_match is False:
         unmet.append("LVS mismatch")
     lines.append("")
     lines.extend(["NOT MET"] + [f"  {item}" for item in unmet] if unmet else ["sign-off criteria met"])
+    unchecked = [name for name, result in (("PDK DRC of the whole die", drc_rules),
+                                           ("PDK LVS", lvs_match)) if result is None]
+    if unchecked:
+        lines.append(f"not checked in this run: {', '.join(unchecked)}")
 
     text = "\n".join(lines) + "\n"
     args.output.write_text(text)
