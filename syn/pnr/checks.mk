@@ -54,7 +54,8 @@ pnr-lvs:
 # cells, routing, fill and the pin edges of two database macros with the rule tables. The
 # layout is clipped PNR_DRC_BORDER um beyond the window on every side, and only markers that
 # lie wholly inside the window are counted, because shapes cut by the clip break rules at its
-# edge. Density rules need the whole die and are not run here.
+# edge. Density rules need the whole die and are not run here. Markers of a rule inside a PDK cell
+# listed in drc_waivers.tsv are counted apart, with the reason given there.
 PNR_DRC_WINDOW ?= 1100,650,1700,1250
 PNR_DRC_BORDER ?= 30
 pnr_window = $(PNR_DIR)/drc_window
@@ -74,4 +75,4 @@ pnr-drc-window:
 	@grep -q -E 'DRC Check (Passed|Failed)' $(pnr_window)/drc.log \
 	  || { tail -n 20 $(pnr_window)/drc.log; echo "pnr-drc-window: FAIL (no DRC verdict)"; exit 1; }
 	@python3 syn/pnr/drc_window.py count --window $(PNR_DRC_WINDOW) --border $(PNR_DRC_BORDER) \
-	  --folder $(pnr_window) --output $(pnr_window)/result.txt
+	  --folder $(pnr_window) --waivers syn/pnr/drc_waivers.tsv --output $(pnr_window)/result.txt

@@ -41,6 +41,8 @@ def count(args):
     import klayout.rdb as rdb
 
     window = db.DBox(*args.window)
+    waivers = read_waivers(args.waivers) if args.waivers else {}
+    waived = {}
     databases = sorted(args.folder.glob("*.lyrdb"))
     if not databases:
         print(f"drc window: no DRC database in {args.folder}", file=sys.stderr)
@@ -81,19 +83,37 @@ def count(args):
             except ValueError as error:
                 print(f"drc window: {database.name}: {error}", file=sys.stderr)
                 return 1
+            cell = report.cell_by_id(item.cell_id()).name()
             for transform in transforms:
                 placed = transform * local
-                if window.contains(placed.p1) and window.contains(placed.p2):
-                    rules[rule] = rules.get(rule, 0) + 1
-                else:
+                if not (window.contains(placed.p1) and window.contains(placed.p2)):
                     outside += 1
+                elif (cell, rule) in waivers:
+                    waived[(rule, cell)] = waived.get((rule, cell), 0) + 1
+                else:
+                    rules[rule] = rules.get(rule, 0) + 1
     x0, y0, x1, y1 = args.window
     lines = [f"window {x0:g} {y0:g} {x1:g} {y1:g}", f"border {args.border:g} {outside}"]
     lines.extend(f"rule {rule} {rules[rule]}" for rule in sorted(rules))
+    lines.extend(f"waived {rule} {cell} {waived[(rule, cell)]}" for rule, cell in sorted(waived))
     lines.append("end")
     args.output.write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 0
+
+
+# A marker is waived only by its rule together with the cell it lies in, so a waiver never
+# covers the same rule in the placed and routed logic.
+def read_waivers(path):
+    waivers = {}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3 or not fields[2].strip():
+            raise SystemExit(f"drc window: {path.name}: a waiver needs a cell, a rule and a reason")
+        waivers[(fields[0], fields[1])] = fields[2]
+    return waivers
 
 
 def shape_box(value):
@@ -113,6 +133,7 @@ def main():
     parser.add_argument("--gds", type=Path)
     parser.add_argument("--top")
     parser.add_argument("--folder", type=Path)
+    parser.add_argument("--waivers", type=Path)
     parser.add_argument("--output", type=Path, required=True)
     args = parser.parse_args()
     if args.step == "clip":
