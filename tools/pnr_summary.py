@@ -235,12 +235,17 @@ def drc_window(path):
     if not box or not band:
         raise ReportError(f"{path.name}: unparsed window or border line")
     rules = {}
+    waived = {}
     for line in lines[2:-1]:
         match = re.fullmatch(r"rule (\S+) ([0-9]+)", line)
-        if not match:
+        waiver = re.fullmatch(r"waived (\S+) (\S+) ([0-9]+)", line)
+        if match:
+            rules[match.group(1)] = int(match.group(2))
+        elif waiver:
+            waived[(waiver.group(1), waiver.group(2))] = int(waiver.group(3))
+        else:
             raise ReportError(f"{path.name}: unparsed line '{line}'")
-        rules[match.group(1)] = int(match.group(2))
-    return box.groups(), band.group(1), int(band.group(2)), rules
+    return box.groups(), band.group(1), int(band.group(2)), rules, waived
 
 
 def main():
@@ -341,12 +346,14 @@ def main():
     if window is None:
         lines.append(f"PDK DRC of the window: no result ({args.drc_window})")
     else:
-        (x0, y0, x1, y1), border, outside, window_rules = window
+        (x0, y0, x1, y1), border, outside, window_rules, window_waived = window
         lines.append(f"PDK DRC of the window {x0},{y0} to {x1},{y1} um, rule tables without "
                      f"density and extra rules: {sum(window_rules.values())} violations "
                      f"({outside} markers reaching into the {border} um border of the clip "
                      f"not counted)")
         lines.extend(f"  {rule} {count}" for rule, count in sorted(window_rules.items()))
+        lines.extend(f"  waived: {rule} {count} inside PDK cell {cell} (syn/pnr/drc_waivers.tsv)"
+                     for (rule, cell), count in sorted(window_waived.items()))
     if drc_rules is None:
         lines.append(f"PDK DRC of the whole die: no result in {args.drc} (make pnr-drc)")
     else:
