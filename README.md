@@ -27,7 +27,7 @@ The design is described in [doc/architecture.rst](doc/architecture.rst), the pin
 - Four data queues per port with strict priority and per-queue tail-drop thresholds, plus a ring-control queue on the ring ports. Frames for ports that are not forwarding, or that were flushed since their lookup, are discarded at dequeue.
 - VLAN PCP to queue mapping, port default priority, ring-control frame recognition and relay on clients, 64-bin multicast hash filter for the CPU port, promiscuous mode.
 - Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum); a restart hold that keeps a manager from starting until the ring has been quiet for `RegRingHold` µs (2,400 by default, for a ring of 16 switches) after a disable or core reset; a closed manager answers each link-up report once; a held client port is released safely however long it is held.
-- Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, which is sent again from its head cell if its port still forwards and has not been flushed, and a newer test frame cuts an older one being sent. Each ring-control place keeps two replaced frames for release, so a replacement is never refused in the switch. Drop windows discard data frames that a neighbour started before it purged.
+- Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, which is sent again from its head cell if its port still forwards and has not been flushed, and a newer test frame cuts an older one being sent. Each ring-control place keeps two replaced frames for release, so a replacement is never refused in the switch, and the ring engine's own frame keeps its place from the moment the generator takes it until it is queued. Drop windows discard data frames that a neighbour started before it purged.
 - CPU transmit on `s_axis` (looked up, or directed by `tuser`). CPU receive through a 16 KiB paged receive ring streamed on `m_axis`, header first, with overflow dropping and counting whole frames so that a slow CPU never holds the shared buffer.
 - Interrupt status (write one to clear) and mask, with `irq_o`, for frames stored, CPU transmit errors, ring overflow, counter saturation, ring state changes, test-frame loss, another manager and link changes.
 - APB4 register file with read data taken in the setup phase and PSLVERR on unmapped addresses, and a generated C register header, [sw/lrs_regs.h](sw/lrs_regs.h), whose every constant is checked against the RTL register package by the `header` unit test, and which `make test` regenerates and compares.
@@ -42,7 +42,7 @@ make -j"$(nproc)" lint elab test coverage formal mutants
 
 `lint` runs Verilator `-Wall` and slang on the shipped build. `elab` checks the whole design for latches, combinational loops and undriven or multiply driven nets. `test` runs the unit testbenches and every top-level test of [dv/tests/tests.list](dv/tests/tests.list) in both simulators, and decodes every PHY capture with tshark. Every Verilator build carries line, branch and cover-point coverage, and `coverage` merges the files of those same runs and fails below 90% of lines or branches in total or in any unit folder, or on a cover point of the test plan that was not hit ([dv/coverage/README.rst](dv/coverage/README.rst)). `formal` proves the properties listed in [dv/formal/README.rst](dv/formal/README.rst) with SymbiYosys. `mutants` applies the one-line faults of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv) to copies of the RTL and runs each against its test, and proves the equivalent survivors. `.ci/run` installs tshark, zlib and scapy before it calls the test command. scapy 2.8.0 comes from PyPI and is used only by `dv/scripts/make_cases.py`, which generated the directed frames in `dv/tests/cases/`.
 
-Outside CI, `make synth` synthesizes and times the full design, `make pnr` places and routes the whole switch with its 15 SRAM macros from [syn/pnr/config.mk](syn/pnr/config.mk) and [syn/lrs_switch.sdc](syn/lrs_switch.sdc) and runs the PDK's DRC and LVS, `make signoff-pnr` proves the routed netlist equal to the RTL and runs four top-level tests and the reset check from X on it (`make signoff` does the same on the synthesized netlist), and `make model` runs the Murphi model of the ring protocol. The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst).
+Outside CI, `make synth` synthesizes and times the full design, `make pnr` places and routes the whole switch with its 15 SRAM macros from [syn/pnr/config.mk](syn/pnr/config.mk) and [syn/lrs_switch.sdc](syn/lrs_switch.sdc) and runs the PDK's DRC on one window of the die (`make pnr-drc` and `make pnr-lvs` run the whole-die DRC and LVS), `make signoff-pnr` proves the routed netlist equal to the RTL and runs four top-level tests and the reset check from X on it (`make signoff` does the same on the synthesized netlist), and `make model` runs the Murphi model of the ring protocol. The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst).
 
 ## Results
 
@@ -53,42 +53,48 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.64 core cycles worst (0.84 worst over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
-| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.3% of lines (3,221 of 3,243) and 98.2% of branches (1,252 of 1,275), every unit folder 91.2% or more, 39 of 39 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
+| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.4% of lines (3,250 of 3,269) and 98.3% of branches (1,263 of 1,285), every unit folder 91.2% or more, 40 of 40 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
-| Formal properties | 42 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
-| Ring protocol model, three stations, one link event, one fault and a data frame | 2,039,966 states, no error | no error | `make model` |
-| Ring protocol model, three stations, two link events and a manager restart | 2,945,934 states, no error | no error | `make model` |
-| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +1.32 ns and +5.72 ns | ≥ 0 | `make synth` |
-| Cells (registers), standard-cell and macro area | 104,936 (21,374), 1.82 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
-| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 65% used (cells and macros) | | `make pnr` |
-| Routed nets, router DRC violations | 121,239 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
-| Worst setup slack after routing, slow corner (1.08 V) | core +2.15 ns, RMII +6.49 ns | ≥ 0 | `make pnr` |
-| Worst setup slack after routing, fast corner (1.32 V) | core +7.30 ns, RMII +6.26 ns | ≥ 0 | `make pnr` |
-| Worst hold slack after routing, slow and fast corner | core +0.23 and +0.15 ns, RMII +0.45 and +0.19 ns | ≥ 0 | `make pnr` |
-| SRAM read paths, slow corner | 6.4 ns (512 deep) to 9.4 ns (8192 × 32) clock to data, +5.7 ns or more to the read register | ≥ 0 | `make pnr` |
-| Max slew, capacitance and fanout violations | 0, 1, 0 | 0 | `make pnr` |
-| Power at the flow's default activity, slow and fast corner | 101 mW and 159 mW | | `make pnr` |
-| PDK DRC and LVS of the GDS | no result (see known issues) | 0 | `make pnr` |
+| Formal properties | 45 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
+| Ring protocol model, three stations, one link event, one fault and a data frame | 624,724 states, no error | no error | `make model` |
+| Ring protocol model, three stations, two link events and a manager restart | 1,401,953 states, no error | no error | `make model` |
+| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +0.92 ns and +5.72 ns, clock crossings +7.74 ns or more against their one-period bound | ≥ 0 | `make synth` |
+| Cells (registers), standard-cell and macro area | 104,587 (21,405), 1.82 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
+| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 68.7% used (cells and macros), standard cells 2.28 mm² after layout | | `make pnr` |
+| Routed nets, router DRC violations | 142,641 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
+| Worst setup slack after routing, slow corner (1.08 V) | core +4.12 ns, RMII +6.36 ns | ≥ 0 | `make pnr` |
+| Worst setup slack after routing, fast corner (1.32 V) | core +8.16 ns, RMII +6.17 ns | ≥ 0 | `make pnr` |
+| Worst hold slack after routing, slow and fast corner | core +0.42 and +0.24 ns, RMII +0.74 and +0.31 ns | ≥ 0 | `make pnr` |
+| Clock crossings after routing, setup against the one-period bound and hold, slow and fast corner | setup +8.07 and +12.55 ns, hold +0.83 and +0.37 ns | ≥ 0 | `make pnr` |
+| SRAM read paths, slow corner | 6.3 ns (512 deep) to 9.5 ns (8192 × 32) clock to data, +5.3 ns or more to the read register | ≥ 0 | `make pnr` |
+| Max slew, capacitance and fanout violations | 0, 3, 0 | 0 | `make pnr` |
+| Power at the flow's default activity, slow and fast corner | 116 mW and 183 mW | | `make pnr` |
+| PDK DRC of one window of 600 × 600 µm, rule tables without density | 0 violations, 8 markers inside the PDK's SRAM cell waived (see known issues) | 0 | `make pnr` |
+| PDK DRC and LVS of the whole die | no result (see known issues) | 0 | `make pnr-drc`, `make pnr-lvs` |
 | Routed and synthesized netlists against the RTL | equal (exit 0), 86 outputs and the pins of 15 macros compared | exit 0 | `make equiv-pnr`, `make equiv` |
 | Gate-level runs of `smoke`, `learn_forward`, `core_reset` and `random_single`, routed and synthesized netlist | pass | pass | `make gls-pnr`, `make gls` |
 | Netlist started from X, every control output known after reset, routed and synthesized netlist | pass | pass | `make gls-reset-pnr`, `make gls-reset` |
 
-The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage figures come from the clean-clone run of `.ci/run` on commit f76a556, with 136 runs merged and the two failing runs of `ring_queued_copies` left out. That run took 41 minutes on an 8-core machine, past the half-hour aim. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, and the cause of the change was not looked into.
+The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 8dc0cab, with all 140 Verilator runs merged. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, and the cause of the change was not looked into.
 
-The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit 57ea070. The RTL of the release differs from it only by a comment in the register package and by the held manager's status, written since as a package constant with the same value. The flow took 297 s on 4 cores. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte line-rate test also passed on the routed netlist of an earlier layout in this release's development, and was not run on the final one.
+The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on the RTL and constraints of commit 8dc0cab. The flow took 7 min 20 s on 4 cores and the DRC of the window 42 minutes in one process on the loaded machine. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,794 to 148,819 frames/s and 8,127 frames/s per port and no drops.
 
 ## Known issues
 
-- `ring_queued_copies` fails (listed as `known-issue` in the test list). The ring frame generator checks the ring-control place of each port when it takes an engine frame, but the frame reaches the egress queues 30 to 45 cycles later, after it has been stored and classified. A relayed frame that is queued in between takes the place, and the engine's link-up copy is then refused on that port as a tail drop, although it is counted as sent and leaves on the other ring port. The repeats make the loss good one spacing S later. A fix must hold the place for the engine from the take to the enqueue, which needs a hold input on the egress queues and a mark from the classifier on the engine's own frame.
-- The PDK's DRC and LVS did not finish on this die on this machine, so `make pnr` has no DRC or LVS count and `make pnr-report` fails for lack of them. In the first run the DRC rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes, and the density rules and LVS were still running after 1.5 hours. A second run, on the final layout, was stopped after 30 minutes without a result. The extra rule set (`sg13g2_maximal`) had not finished after 50 minutes and is left out of `make pnr`. The router's own check finds no violation.
-- One max-capacitance violation remains after routing (`u_fdb.g_way[2].u_ram.rdata_q[57]`, 0.31 pF against 0.30 pF). Hold slack of the core clock at the fast corner (+0.15 ns) is positive but under the 0.2 ns margin that hold repair aims at. Both corners take their parasitics from the platform's one extraction rule set.
+- The clean-clone run of `.ci/run` took 71 minutes on commit 8dc0cab on an 8-core machine that a layout's DRC and a gate-level run shared, and 41 minutes on the previous release's commit with the machine to itself, past the half-hour aim either way (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 377 CPU-minutes in the last run and 315 in the previous one, about three quarters of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Longest-first scheduling and Verilator models built at -O1 were estimated to take about three minutes off, which the shared run could not show. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
+- The PDK's DRC of the whole die and its LVS do not finish on this machine, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. In earlier runs the whole-die rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes, and the density rules and LVS were still running after 1.5 hours. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process and were not run again. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,823 in the final run).
+- Three max-capacitance violations remain after routing (two buffers at 0.37 pF and `u_fdb.g_way[2].u_ram.rdata_q[55]` at 0.30 pF, against 0.30 pF). A capacitance margin of 20% in repair cleared them in two earlier layouts (one without the bounded crossings, one without the last change of the ring manager), but not in the final one.
+- The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
-- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them three link events, a second manager, more than two clients and the 16,384-round count of held ports). Of its deliberate faults, 12 are caught and 13 run for 120 s on one thread without a counterexample, and the fault on the release by a closed test frame was not run because it needs two faults and two link events. On a machine loaded by other work the two sizes took 594 s and 1,040 s with two threads, past the five minutes that the model is meant to take. It runs outside CI with `make model`, which needs the Debian package rumur.
+- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients and the 16,384-round count of held ports). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring, and at its two sizes it never reaches that case. Of its deliberate faults, 12 are caught and 13 run for 120 s on one thread without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. With two threads and a load average of about 18 the two checks take 93 s and 269 s, but `ring_restart` with the generation and compilation of its checker takes 354 s, past the five minutes the model is meant to take. It runs outside CI with `make model`, which needs the Debian package rumur.
+- Beyond its checked sizes the model finds two cases that the specification does not settle. A one-way fault from the manager's primary and one lost urgent test frame from its secondary in the same round reach the shared threshold, and the manager opens while the other direction still circulates, which is a loop until the fault is found. One-way loss ends on a round that came back both ways although a manager ring port went down meanwhile, which leaves the manager closed with that port down. The manager's RTL ends one-way loss on the same condition. Neither case was simulated.
 - When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
 - A ring link that fails silently (frames lost, links up) and is repaired without its links ever dropping leaves an open ring looped until the next test round returns and the manager blocks its secondary, up to one interval plus the round trip. The specification has no rule that prevents it, and `ring_one_way_second_break` stops its port watcher over such a repair.
 - At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds in an earlier release). The ring stayed closed in both.
-- Two rules of the ring engine section are checked by no top-level test: that no report is stale once 16,384 rounds have passed, and that a manager holds its drop windows while its decided change waits for the generator (at the pins that wait lasts at most about 6 µs behind its own previous copy). The first is checked in the ring engine's unit testbench, the second nowhere. A return and a report in the same cycle cannot meet at the engine's single frame input; the unit testbench checks a report in the cycle after the return. `ring_cpu_window` uses directed CPU frames only.
-- The claim that a ring-control place never refuses a replacement in the switch rests on the release latency and the spacing of relayed frames. The egress unit testbench reaches the refusal, no top-level run has measured the margin.
+- Two rules of the ring engine section are checked by no top-level test: that no report is stale once 16,384 rounds have passed, and that a manager holds its drop windows while its decided change waits for the generator (at the pins that wait lasts at most about 6 µs behind its own previous copy). Both are checked in the ring engine's unit testbench, the first by `stale_age` and the second by `held_change_windows` and `replaced_change_windows`, with the window unit fed by the engine. The second is also proved on the manager (`mgr_change_holds_windows`, `make formal`), and the generator's hold after its take is not proved. A return and a report in the same cycle cannot meet at the engine's single frame input, so the unit testbench checks a report in the cycle after the return. `ring_cpu_window` uses directed CPU frames only.
+- The specification now states what the engine does with a topology change offered to the generator before a newer decision (it is still sent), a test frame not taken by its round's end (dropped, or sent uncounted once offered) and the fields of a delayed test frame (those of the moment it is offered). The unit testbench's model accepts either outcome in each of these, so no test checks them. The model also ends a round exactly at its tick where the engine may end it a tick later, so a test frame taken in between is counted differently.
+- A manager's pending topology-change copies and a client's pending reports wait in counts that saturate at three, and a copy beyond that is dropped, which the specification allows only after the generator has held its frame for three repeat spacings. Assertions check that bound. Link flaps add to a client's count without the timer's spacing, so a fast burst of flaps could drop a report sooner and fire the check. No test makes such a burst, and no test reaches the manager's drop at all.
+- `ring_false_open` checks over APB that no ring-control place refuses a frame under full-size unicast load, and the egress unit testbench reaches the refusal. The margin behind the claim that a replacement is never refused in the switch is not measured. `ring_queued_copies` places its relayed report from take times it measures in the same run, with margins of a few cycles to 0.8 µs, and `ring_disable_hold` has a single disable attempt about one cycle after a polled take. No top-level test covers a held place whose port becomes Disabled.
+- A port whose RMII reference clock stops while its reset stays high keeps the frame in its transmit path, and its cells, until the clock returns. This follows from the design and was not simulated.
 - Verilator builds the top-level harnesses' test code without optimisation (`dv/tb/vl_testbench.mk`), because every test task is inlined into one coroutine that the C++ compiler otherwise takes many minutes to optimise. The `tb_ring` build still takes about four minutes on an idle machine.
 - Mutant M32 (reset value of the MAC's Gray time sample) and M20 are waived with their reasons in `dv/mutants/resolved.tsv`.
-
