@@ -81,7 +81,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 
 ## Known issues
 
-- The clean-clone run of `.ci/run` took 71 minutes on commit 8dc0cab on an 8-core machine that a layout's DRC and a gate-level run shared, and 41 minutes on the previous release's commit with the machine to itself, past the half-hour aim either way (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 377 CPU-minutes in the last run and 315 in the previous one, about three quarters of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Longest-first scheduling and Verilator models built at -O1 were estimated to take about three minutes off, which the shared run could not show. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
+- The clean-clone run of `.ci/run` took 71 minutes on commit 8dc0cab on an 8-core machine that a layout's DRC and other simulations shared, and 41 minutes on the earlier commit f76a556 with the machine to itself, past the half-hour aim either way (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 377 CPU-minutes in the last run and 315 in the previous one, about three quarters of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Longest-first scheduling and Verilator models built at -O1 were estimated to take about three minutes off, which the shared run could not show. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
 - The PDK's DRC of the whole die and its LVS do not finish on this machine, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. In earlier runs the whole-die rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes, and the density rules and LVS were still running after 1.5 hours. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process and were not run again. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,823 in the final run).
 - Three max-capacitance violations remain after routing (two buffers at 0.37 pF and `u_fdb.g_way[2].u_ram.rdata_q[55]` at 0.30 pF, against 0.30 pF). A capacitance margin of 20% in repair cleared them in two earlier layouts (one without the bounded crossings, one without the last change of the ring manager), but not in the final one.
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
