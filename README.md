@@ -75,7 +75,7 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Gate-level runs of `smoke`, `learn_forward`, `core_reset` and `random_single`, routed and synthesized netlist | pass | pass | `make gls-pnr`, `make gls` |
 | Netlist started from X, every control output known after reset, routed and synthesized netlist | pass | pass | `make gls-reset-pnr`, `make gls-reset` |
 
-The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 8dc0cab, with all 140 Verilator runs merged. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, and the cause of the change was not looked into.
+The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 8dc0cab, with all 140 Verilator runs merged. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, because the test sampled other cut instants, not because the design detects a cut sooner. Each cut is timed from the first test frame of the manager that the test finds after its poll, and a round's frame on the primary can leave up to about 50 µs after the round starts, behind a topology-change repeat and a full-size frame, so a shift of a few microseconds decides which frame a cut is timed from. A bisect put the shift at the restart hold (commit de107be). The previous figure came from a cut 27 µs into an urgent round, which this run no longer samples, and the same test gives 154.7 µs in Verilator, so the worst case over all cut instants has not been measured. From the test-round rules a cut early in an urgent round should give about 230 µs, under the 320 µs target, which no run has shown.
 
 The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on the RTL and constraints of commit 8dc0cab. The flow took 7 min 20 s on 4 cores and the DRC of the window 42 minutes in one process on the loaded machine. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,794 to 148,819 frames/s and 8,127 frames/s per port and no drops.
 
@@ -94,7 +94,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - Two rules of the ring engine section are checked by no top-level test: that no report is stale once 16,384 rounds have passed, and that a manager holds its drop windows while its decided change waits for the generator (at the pins that wait lasts at most about 6 µs behind its own previous copy). Both are checked in the ring engine's unit testbench, the first by `stale_age` and the second by `held_change_windows` and `replaced_change_windows`, with the window unit fed by the engine. The second is also proved on the manager (`mgr_change_holds_windows`, `make formal`), and the generator's hold after its take is not proved. A return and a report in the same cycle cannot meet at the engine's single frame input, so the unit testbench checks a report in the cycle after the return. `ring_cpu_window` uses directed CPU frames only.
 - The specification now states what the engine does with a topology change offered to the generator before a newer decision (it is still sent), a test frame not taken by its round's end (dropped, or sent uncounted once offered) and the fields of a delayed test frame (those of the moment it is offered). The unit testbench's model accepts either outcome in each of these, so no test checks them. The model also ends a round exactly at its tick where the engine may end it a tick later, so a test frame taken in between is counted differently.
 - A manager's pending topology-change copies and a client's pending reports wait in counts that saturate at three, and a copy beyond that is dropped, which the specification allows only after the generator has held its frame for three repeat spacings. Assertions check that bound. Link flaps add to a client's count without the timer's spacing, so a fast burst of flaps could drop a report sooner and fire the check. No test makes such a burst, and no test reaches the manager's drop at all.
-- `ring_false_open` checks over APB that no ring-control place refuses a frame under full-size unicast load, and the egress unit testbench reaches the refusal. The margin behind the claim that a replacement is never refused in the switch is not measured. `ring_queued_copies` places its relayed report from take times it measures in the same run, with margins of a few cycles to 0.8 µs, and `ring_disable_hold` has a single disable attempt about one cycle after a polled take. No top-level test covers a held place whose port becomes Disabled.
+- `ring_false_open` and `ring_false_open_fast` fail on any tail drop at a ring port, which under their load can only be a ring-control frame refused by its place. In runs of both simulators on the tree before the generator's hold, 3 to 21 test frames were replaced at clients and none was refused. The egress unit testbench reaches the refusal. The margin behind the claim that a replacement is never refused in the switch is not measured. `ring_queued_copies` places its relayed report from take times it measures in the same run, with margins of a few cycles to 0.8 µs, and `ring_disable_hold` has a single disable attempt about one cycle after a polled take. No top-level test covers a held place whose port becomes Disabled.
 - A port whose RMII reference clock stops while its reset stays high keeps the frame in its transmit path, and its cells, until the clock returns. This follows from the design and was not simulated.
 - Verilator builds the top-level harnesses' test code without optimisation (`dv/tb/vl_testbench.mk`), because every test task is inlined into one coroutine that the C++ compiler otherwise takes many minutes to optimise. The `tb_ring` build still takes about four minutes on an idle machine.
 - Mutant M32 (reset value of the MAC's Gray time sample) and M20 are waived with their reasons in `dv/mutants/resolved.tsv`.
