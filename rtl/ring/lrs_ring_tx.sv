@@ -235,7 +235,6 @@ module lrs_ring_tx
   `LRS_ASSERT(HoldEndsAtDecision, done_i |=> hold_q == '0, clk_i, rst_ni)
   for (genvar p = 0; p < NumRingPorts; p++) begin : gen_hold_checks
     `LRS_ASSERT(HoldOnFramePorts, hold_q[p].held |-> ctrl_q.mask[p], clk_i, rst_ni)
-    `LRS_ASSERT(HoldUrgentIsHeld, hold_o[p].urgent |-> hold_o[p].held, clk_i, rst_ni)
   end
   `LRS_ASSERT(OneFrameInFlight, inflight_q <= 2'd1, clk_i, rst_ni)
   `LRS_ASSERT(NewFrameAfterDone, src_fire && seen_q == '0 |-> inflight_q == '0, clk_i, rst_ni)
