@@ -195,7 +195,7 @@ Forwarding
 Port states
 ~~~~~~~~~~~
 
-Each port is Disabled, Blocking or Forwarding. Ports 0 to 3 are Disabled while ``phy_link_i`` is low or the port's RMII domain is in reset. Otherwise a port takes the state written in ``RegPortState`` (or, for ports 0 and 1 with the ring engine enabled, the state the ring engine sets). Blocking passes ring-control frames only, in both directions.
+Each port is Disabled, Blocking or Forwarding. Ports 0 to 3 are Disabled while ``phy_link_i`` is low or the port's RMII domain is in reset, and ports 0 and 1 also while the ring engine finds them silent (see Link continuity). Otherwise a port takes the state written in ``RegPortState`` (or, for ports 0 and 1 with the ring engine enabled, the state the ring engine sets). Blocking passes ring-control frames only, in both directions.
 
 Data frames
 ~~~~~~~~~~~
@@ -255,7 +255,7 @@ A ring-control frame is an untagged frame whose destination address equals ``Reg
    * - 12 to 13
      - Ring EtherType (reset value 0x88B5)
    * - 14
-     - Type in bits [3:0]: 1 test, 2 topology change, 3 link down, 4 link up
+     - Type in bits [3:0]: 1 test, 2 topology change, 3 link down, 4 link up, 5 continuity
    * - 15
      - Flags, bit 0 set when the ring is open (manager state, or the change announced)
    * - 16 to 17
@@ -269,7 +269,7 @@ A ring-control frame is an untagged frame whose destination address equals ``Reg
    * - others
      - Zero
 
-On a client (``CtrlRingManager`` clear), a good ring-control frame received on port 0 or 1 whose origin is not the station address is sent on the other ring port's ring-control queue, whatever that port's state (short of Disabled). A manager relays none. Ring-control frames received on ports 2, 3 or 4 are dropped.
+On a client (``CtrlRingManager`` clear), a good ring-control frame other than a continuity frame received on port 0 or 1 whose origin is not the station address is sent on the other ring port's ring-control queue, whatever that port's state (short of Disabled). A manager relays none. Continuity frames are never relayed and never reach the engine's frame input. Ring-control frames received on ports 2, 3 or 4 are dropped.
 
 CPU port
 --------
@@ -617,7 +617,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegRingStatus``
      - RO
      - 0
-     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 one-way loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held, [6] restart hold
+     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 one-way loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held, [6] restart hold, [8:7] ring port 0 and 1 silent
    * - 0x318
      - ``RegRingSeq``
      - RO
@@ -664,14 +664,14 @@ The engine counts the quiet time in 1 µs ticks. The count starts again from 0 a
 
 * ``RegRingStatus`` reads 0x40 (state disabled, bit 6 set), ``RegRingSeq`` and ``RegRingMiss`` read 0 and the round-trip registers read their reset values;
 * ports 0 and 1 are Blocking, or Disabled while their link is down;
-* the engine sends nothing, flushes nothing, opens no drop window, counts nothing and raises no interrupt.
+* the engine sends nothing but continuity frames, flushes nothing, opens no drop window, counts nothing and raises no interrupt.
 
 The count is compared with H in every cycle, except in the cycle in which the enable falls, and the engine starts in the cycle after the first compare that finds the count at least H, exactly as an enable written in the cycle before would start it. An enable that returns in the cycle right after the fall therefore waits one cycle even with H = 0, which APB writes, at least two cycles apart, never give. From then on the count and H have no effect until the next disable. A lower value written during a hold therefore takes effect at once, and writing 0 starts a held manager in the second cycle after the write's access phase. Clearing the enable during a hold ends it without a start and restarts the count. For the other registers a held manager counts as enabled, so the role and the ring protocol registers cannot be written. For example, with H = 2,400 a manager disabled at time 0 and enabled again at 1,000 µs is held until between 2,399 and 2,400 µs and then starts, and one enabled 2,400 µs or more after the disable starts at once. A manager enabled right after a core reset is held for 2,400 µs. Software that knows that the whole ring has just been powered up, so that no earlier frame can be on it, may write 0 to ``RegRingHold`` and start at once.
 
 Port states
 ~~~~~~~~~~~
 
-A ring port is Disabled while its link is down or its RMII domain is in reset. Otherwise the engine sets it Blocking or Forwarding:
+A ring port is Disabled while its link is down, its RMII domain is in reset, or it is silent (see Link continuity). Otherwise the engine sets it Blocking or Forwarding:
 
 .. list-table::
    :header-rows: 1
@@ -692,6 +692,22 @@ A ring port is Disabled while its link is down or its RMII domain is in reset. O
 A manager ring port that leaves Disabled comes up Blocking and is marked returned. The mark of a returned primary clears, and the port follows the table again, as soon as the secondary port is Blocking. The mark of a returned secondary clears once the ring state blocks it anyway (closed or one-way loss, or another manager seen), so a secondary that returns on an open ring stays Blocking until the ring closes. Either mark also clears when an urgent round that started after the return ends with neither of its frames back. The first round that the 140 µs spacing below allows after a return is urgent.
 
 A ring port shows Blocking in its first cycle after leaving Disabled, and the state these rules give from the next cycle. A secondary that is Disabled does not count as Blocking. When both manager ring ports leave Disabled in the same cycle, the secondary comes up Blocking, so the primary's mark clears at once. From the next cycle the primary is Forwarding and the secondary Blocking, and ``RegRingStatus`` shows at most the secondary as returned. Ports that return in different cycles end the same way. A primary that returns first stays Blocking and marked until the secondary comes up, when its mark clears, or until an urgent round that started after its return ends with neither frame back. A primary that returns while the secondary is up and Blocking is Forwarding from the cycle after it comes up. A return made after the urgent round of an earlier return has started asks for another urgent round.
+
+Link continuity
+~~~~~~~~~~~~~~~
+
+A ring link can stop carrying frames while the PHYs at both ends keep their links up, for example when every frame is lost to bit errors. The manager then opens the ring on test-frame loss, and if the link came back with both of its ends Forwarding the ring would be a loop until the next round returned. We therefore have the two ends of every ring link watch each other. A port that hears nothing from its neighbour is taken as failed, exactly as if its link had gone down, and when frames come back it returns through the usual rules for a port that leaves Disabled (held by a client, returned on a manager) until the manager has blocked its secondary again.
+
+Each ring port sends a continuity frame when no frame has been handed to its MAC for 20 µs, so a working link never goes more than about 22 µs without a frame in each direction. This happens while ``RegRingCtrl`` bit 0 is set, a manager in its restart hold included, and the port's link is up and its RMII domain out of reset, whatever the port's state. A continuity frame follows the ring-control layout with type 5, flags 0, the sending port (0 or 1) in byte 20 and zero in bytes 16 to 19 and 24 to 27. It is made at the port's MAC interface, not in the buffer, so it takes no cell and no place in a queue, it is never cut, and it is counted in ``RegRingCnt`` nowhere. A frame from the queues that becomes ready while a continuity frame is being handed over waits for it, at most one 64-byte frame time. The MAC sends and counts it as any other frame, and the receiving MAC counts it as a received frame.
+
+While the engine runs (enabled, and past the restart hold on a manager), it finds a ring port silent when either holds:
+
+* no frame has arrived at the port for 30 µs. The engine measures this from the last word of a frame reaching the core, good or bad, so at the pins it is 29 to 31 µs after the end of the last frame;
+* two frames in a row have arrived with an FCS, alignment or RX_ER error or as runts, without a good frame between them. A frame that the sender aborted (``RegMacCnt`` counter 9) counts neither as such an error nor as good, so the data frames that urgent frames cut never make a port silent.
+
+A silent port is Disabled: it forwards nothing, the engine takes it as down (a client flushes and reports it, a manager opens), and its ring-control queue discards as that of any Disabled port. It still sends continuity frames and still receives. It stops being silent at the end of the next good frame received on it, of any type, and from the next cycle it follows the rules for a ring port that leaves Disabled. A silent port whose link goes down or whose RMII domain is reset stops being silent, and when the link returns both of its watches start again from zero. At the engine start and whenever a link returns, a port counts as heard in that cycle with no error seen. ``RegRingStatus`` bits 7 and 8 show ports 0 and 1 silent. A disabled engine finds no port silent.
+
+Every switch of a ring must therefore run its engine. A ring port whose neighbour sends nothing for 30 µs, because its engine is disabled or its RMII domain is in reset, is silent and blocks nothing more than a port with its link down would.
 
 Frames the engine sends
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -811,7 +827,7 @@ A manager that receives a test frame whose origin is not its station address cou
 Clients
 ~~~~~~~
 
-A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. On a test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted topology-change sequence is older than the frame's bytes 18 and 19, whether or not it acts as a topology change. A port whose closing change was lost is then released by the next test round, even when the client has already seen that sequence in a frame marked open (a test frame sent in one-way loss). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
+A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. The first test frame from another station that it receives after its enable sets both to the frame's own, whatever their values, and sets the client's ring state from the frame's flag bit 0. Held ports note the two sequences again, and each link failure whose reports are still being repeated takes them too (the test sequence one less when the frame carries the restart flag, as below). That frame acts as no topology change and releases no port. A client enabled on a running ring therefore follows the manager's sequences from its first test frame, and its reports are not taken as stale. On any later test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted topology-change sequence is older than the frame's bytes 18 and 19, whether or not it acts as a topology change. A port whose closing change was lost is then released by the next test round, even when the client has already seen that sequence in a frame marked open (a test frame sent in one-way loss). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
 
 * marked closed with a sequence newer than the one noted for a held port: the port is released;
 * marked with the release flag and bytes 18 and 19 newer than the test sequence noted for a held port, or marked with the release flag once that port has been held for 16,384 test rounds: the port is released;
@@ -877,4 +893,4 @@ The Murphi model in ``model/`` found further cases, and the ring engine follows 
 * A test frame being handed to the MAC is cut short by a newer test frame queued behind it. An urgent test frame catches up with a late test frame of the round before, and if it arrived while that frame was being handed over it used to be dropped. Two such drops, one in each direction, end an urgent round with no frame back on an intact ring, which opens it into a loop, and one such drop does the same on a ring with a one-way fault not yet found. We keep the newer frame because test frames never overtake each other on one link, and the cut frame is late anyway.
 * The drop windows and purges rule out duplicates only when the first copy of each topology change reaches the neighbour. When that copy is lost (a bit error, or a one-way fault on that link), a data frame that the neighbour queued before the change can come back to its source through the secondary after the window has closed and before a repeat purges the neighbour. We accept this, because keeping the windows open over all R repeats would drop the ring's data traffic for R × S µs after every change.
 * A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the engine holds an enabled manager until the ring has been quiet for the restart hold. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes every link-down report as stale from the enable until a round returns in both directions, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round. A link that is down at the enable is then found by the loss of test frames, not by a report.
-
+* A ring link that stops carrying frames without a link event is found by its two ends within 30 µs (see Link continuity), and the link comes back held. An outage shorter than that is not seen at its ends. If such an outage destroys both frames of an urgent round that follows a round lost for another reason (a frame late under load, or a fault elsewhere), the manager opens a ring whose link is already back, and the ring is a loop until the next round returns in both directions, at most 140 µs plus U later. The manager cannot tell that loss from a lasting one.
