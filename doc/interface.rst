@@ -132,16 +132,16 @@ While the logic behind a port is in reset, that port accepts no transfer. ``prea
    * - Reset alone
      - What happens
    * - ``rmii_rst_ni[n]``
-     - Port n goes to the Disabled state as if its link had failed. ``rmii_tx_en_o[n]`` is low. A frame of which at least one word had reached the core is ended there with the aborted status, so its cells are freed and it is counted as aborted. A frame cut before its first word reached the core leaves no trace and is not counted. A frame that was being sent is cut at the pins and the rest of it is dropped, so no part of it is sent later. Frames queued for the port are discarded at dequeue. After the release the receiver waits for ``rmii_crs_dv_i`` to go low before it looks for the next frame. The other ports keep running.
+     - Port n goes to the Disabled state as if its link had failed. ``rmii_tx_en_o[n]`` is low. A frame of which at least one word had reached the core is ended there with the aborted status, so its cells are freed and it is counted as aborted. A frame cut before its first word reached the core leaves no trace and is not counted. A frame that was being sent is cut at the pins and the rest of it is dropped without a count, and so is a frame already taken from the queue that has not reached the pins. Frames queued for the port are discarded at dequeue. After the release the receiver waits for ``rmii_crs_dv_i`` to go low before it looks for the next frame. The other ports keep running.
    * - ``rst_ni``
-     - All core state returns to its reset value: registers, counters, FDB (all entries invalid), queues and free list (all 512 cells free). The RMII halves are held idle: ``rmii_tx_en_o`` is low, and the receiver discards until the first frame whose carrier starts after the core is out of reset. A frame in transmission when the core reset arrives is ended at once with the complemented FCS, so the link partner drops it as aborted.
+     - All core state returns to its reset value: registers, counters, FDB (all entries invalid), queues and free list (all 512 cells free). The RMII halves are held idle: ``rmii_tx_en_o`` is low, and the receiver discards until the first frame whose carrier starts after the core is out of reset. A frame in transmission when the core reset arrives is ended at once with the complemented FCS, so the link partner drops it as aborted. A port can still start a frame in the first reference clock after ``rst_ni`` falls (one started 20 ns after the fall), because the reset reaches the RMII domain through its synchronizer, and such a frame is ended at once with the complemented FCS.
 
 After any reset ends, the first APB access is served normally, and the first ``s_axis`` beat is accepted once ``s_axis_tready_o`` is high. After an RMII reset the receiver waits until ``rmii_crs_dv_i`` has been low on two consecutive reference clocks (the end of a carrier) before it looks for a frame, so a frame whose carrier is first sampled high at one of the first four rising reference clock edges after ``rmii_rst_ni`` rises is dropped without being counted, while a frame whose carrier is first sampled high at the fifth edge or later is received. The reset synchronizer takes two of those edges and the wait for a low carrier the other two. After a core reset the receiver takes the first frame whose carrier starts after the core is out of reset.
 
 RMII
 ----
 
-Every RMII signal is sampled and driven on the rising edge of the port's reference clock. Bit 0 of a dibit is the earlier bit on the wire and bytes go least significant bit first. A received frame begins at the SFD (dibits 01, 01, 01, 11) after preamble dibits 01. After SFD the receiver tracks the nibble phase. Following the RMII rule for loss of carrier, ``rmii_crs_dv_i`` may be low on the first dibit and high on the second dibit of each remaining nibble, so the frame ends only when ``rmii_crs_dv_i`` is low on the second dibit of a nibble. ``rmii_rx_er_i`` high on any dibit of a frame marks the frame.
+Every RMII signal is sampled and driven on the rising edge of the port's reference clock. Bit 0 of a dibit is the earlier bit on the wire and bytes go least significant bit first. A received frame begins at the SFD (dibits 01, 01, 01, 11) after preamble dibits 01. After SFD the receiver tracks the nibble phase. Following the RMII rule for loss of carrier, ``rmii_crs_dv_i`` may be low on the first dibit and high on the second dibit of each remaining nibble, so the frame ends only when ``rmii_crs_dv_i`` is low on the second dibit of a nibble. ``rmii_rx_er_i`` high on any dibit from the SFD to the end of a frame marks the frame. RX_ER during the preamble is ignored.
 
 The transmitter sends 7 bytes 0x55, the SFD 0xD5, the frame, zero padding up to 60 bytes, and the FCS, then keeps ``rmii_tx_en_o`` low for at least 96 bit times (48 reference clocks).
 
@@ -269,12 +269,12 @@ A ring-control frame is an untagged frame whose destination address equals ``Reg
    * - others
      - Zero
 
-On a client (``CtrlRingManager`` clear), a good ring-control frame other than a continuity frame received on port 0 or 1 whose origin is not the station address is sent on the other ring port's ring-control queue, whatever that port's state (short of Disabled). A manager relays none. Continuity frames are never relayed and never reach the engine's frame input. Ring-control frames received on ports 2, 3 or 4 are dropped.
+On a client (``CtrlRingManager`` clear), a good ring-control frame other than a continuity frame received on port 0 or 1 whose origin is not the station address is sent on the other ring port's ring-control queue, whatever that port's state (short of Disabled). A manager relays none. Continuity frames are never relayed and never reach the engine's frame input. Ring-control frames received on ports 2, 3 or 4 are dropped and counted nowhere.
 
 CPU port
 --------
 
-The CPU sends frames on ``s_axis`` without FCS, one beat per 32-bit word, with ``s_axis_tlast_i`` on the last beat. ``s_axis_tkeep_i`` must be 0xF on every beat but the last, where it is 0x1, 0x3, 0x7 or 0xF. ``s_axis_tuser_i`` is sampled on the first beat. A frame of 14 to 1514 bytes (1518 when bytes 12 and 13 are 0x8100) is switched like a received frame, and the transmitting MAC pads it and adds the FCS. A frame that breaks a length or keep rule is dropped and counted in ``RegCntCpuTxErr``. ``s_axis_tready_o`` is low while the switch cannot take a beat, and always while the core is in reset.
+The CPU sends frames on ``s_axis`` without FCS, one beat per 32-bit word, with ``s_axis_tlast_i`` on the last beat. ``s_axis_tkeep_i`` must be 0xF on every beat but the last, where it is 0x1, 0x3, 0x7 or 0xF. ``s_axis_tuser_i`` is sampled on the first beat. A frame of 14 to 1514 bytes (1518 when bytes 12 and 13 are 0x8100) is switched like a received frame, and the transmitting MAC pads it and adds the FCS. A frame that breaks a length or keep rule is dropped and counted in ``RegCntCpuTxErr``. A CPU frame that matches the ring-control rule is dropped, directed or not. ``s_axis_tready_o`` is low while the switch cannot take a beat, and always while the core is in reset.
 
 Frames for port 4 are written into the CPU receive ring, a 16 KiB memory of its own divided into 64 pages of 256 bytes, and streamed from there on ``m_axis``. This follows the paged receive ring of the legacy adapter (the register description "Internal adapter registers", paragraphs on PSTART, PSTOP, BNRY and CURR). The ring uses pages ``RegRxStart`` to ``RegRxStop`` - 1, and the page after the last one is ``RegRxStart``. A frame of L bytes (without FCS) takes P = ceil((L + 4) / 256) pages, starting at page ``RegRxCurrent``. Its first word is a header: bits [7:0] status (bit 0 set, bit 5 set for a group destination address), bits [15:8] the page after the frame, bits [31:16] L. The frame's bytes follow from the second word on.
 
@@ -282,7 +282,7 @@ A frame is stored only if its P pages are free, that is P is at most the ring's 
 
 The ring streams stored frames in order on ``m_axis``: the header as the first beat, then the frame's bytes, with ``m_axis_tkeep_o`` marking the valid bytes of the last beat and ``m_axis_tlast_o`` on it. When the last beat has been taken, ``RegRxBoundary`` moves to the frame's next page and ``RegRxUsed`` falls by P. A CPU that holds ``m_axis_tready_i`` low therefore fills the ring, and further frames for it are dropped as overflow. The shared buffer never waits for the CPU.
 
-``RegRxCtrl`` bit 0 starts and stops the ring. Starting it (writing 1 while it is stopped) empties it: ``RegRxBoundary`` is set to ``RegRxCurrent`` and ``RegRxUsed`` to 0. While it is stopped, frames for port 4 are dropped and counted in ``RegCntCpuRxDrop``, a frame already being written is completed, and a frame already being streamed is streamed to its end. ``RegRxStart``, ``RegRxStop`` and ``RegRxCurrent`` can be written only while the ring is stopped. A write to any of them while it runs ends with PSLVERR and changes nothing. A ring whose stop page is not above its start page stores nothing, and every frame for it counts as overflow.
+``RegRxCtrl`` bit 0 starts and stops the ring. Starting it (writing 1 while it is stopped) empties it: ``RegRxBoundary`` is set to ``RegRxCurrent`` and ``RegRxUsed`` to 0. While it is stopped, frames for port 4 are dropped and counted in ``RegCntCpuRxDrop``, a frame already being written is completed, and a frame already being streamed is streamed to its end. ``RegRxStart``, ``RegRxStop`` and ``RegRxCurrent`` can be written only while the ring is stopped, not while a start waits. A write to any of them while it runs ends with PSLVERR and changes nothing. A ring whose stop page is not above its start page stores nothing, and every frame for it counts as overflow.
 
 Some finer points follow from the implementation:
 
@@ -327,7 +327,7 @@ Buffer and queues
 
 Frames are stored in 512 cells of 128 bytes. A frame keeps its cells until its last destination has sent or discarded it. Eight cells are held back for ring-control frames received on ports 0 and 1 or made by the ring engine: any other frame can take a cell only while more than eight are free. A frame that cannot get a cell is truncated and dropped, and ``RegCntNoCell`` counts it.
 
-Ports 0 and 1 have a ring-control queue and four data queues. Ports 2 to 4 have four data queues. At enqueue, each destination accepts a data frame only if the queue's depth in cells plus the frame's cells stays within the queue's threshold register. A ring-control queue holds at most two frames, of which at most one is a test frame. A refused destination is dropped and counted in that port's tail-drop counter, while the other destinations still get the frame.
+Ports 0 and 1 have a ring-control queue and four data queues. Ports 2 to 4 have four data queues. At enqueue, each destination accepts a data frame only if the queue's depth (the cells of the frames waiting in it, not of the frame being sent or sent again) plus the frame's cells stays within the queue's threshold register. A ring-control queue holds at most two frames, of which at most one is a test frame. A refused destination is dropped and counted in that port's tail-drop counter, while the other destinations still get the frame.
 
 Each port sends by strict priority: the ring-control queue, then data queues 3, 2, 1 and 0. Frames from one ingress port that go to one egress queue leave in the order they arrived. Nothing else about order is promised.
 
@@ -350,9 +350,9 @@ A port may have at most 15 retired epochs in the table. The flush that would ret
 
 Every request goes through one in-order pipeline and gets exactly one response, 4 cycles after it is accepted when nothing stalls. After a core reset the table is cleared in 512 cycles, during which no request is accepted. A lookup whose destination and source hash to different sets reads both sets back to back, and both are judged with the epochs of the lookup, so a learn that crosses a flush writes an epoch that is already dead. A learn that would change nothing writes nothing.
 
-Dynamic entries age. ``RegFdbAgePeriod`` holds the aging period in milliseconds, and 0 turns aging off. At the start of every period the scrub walks all 512 sets once: a live dynamic entry whose age bit is set has it cleared, and one whose age bit is already clear is removed. Every learn of the address, and every software add, sets the age bit again. An idle dynamic entry is therefore removed between one and two periods after its last learn, give or take the time a pass takes (515 cycles on an idle table, up to about 9,200 cycles under full load). A new period value takes effect at the first millisecond at which the running count reaches it, and writing 0 also drops a pass that is due but not started. Static entries never age and are never flushed.
+Dynamic entries age. ``RegFdbAgePeriod`` holds the aging period in milliseconds, and 0 turns aging off. At the start of every period the scrub walks all 512 sets once: a live dynamic entry whose age bit is set has it cleared, and one whose age bit is already clear is removed. Every learn of the address, and every software add, sets the age bit again. An idle dynamic entry is therefore removed between one and two periods after its last learn, give or take the time a pass takes (515 cycles on an idle table, up to about 9,200 cycles under full load). A new period value takes effect at the first millisecond at which the running count reaches or has passed it, and writing 0 also drops a pass that is due but not started. Static entries never age and are never flushed.
 
-Software commands behave as follows. READ returns a live entry with result OK, else NOT_FOUND. ADD writes the port, static bit, the port's current epoch and the age bit, and returns the entry it wrote. DELETE invalidates the address whatever its state and returns OK if the entry was live, else NOT_FOUND. The entry in the result is zero unless the result is OK.
+Software commands behave as follows. READ returns a live entry with result OK, else NOT_FOUND. ADD writes the port, static bit, the port's current epoch and the age bit, which a read then shows. DELETE invalidates the address whatever its state and returns OK if the entry was live, else NOT_FOUND. Only a read loads ``RegFdbEntry``, with every field of the entry found, or zero when the result is NOT_FOUND. Add and delete leave it as it was.
 
 Where requests meet
 -------------------
@@ -487,7 +487,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegFdbEntry``
      - RW
      - 0
-     - [2:0] port, [3] static, [7:4] epoch (RO), [8] age (RO), [9] valid (RO). A read command loads every field with the entry found
+     - [2:0] port, [3] static, [7:4] epoch (RO), [8] age (RO), [9] valid (RO). A read command loads every field with the entry found. An add must name port 0 to 4
    * - 0x04C
      - ``RegFdbCmd``
      - RW
@@ -582,12 +582,12 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegThresh`` n, q
      - RW
      - 96
-     - [9:0] tail-drop threshold in cells of queue q of port n (q = 4 is the ring-control queue, read only)
+     - [9:0] tail-drop threshold in cells of queue q of port n. q = 4 is read only and reads 96 on every port. A ring-control queue is bounded by its two places
    * - 0x200 + 0x40 n + 4 k
      - ``RegMacCnt`` n, k
      - RC
      - 0
-     - MAC counter k of port n, in this order: received frames, received bytes, sent frames, sent bytes, FCS, alignment, runt, oversize, RX_ER, aborted, FIFO overflow, underrun
+     - MAC counter k of port n, in this order: received frames, received bytes, sent frames, sent bytes, FCS, alignment, runt, oversize, RX_ER, aborted, FIFO overflow, underrun. The received counters count every good frame, whatever the switch then does with it
    * - 0x300
      - ``RegRingCtrl``
      - RW
@@ -644,14 +644,14 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - 2,400
      - [15:0] restart hold H in microseconds
 
-RC registers are counters. They saturate at 0xFFFF_FFFF, and a write of any value clears them. Byte counters count the bytes from the destination address up to but not including the FCS, padding included on transmit.
+RC registers are counters. They saturate at 0xFFFF_FFFF, and a write of any value with any byte strobe set clears the whole counter. Byte counters count the bytes from the destination address up to but not including the FCS, padding included on transmit.
 
 Ring engine
 -----------
 
 The ring engine runs the ring protocol on ports 0 and 1. ``RegCtrl`` bit 2 makes the switch the ring manager, and a clear bit makes it a client. ``RegRingCtrl`` bit 0 enables the engine. The manager has a primary and a secondary ring port, port 0 and port 1 unless ``RegRingCtrl`` bit 1 swaps them. In the text below P is ``RegRingInterval``, N is ``RegRingThreshold``, R is the repeat count and S the repeat spacing of ``RegRingRepeat``, and W is ``RegRingWindow``. All engine timers count the 1 µs tick of the time base, so a timer of T µs ends between T - 1 and T µs after it starts. A ring has at most 16 switches, the manager included.
 
-While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled. Enabling the engine (bit 0 from 0 to 1) starts it from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0. A client starts in the cycle after the write's access phase, and so does a manager unless the restart hold below delays it. Ports 0 and 1 are Blocking from that cycle up to and including the cycle in which the engine starts, and follow the engine from the next cycle.
+While the engine is disabled, ports 0 and 1 take their state from ``RegPortState``, the engine sends nothing and counts nothing in ``RegRingCnt``, and ``RegRingStatus`` reads 0. A client relays ring-control frames whether or not its engine is enabled, and a disabled one counts none of them. Enabling the engine (bit 0 from 0 to 1) starts it from its reset state: both sequences 0, every count 0, no port held, no drop window, and round-trip minimum 0xFFFF_FFFF, maximum and last 0. A client starts in the cycle after the write's access phase, and so does a manager unless the restart hold below delays it. Ports 0 and 1 are Blocking from that cycle up to and including the cycle in which the engine starts, and follow the engine from the next cycle.
 
 Disabling the engine (bit 0 from 1 to 0) stops it in the cycle after the write's access phase. The counts, flushes and interrupt causes that it decided up to and including that access phase still take effect, and nothing that it would have done later does. A round that lost both its frames counts them in two consecutive cycles, so a disable that falls between the two counts one. A frame that the generator has already taken is written into the buffer whole and counted as sent, and it is offered to the ring-control queue of each ring port it was taken for. The disable drops the hold on those places (see Urgent frames), so the frame is accepted or refused there as a relayed frame would be, and an accepted one leaves unless its port is Disabled when the frame reaches the head of its queue. A frame still waiting for the generator is dropped and not counted, and so is every repeat that has not been taken. From the cycle after the write, ports 0 and 1 take their ``RegPortState`` states (the reset value blocks both), held ports and returned marks are forgotten, and both drop windows are closed, so a data frame that ends after the write is not dropped in a window. From the first read after the write, ``RegRingStatus``, ``RegRingSeq`` and ``RegRingMiss`` read 0 and the round-trip registers read their reset values. ``RegRingCnt`` keeps its counts, which only a write or a core reset clears. Note that the written states apply at once, so software that disables a manager on a closed ring should leave one ring port Blocking in ``RegPortState``.
 
@@ -671,7 +671,7 @@ The count is compared with H in every cycle, except in the cycle in which the en
 Port states
 ~~~~~~~~~~~
 
-A ring port is Disabled while its link is down, its RMII domain is in reset, or it is silent (see Link continuity). Otherwise the engine sets it Blocking or Forwarding:
+A ring port is Disabled while its link is down, its RMII domain is in reset, or it is silent (see Link continuity). A Disabled ring port still receives ring-control frames. The engine takes them, and a client relays them. Otherwise the engine sets it Blocking or Forwarding:
 
 .. list-table::
    :header-rows: 1
@@ -763,7 +763,7 @@ The transmitting MAC writes its SFD time into bytes 24 to 27 of test frames only
 Urgent frames
 ~~~~~~~~~~~~~
 
-A ring-control frame is urgent when it is a link-down report, a topology change marked open, or a test frame of an urgent round, whether the engine made it or a client relays it. A ring-control queue sends its urgent frames before its other frames, and frames of equal urgency in arrival order. When an urgent frame is queued on a ring port while a data frame is being handed to that port's MAC, the data frame is cut short at once. The MAC ends it with the complement of its FCS, so the receiver drops it and counts it as aborted (or as a runt when it was cut before 64 bytes), and the urgent frame follows after the inter-frame gap. The sending MAC counts a cut frame in none of its transmit counters, and the frame is counted once it has been sent whole. The aborted frame is then sent again from its first byte, once the ring-control queue is empty, if the port is still Forwarding and has not been flushed since the frame's lookup. Otherwise it is discarded and counted in the port's discard counter. A data frame whose last byte has already been handed to the MAC is not cut. The wait of an urgent frame on each hop is therefore bounded by the MAC transmit FIFO, one FCS, one inter-frame gap, and at most one ring-control frame already being sent.
+A ring-control frame is urgent when it is a link-down report, a topology change marked open, or a test frame of an urgent round, whether the engine made it or a client relays it. A ring-control queue sends its urgent frames before its other frames, and frames of equal urgency in arrival order. When an urgent frame is queued on a ring port while a data frame is being handed to that port's MAC, the data frame is cut short at once. The MAC ends it with the complement of its FCS, so the receiver drops it and counts it as aborted (or as a runt when it was cut before 64 bytes), and the urgent frame follows after the inter-frame gap. The sending MAC counts a cut frame in none of its transmit counters, and the frame is counted once it has been sent whole. The aborted frame is then sent again from its first byte, once the ring-control queue is empty, if the port is still Forwarding and has not been flushed since the frame's lookup. Otherwise it is discarded and counted in the port's discard counter. A data frame whose last byte has already been handed to the MAC is not cut. A port takes its next frame from its queue when the last byte of the frame before has been handed to the MAC, about 4 µs before that frame ends on the pins. The wait of an urgent frame on each hop is therefore bounded by the MAC transmit FIFO, one FCS, one inter-frame gap, and at most one ring-control frame already being sent.
 
 A link that goes down does not cut the data frame in transmission on its port. The MAC sends the rest of the frame into the failed link and counts it as sent, and the frame is not sent again. A client still queues the ring-control frames it relays on a Disabled port, and they are discarded as they reach the head of the queue. An urgent one cuts the data frame only if the MAC takes a word before that discard, so the frame may end with the complemented FCS or be sent whole. A data frame cut in this way, or cut before the link went down and not sent again by then, is discarded and counted in the port's discard counter, because the port is not Forwarding when the frame is tried again.
 
@@ -789,7 +789,7 @@ The manager starts a round every P µs, the first one within 2 µs of the enable
 
 An own test frame (origin equal to the station address) that arrives on the other ring port with the sequence of the round under way has returned. Its round trip is the receive SFD time minus the time carried in bytes 24 to 27, in core cycles, and it updates the last, minimum and maximum round trip of its direction. A return clears the shared miss count and the count of its direction. Any other own test frame is late, and it is counted and otherwise ignored.
 
-A normal round ends when the next round starts. An urgent round ends U = max(P/2, 60) µs after it starts (P/2 rounded down), and the next round starts P µs after it, or when it ends if that is later. A return in the cycle in which its round ends still counts. At the end of a round, each frame of the round that was sent and has not returned is lost. It is counted, and it adds one to the shared count and one to the count of its direction (each count stops at 15). The next round is urgent when the round that just ended lost a frame and at least 140 µs have passed since the last urgent round started, so a 1522-byte frame can pass between two urgent rounds.
+A normal round ends when the next round starts. An urgent round ends U = max(P/2, 60) µs after it starts (P/2 rounded down), and the next round starts P µs after it, or when it ends if that is later. A return in the cycle in which its round ends still counts. At the end of a round, each frame of the round that was sent and has not returned is lost. It is counted, and it adds one to the shared count and one to the count of its direction (each count stops at 15). The next round is urgent when the round that just ended lost a frame and at least 140 µs lie between the start of the last urgent round and the start of the next round, so a 1522-byte frame can pass between two urgent rounds.
 
 For example, with P = 100 µs and N = 3, a cable cut just after round k passed it loses both frames of round k + 1 (shared count 2 at its end, 100 µs later) and both frames of the urgent round k + 2, which ends 60 µs after it starts with a shared count of 4. The ring then opens about 260 µs after the cut.
 
@@ -797,7 +797,7 @@ The minimum wait of 60 µs covers an urgent frame's trip around a ring of four s
 
 The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes every link-down report as stale (and counts it so), and that round is kept as the round that last closed the ring.
 
-Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence.
+Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence. A round that starts in the cycle of the opening does not count as started after it.
 
 Opening and closing
 ~~~~~~~~~~~~~~~~~~~
@@ -816,7 +816,7 @@ While the ring is open, rounds go on as before. The ring closes when a round tha
 
 A link-up report reaching the manager makes the first round that the 140 µs spacing allows urgent. If the ring is closed, the return of that round in both directions sends a topology change marked closed with a new sequence, R times, which releases the held ports.
 
-A closed manager answers each report once. It ignores a link-up report whose bytes 18 and 19 (the topology-change sequence noted at the return) are older than its own topology-change sequence, and asks for no round. Such a report was written before the manager's latest topology change marked closed, which releases its port, either itself or through the test frames that carry its sequence. The repeats of a report that has been answered are ignored in this way, and so is a new report from a port that returned before that change. A report that carries the manager's sequence, or one that is not older, asks for an urgent round however many copies of it came before. The origin, bytes 16 and 17 and the port in byte 20 are not compared. When the manager decides a topology change marked closed, from the open state or on a link-up round, it also withdraws the urgent round that link-up reports have asked for and that has not started, because the change releases every port reported so far. Reports are counted as received whether or not they are ignored. An open manager and one in one-way loss take every link-up report as above.
+A closed manager answers each report once. It ignores a link-up report whose bytes 18 and 19 (the topology-change sequence noted at the return) are older than its own topology-change sequence, and asks for no round. Such a report was written before the manager's latest topology change marked closed, which releases its port, either itself or through the test frames that carry its sequence. The repeats of a report that has been answered are ignored in this way, and so is a new report from a port that returned before that change. A report that carries the manager's sequence, or one that is not older, asks for an urgent round however many copies of it came before. The origin, bytes 16 and 17 and the port in byte 20 are not compared. When the manager decides a topology change marked closed, from the open state or on a link-up round, it also withdraws the urgent round that link-up reports have asked for and that has not started, because the change releases every port reported so far. Reports are counted as received whether or not they are ignored. An open manager and one in one-way loss ask for an urgent round on every link-up report, whatever its sequence.
 
 If the ring is open and that round ends with neither frame back, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. If it returns in both directions, the ring closes as above.
 
@@ -835,14 +835,14 @@ A client keeps the latest test sequence and topology-change sequence it has seen
 
 A held port counts the test rounds that the client sees from the moment its sequences were noted, that is the test frames from another station whose sequence is newer than the latest seen, and the count stops at 16,384. It starts again from 0 whenever the port's sequences are noted, at the return and on a test frame with the restart flag. A noted test sequence that old can compare either way, while the failed round of a release that reaches the client is certainly newer than the note, so from then on any release frees the port. The noted topology-change sequence needs no such count, because it moves only with the manager's changes and a port is released by the first change marked closed after its note.
 
-When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the topology-change sequence, and sends link-down reports on the other ring port, R times every S µs, until a topology change marked open with a newer sequence arrives. A port that was held stops being held. A client that receives a link-down report from another station flushes ports 0 and 1.
+When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the topology-change sequence, and sends link-down reports on the other ring port, R times every S µs, until a topology change marked open with a newer sequence arrives. A port that fails again while the reports of its earlier failure are repeated replaces them with R reports of the new failure. A port that was held stops being held. A client that receives a link-down report from another station flushes ports 0 and 1.
 
 When a ring port leaves Disabled, the client holds it Blocking, notes the latest test and topology-change sequences, and sends link-up reports on both ring ports, at once and then every S µs for as long as the port is held. A held port also sends one at once when the other ring port becomes Disabled. A client ignores its own frames, which its classifier does not relay.
 
 Drop windows
 ~~~~~~~~~~~~
 
-Each ring port has a drop window. It opens when the engine sends a topology change on the port (from the moment a manager decides to open or close), and on a client when a topology change, or a test frame acting as one, is received on the other ring port. It stays open while a topology change or test frame is waiting in the port's ring-control queue or being sent, and W µs after the last of them, and then closes. Every test frame and topology change holds the window in this way, whether the manager made it or a client relays it (the generator and the relay mark it with the notify bit). The hold starts when the generator takes the frame or the relay queues it, and ends when its last byte has been handed to the MAC or it leaves the queue unsent. A manager also holds both windows while a topology change that it has decided waits for the generator. Link-down and link-up reports and frames from the CPU never hold a window. A hold keeps an open window open but never opens a closed one. Note that a W close to P or above it lets the test frames keep a window open from one round to the next, so W must be set well below P. A data frame received on the port whose reception overlaps the window (its end after the opening, and its SFD before the closing or while the window is still open) is dropped, not learned, and counted in ``RegRingCnt`` 14, because the neighbour may have started it before it purged. A data frame is also treated as received on a blocked port, and dropped and counted as blocked, when its port was not Forwarding at any moment between its first word reaching the core and its end, so a frame that started while a port was Blocking is not accepted when the port forwards before it ends.
+Each ring port has a drop window. It opens when the engine sends a topology change on the port (from the moment a manager decides to open or close), and on a client when a topology change, or a test frame acting as one, is received on the other ring port. It stays open while a topology change or test frame is waiting in the port's ring-control queue or being sent, and W µs after the last of them, and then closes. Every test frame and topology change holds the window in this way, whether the manager made it or a client relays it (the generator and the relay mark it with the notify bit). The hold starts when the generator takes the frame or the relay queues it, and ends when its last byte has been handed to the MAC or it leaves the queue unsent. A manager also holds both windows while a topology change that it has decided waits for the generator. Link-down and link-up reports and frames from the CPU never hold a window. A hold keeps an open window open but never opens a closed one. Note that a W close to P or above it lets the test frames keep a window open from one round to the next, so W must be set well below P. A data frame received on the port whose reception overlaps the window (its end after the opening, and its SFD before the closing or while the window is still open) is dropped, not learned, and counted in ``RegRingCnt`` 14, because the neighbour may have started it before it purged. A data frame is also treated as received on a blocked port, and dropped and counted as blocked, when its port was not Forwarding at any moment between its first word reaching the core and its end, so a frame that started while a port was Blocking is not accepted when the port forwards before it ends. A frame's first word reaches the core less than 1 µs after its SFD at the pins.
 
 Interrupts
 ~~~~~~~~~~

@@ -6,5 +6,4 @@ rtl/common/lrs_rst_sync.sv
 rtl/common/lrs_fifo.sv
 rtl/common/lrs_afifo.sv
 rtl/common/lrs_ram_sp.sv
-rtl/common/lrs_crc32.sv
 rtl/common/lrs_timebase.sv
