@@ -134,7 +134,7 @@ While the logic behind a port is in reset, that port accepts no transfer. ``prea
    * - ``rmii_rst_ni[n]``
      - Port n goes to the Disabled state as if its link had failed. ``rmii_tx_en_o[n]`` is low. A frame of which at least one word had reached the core is ended there with the aborted status, so its cells are freed and it is counted as aborted. A frame cut before its first word reached the core leaves no trace and is not counted. A frame that was being sent is cut at the pins and the rest of it is dropped without a count, and so is a frame already taken from the queue that has not reached the pins. Frames queued for the port are discarded at dequeue. After the release the receiver waits for ``rmii_crs_dv_i`` to go low before it looks for the next frame. The other ports keep running.
    * - ``rst_ni``
-     - All core state returns to its reset value: registers, counters, FDB (all entries invalid), queues and free list (all 512 cells free). The RMII halves are held idle: ``rmii_tx_en_o`` is low, and the receiver discards until the first frame whose carrier starts after the core is out of reset. A frame in transmission when the core reset arrives is ended at once with the complemented FCS, so the link partner drops it as aborted. A port can still start a frame in the first reference clock after ``rst_ni`` falls (one started 20 ns after the fall), because the reset reaches the RMII domain through its synchronizer, and such a frame is ended at once with the complemented FCS.
+     - All core state returns to its reset value: registers, counters, FDB (all entries invalid), queues and free list (all 512 cells free). The RMII halves are held idle: ``rmii_tx_en_o`` is low, and the receiver discards until the first frame whose carrier starts after the core is out of reset. A frame in transmission when the core reset arrives is ended at once with the complemented FCS, so the link partner drops it as aborted. A port can still start a frame on either of the first two rising edges of its reference clock after ``rst_ni`` falls (one started 20 ns after the fall, for example), because the transmit engine learns of the core reset through a two-stage synchronizer. Such a frame is ended right after its SFD with the complemented FCS.
 
 After any reset ends, the first APB access is served normally, and the first ``s_axis`` beat is accepted once ``s_axis_tready_o`` is high. After an RMII reset the receiver waits until ``rmii_crs_dv_i`` has been low on two consecutive reference clocks (the end of a carrier) before it looks for a frame, so a frame whose carrier is first sampled high at one of the first four rising reference clock edges after ``rmii_rst_ni`` rises is dropped without being counted, while a frame whose carrier is first sampled high at the fifth edge or later is received. The reset synchronizer takes two of those edges and the wait for a low carrier the other two. After a core reset the receiver takes the first frame whose carrier starts after the core is out of reset.
 
