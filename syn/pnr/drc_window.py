@@ -1,4 +1,4 @@
-"""Window of the routed layout for the PDK's DRC, and the count of its markers."""
+"""Window of the routed layout for the PDK's DRC, and the count of DRC markers in a window or on the die."""
 
 import argparse
 import sys
@@ -36,17 +36,21 @@ def clip(args):
 # markers, so a marker counts only where its box lies wholly inside the window, and the band of
 # the border around it is only checked as the surroundings of the window. A deep run reports a
 # marker once in its cell, so it is counted at every placement of that cell in the window.
+# Without a window every marker of the die is counted.
 def count(args):
     import klayout.db as db
     import klayout.rdb as rdb
 
-    window = db.DBox(*args.window)
+    window = db.DBox(*args.window) if args.window else None
     waivers = read_waivers(args.waivers) if args.waivers else {}
     waived = {}
-    databases = sorted(args.folder.glob("*.lyrdb"))
-    if not databases:
-        print(f"drc window: no DRC database in {args.folder}", file=sys.stderr)
-        return 1
+    databases = []
+    for folder in args.folder:
+        found = sorted(folder.glob("*.lyrdb"))
+        if not found:
+            print(f"drc count: no DRC database in {folder}", file=sys.stderr)
+            return 1
+        databases.extend(found)
     rules = {}
     outside = 0
     for database in databases:
@@ -73,7 +77,7 @@ def count(args):
             boxes = [shape_box(value) for value in item.each_value()]
             boxes = [box for box in boxes if box is not None]
             if not boxes:
-                print(f"drc window: {database.name}: item of {rule} without a shape", file=sys.stderr)
+                print(f"drc count: {database.name}: item of {rule} without a shape", file=sys.stderr)
                 return 1
             local = db.DBox()
             for box in boxes:
@@ -81,19 +85,22 @@ def count(args):
             try:
                 transforms = place(item.cell_id())
             except ValueError as error:
-                print(f"drc window: {database.name}: {error}", file=sys.stderr)
+                print(f"drc count: {database.name}: {error}", file=sys.stderr)
                 return 1
             cell = report.cell_by_id(item.cell_id()).name()
             for transform in transforms:
                 placed = transform * local
-                if not (window.contains(placed.p1) and window.contains(placed.p2)):
+                if window and not (window.contains(placed.p1) and window.contains(placed.p2)):
                     outside += 1
                 elif (cell, rule) in waivers:
                     waived[(rule, cell)] = waived.get((rule, cell), 0) + 1
                 else:
                     rules[rule] = rules.get(rule, 0) + 1
-    x0, y0, x1, y1 = args.window
-    lines = [f"window {x0:g} {y0:g} {x1:g} {y1:g}", f"border {args.border:g} {outside}"]
+    if window:
+        x0, y0, x1, y1 = args.window
+        lines = [f"window {x0:g} {y0:g} {x1:g} {y1:g}", f"border {args.border:g} {outside}"]
+    else:
+        lines = ["die"]
     lines.extend(f"rule {rule} {rules[rule]}" for rule in sorted(rules))
     lines.extend(f"waived {rule} {cell} {waived[(rule, cell)]}" for rule, cell in sorted(waived))
     lines.append("end")
@@ -128,17 +135,17 @@ def shape_box(value):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("step", choices=["clip", "count"])
-    parser.add_argument("--window", type=parse_box, required=True)
+    parser.add_argument("--window", type=parse_box)
     parser.add_argument("--border", type=float, default=30.0)
     parser.add_argument("--gds", type=Path)
     parser.add_argument("--top")
-    parser.add_argument("--folder", type=Path)
+    parser.add_argument("--folder", type=Path, action="append")
     parser.add_argument("--waivers", type=Path)
     parser.add_argument("--output", type=Path, required=True)
     args = parser.parse_args()
     if args.step == "clip":
-        if args.gds is None or args.top is None:
-            parser.error("clip needs --gds and --top")
+        if args.gds is None or args.top is None or args.window is None:
+            parser.error("clip needs --window, --gds and --top")
         return clip(args)
     if args.folder is None:
         parser.error("count needs --folder")
