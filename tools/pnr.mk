@@ -43,7 +43,8 @@ PNR_CLOCKS ?= $(SYNTH_CLOCKS)
 pnr-report:
 	@python3 tools/pnr_summary.py --reports $(PNR_DIR)/reports/ihp-sg13g2/$(SYNTH_TOP)/base \
 	  --logs $(PNR_DIR)/logs/ihp-sg13g2/$(SYNTH_TOP)/base --runtime $(PNR_DIR)/runtime.txt \
-	  --drc $(PNR_DIR)/drc --lvs-log $(PNR_DIR)/lvs/lvs.log --drc-window $(PNR_DIR)/drc_window/result.txt \
+	  --drc $(PNR_DIR)/drc --lvs-log $(PNR_DIR)/lvs/lvs.log \
+	  --lvs-status $(PNR_DIR)/lvs/status.txt --drc-window $(PNR_DIR)/drc_window/result.txt \
 	  --corner slow --corner fast \
 	  $(addprefix --clock ,$(PNR_CLOCKS)) --output $(PNR_DIR)/summary.txt \
 	  --title "layout of $(SYNTH_TOP), $$(date -u '+%Y-%m-%d %H:%M UTC'), commit $$(git rev-parse --short HEAD 2>/dev/null || echo none)"

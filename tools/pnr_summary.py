@@ -192,36 +192,48 @@ def runtime(path):
     return int(match.group(1))
 
 
-# The whole-die checks run outside make pnr, so their results may be missing.
+# The whole-die checks run outside make pnr, so their results may be missing. A DRC folder
+# without result.txt is a run that crashed or was stopped, and pnr-drc writes that file only
+# when both runs gave a verdict.
 def drc(folder):
-    databases = sorted(folder.glob("*/*.lyrdb"))
-    for part in ("rules", "density"):
-        if not any(database.parent.name == part for database in databases):
-            return None
+    if not folder.is_dir():
+        return None
+    path = folder / "result.txt"
+    if not path.is_file():
+        return "no result"
+    lines = read(path).splitlines()
+    if not lines or lines[0] != "die" or lines[-1] != "end":
+        raise ReportError(f"{path}: no die line or end marker")
     rules = {}
-    for database in databases:
-        try:
-            root = ElementTree.parse(database).getroot()
-        except ElementTree.ParseError as error:
-            raise ReportError(f"{database.name}: {error}") from error
-        items = root.find("items")
-        if items is None:
-            raise ReportError(f"{database.name}: no items")
-        for item in items.findall("item"):
-            rule = (item.findtext("category") or "").strip("'")
-            if not rule:
-                raise ReportError(f"{database.name}: item without a rule")
-            rules[rule] = rules.get(rule, 0) + 1
-    return rules
+    waived = {}
+    for line in lines[1:-1]:
+        match = re.fullmatch(r"rule (\S+) ([0-9]+)", line)
+        waiver = re.fullmatch(r"waived (\S+) (\S+) ([0-9]+)", line)
+        if match:
+            rules[match.group(1)] = int(match.group(2))
+        elif waiver:
+            waived[(waiver.group(1), waiver.group(2))] = int(waiver.group(3))
+        else:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+    return rules, waived
 
 
-def lvs(log_path):
-    text = log_path.read_text(errors="replace") if log_path.is_file() else ""
-    if re.search(r"Congratulations! Netlists match", text):
-        return True
-    if re.search(r"ERROR : Netlists don't match", text):
-        return False
-    return None
+# An LVS log without the deck's verdict is a crash or a run stopped by the memory cap. A match
+# counts only with the runner's exit 0 in the status file that pnr-lvs writes.
+def lvs(log_path, status_path):
+    if not log_path.is_file():
+        return None
+    text = log_path.read_text(errors="replace")
+    if re.search(r"Netlists don't match", text):
+        return "mismatch"
+    if not re.search(r"Netlists match", text):
+        return "no verdict"
+    if not status_path.is_file():
+        return "no exit status"
+    match = re.fullmatch(r"lvs [0-9]+ s, exit ([0-9]+)", status_path.read_text().strip())
+    if not match:
+        raise ReportError(f"{status_path}: unparsed exit status")
+    return "match" if match.group(1) == "0" else f"match line but runner exit {match.group(1)}"
 
 
 def drc_window(path):
@@ -255,6 +267,7 @@ def main():
     parser.add_argument("--runtime", type=Path, required=True)
     parser.add_argument("--drc", type=Path, required=True)
     parser.add_argument("--lvs-log", type=Path, required=True)
+    parser.add_argument("--lvs-status", type=Path, required=True)
     parser.add_argument("--drc-window", type=Path, required=True)
     parser.add_argument("--corner", action="append", required=True)
     parser.add_argument("--clock", action="append", required=True)
@@ -277,7 +290,7 @@ def main():
         violations = route_violations(args.logs / "5_2_route.log", args.reports / "5_route_drc.rpt")
         seconds = runtime(args.runtime)
         drc_rules = drc(args.drc)
-        lvs_match = lvs(args.lvs_log)
+        lvs_result = lvs(args.lvs_log, args.lvs_status)
         window = drc_window(args.drc_window)
     except ReportError as error:
         print(f"pnr-report: {error}", file=sys.stderr)
@@ -355,14 +368,25 @@ def main():
         lines.extend(f"  waived: {rule} {count} inside PDK cell {cell} (syn/pnr/drc_waivers.tsv)"
                      for (rule, cell), count in sorted(window_waived.items()))
     if drc_rules is None:
-        lines.append(f"PDK DRC of the whole die: no result in {args.drc} (make pnr-drc)")
+        lines.append(f"PDK DRC of the whole die: not run, no folder {args.drc} (make pnr-drc)")
+    elif drc_rules == "no result":
+        lines.append(f"PDK DRC of the whole die: NO RESULT, {args.drc} holds no result.txt "
+                     f"(a run crashed or was stopped, see its drc.log)")
     else:
-        lines.append(f"PDK DRC of the whole die: {sum(drc_rules.values())} violations")
-        lines.extend(f"  {rule} {count}" for rule, count in sorted(drc_rules.items()))
-    if lvs_match is None:
-        lines.append(f"PDK LVS: no result in {args.lvs_log} (make pnr-lvs)")
+        die_rules, die_waived = drc_rules
+        lines.append(f"PDK DRC of the whole die, rule tables and density: "
+                     f"{sum(die_rules.values())} violations")
+        lines.extend(f"  {rule} {count}" for rule, count in sorted(die_rules.items()))
+        lines.extend(f"  waived: {rule} {count} inside PDK cell {cell} (syn/pnr/drc_waivers.tsv)"
+                     for (rule, cell), count in sorted(die_waived.items()))
+    if lvs_result is None:
+        lines.append(f"PDK LVS: not run, no log {args.lvs_log} (make pnr-lvs)")
+    elif lvs_result == "match":
+        lines.append("PDK LVS: netlists match")
+    elif lvs_result == "mismatch":
+        lines.append("PDK LVS: netlists DO NOT MATCH")
     else:
-        lines.append(f"PDK LVS {'match' if lvs_match else 'MISMATCH'}")
+        lines.append(f"PDK LVS: NO RESULT ({lvs_result}, see {args.lvs_log})")
 
     unmet = []
     for (corner, clock), (setup, setup_end, hold, hold_end) in sorted(slacks.items()):
@@ -386,16 +410,20 @@ def main():
         unmet.append("no PDK DRC result for the window")
     elif window[3]:
         unmet.append(f"{sum(window[3].values())} PDK DRC violations in the window")
-    if drc_rules:
-        unmet.append(f"{sum(drc_rules.values())} PDK DRC violations on the whole die")
+    if drc_rules == "no result":
+        unmet.append("no PDK DRC result for the whole die")
+    elif drc_rules and drc_rules[0]:
+        unmet.append(f"{sum(drc_rules[0].values())} PDK DRC violations on the whole die")
     if bare:
         unmet.append("macro supply shapes without a via to Metal5")
-    if lvs_match is False:
+    if lvs_result == "mismatch":
         unmet.append("LVS mismatch")
+    elif lvs_result not in (None, "match"):
+        unmet.append(f"no LVS result ({lvs_result})")
     lines.append("")
     lines.extend(["NOT MET"] + [f"  {item}" for item in unmet] if unmet else ["sign-off criteria met"])
     unchecked = [name for name, result in (("PDK DRC of the whole die", drc_rules),
-                                           ("PDK LVS", lvs_match)) if result is None]
+                                           ("PDK LVS", lvs_result)) if result is None]
     if unchecked:
         lines.append(f"not checked in this run: {', '.join(unchecked)}")
 
