@@ -698,16 +698,18 @@ Link continuity
 
 A ring link can stop carrying frames while the PHYs at both ends keep their links up, for example when every frame is lost to bit errors. The manager then opens the ring on test-frame loss, and if the link came back with both of its ends Forwarding the ring would be a loop until the next round returned. We therefore have the two ends of every ring link watch each other. A port that hears nothing from its neighbour is taken as failed, exactly as if its link had gone down, and when frames come back it returns through the usual rules for a port that leaves Disabled (held by a client, returned on a manager) until the manager has blocked its secondary again.
 
-Each ring port sends a continuity frame when no frame has been handed to its MAC for 20 µs, so a working link never goes more than about 22 µs without a frame in each direction. This happens while ``RegRingCtrl`` bit 0 is set, a manager in its restart hold included, and the port's link is up and its RMII domain out of reset, whatever the port's state. A continuity frame follows the ring-control layout with type 5, flags 0, the sending port (0 or 1) in byte 20 and zero in bytes 16 to 19 and 24 to 27. It is made at the port's MAC interface, not in the buffer, so it takes no cell and no place in a queue, it is never cut, and it is counted in ``RegRingCnt`` nowhere. A frame from the queues that becomes ready while a continuity frame is being handed over waits for it, at most one 64-byte frame time. The MAC sends and counts it as any other frame, and the receiving MAC counts it as a received frame.
+Each ring port sends a continuity frame when no word has been handed to its MAC for 10 µs, so a working link never goes more than about 10 µs without a frame starting in each direction. Every word handed over restarts that count, so it never runs out in the middle of a frame. This happens while ``RegRingCtrl`` bit 0 is set, a manager in its restart hold included, and the port's link is up and its RMII domain out of reset, whatever the port's state. A continuity frame follows the ring-control layout with type 5, flags 0, the sending port (0 or 1) in byte 20 and zero in bytes 16 to 19 and 24 to 27. It is made at the port's MAC interface, not in the buffer, so it takes no cell and no place in a queue, it is never cut, and it is counted in ``RegRingCnt`` nowhere. A frame from the queues that becomes ready while a continuity frame is being handed over waits for it, at most one 64-byte frame time. A frame from the queues that is ready in the cycle in which the count runs out goes first, and the count starts again after it. The MAC sends and counts it as any other frame, and the receiving MAC counts it as a received frame.
 
 While the engine runs (enabled, and past the restart hold on a manager), it finds a ring port silent when either holds:
 
-* no frame has arrived at the port for 30 µs. The engine measures this from the last word of a frame reaching the core, good or bad, so at the pins it is 29 to 31 µs after the end of the last frame;
-* two frames in a row have arrived with an FCS, alignment or RX_ER error or as runts, without a good frame between them. A frame that the sender aborted (``RegMacCnt`` counter 9) counts neither as such an error nor as good, so the data frames that urgent frames cut never make a port silent.
+* no word of any frame, good or bad, has reached the core from the port for 30 µs. Every word restarts the count, so a long frame that is still arriving keeps the port heard. At the pins this is 29 to 31 µs without a frame, measured from the end of the last one;
+* two frames in a row have arrived with an FCS, alignment or RX_ER error, without a good frame between them. A frame that ends with the complemented FCS (a sender's abort, whatever counter it is counted in) counts neither as such an error nor as good, so the data frames that urgent frames cut never make a port silent.
 
-A silent port is Disabled: it forwards nothing, the engine takes it as down (a client flushes and reports it, a manager opens), and its ring-control queue discards as that of any Disabled port. It still sends continuity frames and still receives. It stops being silent at the end of the next good frame received on it, of any type, and from the next cycle it follows the rules for a ring port that leaves Disabled. A silent port whose link goes down or whose RMII domain is reset stops being silent, and when the link returns both of its watches start again from zero. At the engine start and whenever a link returns, a port counts as heard in that cycle with no error seen. ``RegRingStatus`` bits 7 and 8 show ports 0 and 1 silent. A disabled engine finds no port silent.
+On an idle link a frame starts about every 17 µs, so one frame lost whole leaves a gap of about 21 µs and does not make the port silent, while two lost in a row do.
 
-Every switch of a ring must therefore run its engine. A ring port whose neighbour sends nothing for 30 µs, because its engine is disabled or its RMII domain is in reset, is silent and blocks nothing more than a port with its link down would.
+A silent port is Disabled: it forwards nothing, the engine takes it as down (a client flushes and reports it, a manager opens), and its ring-control queue discards as that of any Disabled port. It still sends continuity frames and still receives. It stops being silent at the end of the next good frame received on it, of any type, and from the next cycle it follows the rules for a ring port that leaves Disabled. A good frame that ends in the cycle in which the silence would begin wins, and the port does not become silent. A silent port whose link goes down or whose RMII domain is reset stops being silent, and when the link returns both of its watches start again from zero. The send count, the silence count and the error run all start again from zero at the engine's enable, when a port's link returns and when its RMII reset ends, so a port sends its first continuity frame 9 to 10 µs after any of these if nothing else is sent, and counts as heard at that moment with no error seen. ``RegRingStatus`` bits 7 and 8 show ports 0 and 1 silent. A disabled engine finds no port silent.
+
+Every switch of a ring must therefore run its engine. A neighbour whose engine is disabled sends no continuity frames, so the port facing it is silent whenever that neighbour sends nothing for 30 µs, and it comes back held with the neighbour's next frame. Software that disables the engine of a switch on a ring should therefore also set its ports 0 and 1 Disabled in ``RegPortState`` (value 3), so that it sends nothing on them.
 
 Frames the engine sends
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -763,7 +765,7 @@ The transmitting MAC writes its SFD time into bytes 24 to 27 of test frames only
 Urgent frames
 ~~~~~~~~~~~~~
 
-A ring-control frame is urgent when it is a link-down report, a topology change marked open, or a test frame of an urgent round, whether the engine made it or a client relays it. A ring-control queue sends its urgent frames before its other frames, and frames of equal urgency in arrival order. When an urgent frame is queued on a ring port while a data frame is being handed to that port's MAC, the data frame is cut short at once. The MAC ends it with the complement of its FCS, so the receiver drops it and counts it as aborted (or as a runt when it was cut before 64 bytes), and the urgent frame follows after the inter-frame gap. The sending MAC counts a cut frame in none of its transmit counters, and the frame is counted once it has been sent whole. The aborted frame is then sent again from its first byte, once the ring-control queue is empty, if the port is still Forwarding and has not been flushed since the frame's lookup. Otherwise it is discarded and counted in the port's discard counter. A data frame whose last byte has already been handed to the MAC is not cut. A port takes its next frame from its queue when the last byte of the frame before has been handed to the MAC, about 4 µs before that frame ends on the pins. The wait of an urgent frame on each hop is therefore bounded by the MAC transmit FIFO, one FCS, one inter-frame gap, and at most one ring-control frame already being sent.
+A ring-control frame is urgent when it is a link-down report, a topology change marked open, or a test frame of an urgent round, whether the engine made it or a client relays it. A ring-control queue sends its urgent frames before its other frames, and frames of equal urgency in arrival order. When an urgent frame is queued on a ring port while a data frame is being handed to that port's MAC, the data frame is cut short at once. The MAC ends it with the complement of its FCS, so the receiver drops it and counts it as aborted (or as a runt when it was cut before 64 bytes), and the urgent frame follows after the inter-frame gap. The sending MAC counts a cut frame in none of its transmit counters, and the frame is counted once it has been sent whole. The aborted frame is then sent again from its first byte, once the ring-control queue is empty, if the port is still Forwarding and has not been flushed since the frame's lookup. Otherwise it is discarded and counted in the port's discard counter. A data frame whose last byte has already been handed to the MAC is not cut. A port takes its next frame from its queue when the last byte of the frame before has been handed to the MAC, about 4 µs before that frame ends on the pins. The wait of an urgent frame on each hop is therefore bounded by the MAC transmit FIFO, one FCS, one inter-frame gap, and at most one ring-control frame or continuity frame already being sent.
 
 A link that goes down does not cut the data frame in transmission on its port. The MAC sends the rest of the frame into the failed link and counts it as sent, and the frame is not sent again. A client still queues the ring-control frames it relays on a Disabled port, and they are discarded as they reach the head of the queue. An urgent one cuts the data frame only if the MAC takes a word before that discard, so the frame may end with the complemented FCS or be sent whole. A data frame cut in this way, or cut before the link went down and not sent again by then, is discarded and counted in the port's discard counter, because the port is not Forwarding when the frame is tried again.
 
@@ -791,11 +793,11 @@ An own test frame (origin equal to the station address) that arrives on the othe
 
 A normal round ends when the next round starts. An urgent round ends U = max(P/2, 60) µs after it starts (P/2 rounded down), and the next round starts P µs after it, or when it ends if that is later. A return in the cycle in which its round ends still counts. At the end of a round, each frame of the round that was sent and has not returned is lost. It is counted, and it adds one to the shared count and one to the count of its direction (each count stops at 15). The next round is urgent when the round that just ended lost a frame and at least 140 µs lie between the start of the last urgent round and the start of the next round, so a 1522-byte frame can pass between two urgent rounds.
 
-For example, with P = 100 µs and N = 3, a cable cut just after round k passed it loses both frames of round k + 1 (shared count 2 at its end, 100 µs later) and both frames of the urgent round k + 2, which ends 60 µs after it starts with a shared count of 4. The ring then opens about 260 µs after the cut.
+For example, with P = 100 µs and N = 3, a cable cut just after round k passed it, which neither end reports, loses both frames of round k + 1 (shared count 2 at its end, 100 µs later) and both frames of the urgent round k + 2, which ends 60 µs after it starts with a shared count of 4. The ring then opens about 260 µs after the cut.
 
-The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency). On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
+The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency), or about 13.5 µs on a hop where a continuity frame is being sent ahead of it. On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
 
-The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes every link-down report as stale (and counts it so), and that round is kept as the round that last closed the ring.
+The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes every link-down report as stale (and counts it so), and that round is kept as the round that last closed the ring.
 
 Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence. A round that starts in the cycle of the opening does not count as started after it.
 
@@ -827,7 +829,7 @@ A manager that receives a test frame whose origin is not its station address cou
 Clients
 ~~~~~~~
 
-A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. The first test frame from another station that it receives after its enable sets both to the frame's own, whatever their values, and sets the client's ring state from the frame's flag bit 0. Held ports note the two sequences again, and each link failure whose reports are still being repeated takes them too (the test sequence one less when the frame carries the restart flag, as below). That frame acts as no topology change and releases no port. A client enabled on a running ring therefore follows the manager's sequences from its first test frame, and its reports are not taken as stale. On any later test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted topology-change sequence is older than the frame's bytes 18 and 19, whether or not it acts as a topology change. A port whose closing change was lost is then released by the next test round, even when the client has already seen that sequence in a frame marked open (a test frame sent in one-way loss). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
+A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. The first test frame from another station that it receives after its enable sets both to the frame's own, whatever their values. Held ports note the two sequences again, and each link failure whose reports are still being repeated takes them too, in both cases with the test sequence one less, so that a round that closes the ring after that frame is newer than the note. That frame acts as no topology change, releases no port and leaves the client's ring state as it was. A client enabled on a running ring therefore follows the manager's sequences from its first test frame, and its reports are not taken as stale. On any later test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted topology-change sequence is older than the frame's bytes 18 and 19, whether or not it acts as a topology change. A port whose closing change was lost is then released by the next test round, even when the client has already seen that sequence in a frame marked open (a test frame sent in one-way loss). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
 
 * marked closed with a sequence newer than the one noted for a held port: the port is released;
 * marked with the release flag and bytes 18 and 19 newer than the test sequence noted for a held port, or marked with the release flag once that port has been held for 16,384 test rounds: the port is released;
