@@ -257,7 +257,7 @@ A ring-control frame is an untagged frame whose destination address equals ``Reg
    * - 14
      - Type in bits [3:0]: 1 test, 2 topology change, 3 link down, 4 link up, 5 continuity
    * - 15
-     - Flags, bit 0 set when the ring is open (manager state, or the change announced)
+     - Flags, bit 0 set when the ring is open (manager state, or the change announced), or in a continuity frame when its sending port hears nothing
    * - 16 to 17
      - Sequence number
    * - 18 to 19
@@ -698,7 +698,7 @@ Link continuity
 
 A ring link can stop carrying frames while the PHYs at both ends keep their links up, for example when every frame is lost to bit errors. The manager then opens the ring on test-frame loss, and if the link came back with both of its ends Forwarding the ring would be a loop until the next round returned. We therefore have the two ends of every ring link watch each other. A port that hears nothing from its neighbour is taken as failed, exactly as if its link had gone down, and when frames come back it returns through the usual rules for a port that leaves Disabled (held by a client, returned on a manager) until the manager has blocked its secondary again.
 
-Each ring port sends a continuity frame when no word has been handed to its MAC for 10 µs, so a working link never goes more than about 10 µs without a frame starting in each direction. Every word handed over restarts that count, so it never runs out in the middle of a frame. This happens while ``RegRingCtrl`` bit 0 is set, a manager in its restart hold included, and the port's link is up and its RMII domain out of reset, whatever the port's state. A continuity frame follows the ring-control layout with type 5, flags 0, the sending port (0 or 1) in byte 20 and zero in bytes 16 to 19 and 24 to 27. It is made at the port's MAC interface, not in the buffer, so it takes no cell and no place in a queue, it is never cut, and it is counted in ``RegRingCnt`` nowhere. A frame from the queues that becomes ready while a continuity frame is being handed over waits for it, at most one 64-byte frame time. A frame from the queues that is ready in the cycle in which the count runs out goes first, and the count starts again after it. The MAC sends and counts it as any other frame, and the receiving MAC counts it as a received frame.
+Each ring port sends a continuity frame when no word has been handed to its MAC for 10 µs, so a working link never goes more than about 10 µs without a frame starting in each direction. Every word handed over restarts that count, so it never runs out in the middle of a frame. This happens while ``RegRingCtrl`` bit 0 is set, a manager in its restart hold included, and the port's link is up and its RMII domain out of reset, whatever the port's state. A continuity frame follows the ring-control layout with type 5, the sending port (0 or 1) in byte 20 and zero in bytes 16 to 19 and 24 to 27. Its flag bit 0 is set while the sending port hears nothing (see below), and its other flag bits are zero. It is made at the port's MAC interface, not in the buffer, so it takes no cell and no place in a queue, it is never cut, and it is counted in ``RegRingCnt`` nowhere. A frame from the queues that becomes ready while a continuity frame is being handed over waits for it, at most one 64-byte frame time. A frame from the queues that is ready in the cycle in which the count runs out goes first, and the count starts again after it. The MAC sends and counts it as any other frame, and the receiving MAC counts it as a received frame.
 
 While the engine runs (enabled, and past the restart hold on a manager), it finds a ring port silent when either holds:
 
@@ -707,7 +707,9 @@ While the engine runs (enabled, and past the restart hold on a manager), it find
 
 On an idle link a frame starts about every 17 µs, so one frame lost whole leaves a gap of about 21 µs and does not make the port silent, while two lost in a row do.
 
-A silent port is Disabled: it forwards nothing, the engine takes it as down (a client flushes and reports it, a manager opens), and its ring-control queue discards as that of any Disabled port. It still sends continuity frames and still receives. It stops being silent at the end of the next good frame received on it, of any type, and from the next cycle it follows the rules for a ring port that leaves Disabled. A good frame that ends in the cycle in which the silence would begin wins, and the port does not become silent. A silent port whose link goes down or whose RMII domain is reset stops being silent, and when the link returns both of its watches start again from zero. The send count, the silence count and the error run all start again from zero at the engine's enable, when a port's link returns and when its RMII reset ends, so a port sends its first continuity frame 9 to 10 µs after any of these if nothing else is sent, and counts as heard at that moment with no error seen. ``RegRingStatus`` bits 7 and 8 show ports 0 and 1 silent. A disabled engine finds no port silent.
+A port that hears nothing by these rules sets flag bit 0 in its continuity frames, and a port that receives a good continuity frame with that bit set is silent as well, because its neighbour does not hear it. A link that stops in one direction only is therefore taken as failed at both of its ends, just as one that stops in both. The port that hears nothing stops doing so at the end of the next good frame it receives, and its continuity frames then go out without the flag. The other end stops being silent at the end of the next good continuity frame without the flag. A port is silent while either holds.
+
+A silent port is Disabled: it forwards nothing, the engine takes it as down (a client flushes and reports it, a manager opens), and its ring-control queue discards as that of any Disabled port. It still sends continuity frames and still receives. When neither of the two holds any more it stops being silent, and from the next cycle it follows the rules for a ring port that leaves Disabled. A good frame that ends in the cycle in which the silence would begin wins, and the port does not become silent. After a repair of a link that stopped both ways, each end first hears the other's flagged continuity frames, sends its own without the flag, and is silent until the first unflagged one arrives, which takes at most two send counts and a frame time. A silent port whose link goes down or whose RMII domain is reset stops being silent, and when the link returns both of its watches start again from zero. The send count, the silence count and the error run all start again from zero at the engine's enable, when a port's link returns and when its RMII reset ends, so a port sends its first continuity frame 9 to 10 µs after any of these if nothing else is sent, and counts as heard at that moment with no error seen. ``RegRingStatus`` bits 7 and 8 show ports 0 and 1 silent. A disabled engine finds no port silent.
 
 Every switch of a ring must therefore run its engine. A neighbour whose engine is disabled sends no continuity frames, so the port facing it is silent whenever that neighbour sends nothing for 30 µs, and it comes back held with the neighbour's next frame. Software that disables the engine of a switch on a ring should therefore also set its ports 0 and 1 Disabled in ``RegPortState`` (value 3), so that it sends nothing on them.
 
