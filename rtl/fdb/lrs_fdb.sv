@@ -619,7 +619,10 @@ module lrs_fdb
   `LRS_ASSERT(a_cpu_stable, cpu_valid_i && !cpu_ready_o |=> cpu_valid_i && $stable(cpu_req_i),
               clk_i, rst_ni)
   `LRS_ASSERT(a_req_src, req_valid_i |-> req_i.src < PortIdW'(NumPorts), clk_i, rst_ni)
-  `LRS_ASSERT(a_cpu_port, cpu_valid_i |-> cpu_req_i.port < PortIdW'(NumPorts), clk_i, rst_ni)
+  // Read and delete work by address alone and carry whatever port software left in the entry.
+  `LRS_ASSERT(a_cpu_port,
+              cpu_valid_i && cpu_req_i.cmd == FDB_CMD_ADD |-> cpu_req_i.port < PortIdW'(NumPorts),
+              clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(a_cpu_done_known, cpu_done_o, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(a_ready_known, {req_ready_o, cpu_ready_o, learn_full_o}, clk_i, rst_ni)

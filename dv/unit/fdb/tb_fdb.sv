@@ -801,6 +801,16 @@ module tb_fdb;
     expect_command(FDB_CMD_ADD, s[2], 0, 1, FDB_RES_OK, "add over existing");
     expect_lookup(s[2], 1, 0, "add over existing");
     for (int i = 0; i < 4; i++) expect_command(FDB_CMD_DELETE, s[i], 0, 0, FDB_RES_OK, "empty");
+
+    // read and delete by address, any port field
+    expect_command(FDB_CMD_ADD, m, 2, 1, FDB_RES_OK, "add for reads");
+    for (int port = NumPorts; port < (1 << PortIdW); port++) begin
+      expect_command(FDB_CMD_READ, m, port, 0, FDB_RES_OK, "read, port field outside the switch");
+      expect_command(FDB_CMD_DELETE, s[0], port, 0, FDB_RES_NOT_FOUND,
+                     "delete of an absent address, port field outside the switch");
+    end
+    expect_command(FDB_CMD_DELETE, m, 7, 0, FDB_RES_OK, "delete, port field 7");
+    expect_command(FDB_CMD_READ, m, 6, 0, FDB_RES_NOT_FOUND, "read after delete, port field 6");
     wait_idle();
   endtask
 
