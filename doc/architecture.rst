@@ -86,7 +86,7 @@ The engine drives the state of ports 0 and 1 through the register file, which st
 
 The classifier relays ring-control frames on a client and marks the urgent ones, so a relay never waits for the engine. Urgency is carried in the queue entry. An egress unit that gets an urgent frame while it is sending a data frame cuts the data frame short with an abort word, sends the urgent frame, and sends the data frame again from its head cell afterwards if its port is still forwarding and has not been flushed. The ring-control queue is kept in flops, because it has only two places and replacing a waiting test frame must be cheap.
 
-Timers count the 1 µs tick. Every comparison of 16-bit sequences is serial. The manager never compares sequences that can be more than 16,384 rounds apart, and a client stops comparing a held port's noted test sequence once the port has seen 16,384 rounds, by a saturating count per port.
+Timers count the 1 µs tick. Every comparison of 16-bit sequences is serial. The manager never compares sequences that can be more than 16,384 rounds apart, and a client stops comparing a held port's noted test sequence once the port has seen 16,384 rounds, by a saturating count per port. A client takes the sequences of its first test frame after the enable without comparing them, because its own are still those of the reset and can compare either way with those of a manager that has been running for a while.
 
 The restart hold sits in ``lrs_ring`` in front of the two roles. A 16-bit count of microsecond ticks restarts at a core reset and at every falling edge of the enable, and the manager role gets its enable only once the count has reached ``RegRingHold``. A flag remembers that the engine has started, so raising the hold while the engine runs stops nothing. While the manager waits, ``lrs_ring`` shows the disabled status with the hold bit and blocks both ring ports itself, because the register file already follows the engine's port states from the enable on.
 

@@ -18,6 +18,7 @@ bind lrs_ring_client lrs_ring_client_props u_client_props (
     .window_open_o(window_open_o),
     .status_o     (status_o),
     .link_q       (client_q.link),
+    .test_seen_q  (client_q.test_seen),
     .noted_test_q (client_q.noted_test),
     .noted_topo_q (client_q.noted_topo),
     .down_left_q  (client_q.down_left),

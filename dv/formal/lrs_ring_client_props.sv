@@ -1,7 +1,7 @@
 // Ring client properties, bound into lrs_ring_client
 //
 // A shadow of the client keeps, from the rules of the interface specification, the sequences
-// seen, the ports held with the sequences noted at their return and the test rounds seen since,
+// seen and the ring state, whether a test frame has arrived since the enable, the ports held with the sequences noted at their return and the test rounds seen since,
 // and per port the link-down and link-up copies that have fallen due and not yet gone to the
 // generator. Like the client, it acts on a received frame one cycle after the frame is presented.
 // The properties compare the client's outputs with the shadow.
@@ -30,6 +30,7 @@ module lrs_ring_client_props
     input ring_status_t                               status_o,
     // client state, read by the induction lemmas only
     input logic         [NumRingPorts-1:0]            link_q,
+    input logic                                       test_seen_q,
     input ring_seq_t    [NumRingPorts-1:0]            noted_test_q,
     input ring_seq_t    [NumRingPorts-1:0]            noted_topo_q,
     input logic         [NumRingPorts-1:0][3:0]       down_left_q,
@@ -71,11 +72,12 @@ module lrs_ring_client_props
   end
 
   // received frame decoded
-  logic f_test, f_topo, f_down, f_change, f_open, f_restart, f_closed, f_newer;
+  logic f_test, f_first, f_later, f_topo, f_down, f_change, f_open, f_restart, f_closed, f_newer;
   ring_seq_t f_change_seq;
 
   // shadow state
   ports_t s_link_q, s_held_q;
+  logic s_test_seen_q, s_test_seen_d, s_open_q, s_open_d;
   ring_seq_t s_seen_test_q, s_seen_topo_q;
   ring_seq_t [NumRingPorts-1:0] s_noted_test_q, s_noted_topo_q;
   age_t [NumRingPorts-1:0] s_age_q, s_age_d;
@@ -107,14 +109,16 @@ module lrs_ring_client_props
 
   always_comb begin
     f_test = f_valid_q && !f_own_q && f_q.kind == RING_TEST;
+    f_first = f_test && !s_test_seen_q;
+    f_later = f_test && s_test_seen_q;
     f_topo = f_valid_q && !f_own_q && f_q.kind == RING_TOPO;
     f_down = f_valid_q && !f_own_q && f_q.kind == RING_LINK_DOWN;
-    f_change = f_topo || (f_test && seq_newer(f_q.topo_seq, s_seen_topo_q));
+    f_change = f_topo || (f_later && seq_newer(f_q.topo_seq, s_seen_topo_q));
     f_change_seq = f_topo ? f_q.seq : f_q.topo_seq;
     f_open = f_q.flags[FlagOpen];
     f_restart = f_test && f_q.flags[FlagRestart];
-    f_closed = (f_test || f_topo) && !f_open;
-    f_newer = f_test && seq_newer(f_q.seq, s_seen_test_q);
+    f_closed = (f_later || f_topo) && !f_open;
+    f_newer = f_later && seq_newer(f_q.seq, s_seen_test_q);
     down_edge = s_link_q & ~link_i;
     up_edge = ~s_link_q & link_i;
     for (int p = 0; p < NumRingPorts; p++) begin
@@ -128,6 +132,8 @@ module lrs_ring_client_props
   always_comb begin
     s_link_d = link_i;
     s_held_d = s_held_q;
+    s_test_seen_d = s_test_seen_q;
+    s_open_d = s_open_q;
     s_seen_test_d = s_seen_test_q;
     s_seen_topo_d = s_seen_topo_q;
     s_noted_test_d = s_noted_test_q;
@@ -152,6 +158,7 @@ module lrs_ring_client_props
     end
     if (f_change && seq_newer(f_change_seq, s_seen_topo_q)) begin
       s_seen_topo_d = f_change_seq;
+      s_open_d = f_open;
     end
 
     // Release rules, and link-down reports stopped by a newer open change. A test frame marked
@@ -173,8 +180,8 @@ module lrs_ring_client_props
       end
     end
 
-    // restart frame, after the releases it gives
-    if (f_restart) begin
+    // restart frame after the releases it gives, and the first test frame after the enable
+    if (f_restart || f_first) begin
       s_seen_test_d = f_q.seq;
       s_seen_topo_d = f_q.topo_seq;
       for (int p = 0; p < NumRingPorts; p++) begin
@@ -184,10 +191,14 @@ module lrs_ring_client_props
           s_age_d[p] = '0;
         end
         if (!stop_now[p] && (left_q[p] != '0 || owed_q[p] > 3'(offered[p]))) begin
-          s_down_test_d[p] = f_q.seq - 1'b1;
+          s_down_test_d[p] = f_restart ? f_q.seq - 1'b1 : f_q.seq;
           s_down_topo_d[p] = f_q.topo_seq;
         end
       end
+    end
+    if (f_first) begin
+      s_test_seen_d = 1'b1;
+      s_open_d = f_open;
     end
 
     // Each copy falls due on the S-th tick after the one before it (the first at the failure),
@@ -289,6 +300,8 @@ module lrs_ring_client_props
     if (!enable_i) begin
       s_link_d = '1;
       s_held_d = '0;
+      s_test_seen_d = 1'b0;
+      s_open_d = 1'b0;
       s_seen_test_d = '0;
       s_seen_topo_d = '0;
       s_noted_test_d = '0;
@@ -312,6 +325,8 @@ module lrs_ring_client_props
     if (!rst_ni) begin
       s_link_q <= '1;
       s_held_q <= '0;
+      s_test_seen_q <= 1'b0;
+      s_open_q <= 1'b0;
       s_seen_test_q <= '0;
       s_seen_topo_q <= '0;
       s_noted_test_q <= '0;
@@ -331,6 +346,8 @@ module lrs_ring_client_props
     end else begin
       s_link_q <= s_link_d;
       s_held_q <= s_held_d;
+      s_test_seen_q <= s_test_seen_d;
+      s_open_q <= s_open_d;
       s_seen_test_q <= s_seen_test_d;
       s_seen_topo_q <= s_seen_topo_d;
       s_noted_test_q <= s_noted_test_d;
@@ -372,7 +389,8 @@ module lrs_ring_client_props
   assign offer_new = tx_valid_o && !tx_valid_q;
 
   // checks
-  logic held_forwards, held_unreturned, held_released, seq_wrong, flush_wrong, window_wrong;
+  logic held_forwards, held_unreturned, held_released, seq_wrong, state_wrong, flush_wrong;
+  logic window_wrong;
   logic [NumRingPorts-1:0] down_early, down_missing, down_fields_wrong;
   logic [NumRingPorts-1:0] up_early, up_missing, up_fields_wrong;
 
@@ -392,6 +410,7 @@ module lrs_ring_client_props
           && (tx_o.seq != s_noted_test_q[p] || tx_o.topo_seq != s_noted_topo_q[p]);
     end
     seq_wrong = status_o.test_seq != s_seen_test_q || status_o.topo_seq != s_seen_topo_q;
+    state_wrong = status_o.state != (s_open_q ? RING_OPEN : RING_CLOSED);
     flush_wrong = flush_o != flush_due_q;
     window_wrong = window_open_o != window_due_q;
   end
@@ -435,6 +454,7 @@ module lrs_ring_client_props
       client_held_on_return : assert (!held_unreturned);
       client_release_rules : assert (!held_released);
       client_seq_seen : assert (!seq_wrong || !enable_i);
+      client_state_seen : assert (!state_wrong || !enable_i);
       client_flush_rules : assert (!flush_wrong);
       client_window_on_change : assert (!window_wrong);
       client_down_not_early : assert (down_early == '0);
@@ -452,6 +472,7 @@ module lrs_ring_client_props
     shadow_apart = 1'b0;
     for (int p = 0; p < NumRingPorts; p++) begin
       shadow_apart |= s_link_q[p] != link_q[p];
+      shadow_apart |= s_test_seen_q != test_seen_q;
       shadow_apart |= s_held_q[p] && (s_noted_test_q[p] != noted_test_q[p]
           || s_noted_topo_q[p] != noted_topo_q[p] || s_age_q[p] != held_age_q[p]);
       shadow_apart |= s_age_q[p] > AgeMax;
@@ -493,6 +514,10 @@ module lrs_ring_client_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i |-> !seq_wrong)
   else $error("%m: status sequences %0d/%0d, latest seen %0d/%0d", status_o.test_seq,
               status_o.topo_seq, s_seen_test_q, s_seen_topo_q);
+  a_client_state_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i |-> !state_wrong)
+  else $error("%m: ring state %0d where the latest frame seen gives %s", status_o.state,
+              s_open_q ? "open" : "closed");
   a_client_flush_rules :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_wrong)
   else $error("%m: flush %0b where the rules give %0b", flush_o, flush_due_q);

@@ -28,7 +28,7 @@ JOBS = [
       "mgr_change_holds_windows"]),
     ("ring_client", "ring_client.sby", None, "proof",
      ["client_held_blocks", "client_held_on_return", "client_release_rules", "client_seq_seen",
-      "client_flush_rules", "client_window_on_change", "client_down_not_early",
+      "client_state_seen", "client_flush_rules", "client_window_on_change", "client_down_not_early",
       "client_down_on_time", "client_down_fields", "client_up_not_early", "client_up_on_time",
       "client_up_fields"]),
     ("ring_roles", "ring_roles.sby", None, "proof",

@@ -5,8 +5,9 @@
 // relayed through. A ring port that comes up is held Blocking and reported with link-up frames
 // until a topology change newer than the sequences noted at its return releases it. A ring port
 // that fails is reported with link-down frames on the other port until a newer open change
-// arrives or R reports have gone. A test frame with the restart flag resets the sequences seen
-// and noted to its own, so a manager that starts again from sequence 0 is followed.
+// arrives or R reports have gone. The first test frame after the enable, and every test frame
+// with the restart flag, set the sequences seen and noted to its own, so a client enabled on a
+// running ring and a manager that starts again from sequence 0 are both followed.
 module lrs_ring_client
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -61,6 +62,7 @@ module lrs_ring_client
     age_t [NumRingPorts-1:0]        held_age;
     ring_seq_t                      last_test;
     ring_seq_t                      last_topo;
+    logic                           test_seen;
     logic                           open_seen;
     repeat_t [NumRingPorts-1:0]     down_left;
     pend_t [NumRingPorts-1:0]       down_pend;
@@ -178,6 +180,8 @@ module lrs_ring_client
   logic      rx_up;
   logic      rx_other;
   logic      rx_closed;
+  logic      test_first;
+  logic      test_later;
   logic      test_restart;
   logic      test_newer;
   logic      test_change;
@@ -193,12 +197,16 @@ module lrs_ring_client
   assign rx_down = in_valid_q && !in_own_q && (in_kind_q == RING_LINK_DOWN);
   assign rx_up = in_valid_q && !in_own_q && (in_kind_q == RING_LINK_UP);
   assign rx_other = !in_port_q;
-  assign rx_closed = (rx_test || rx_topo) && !in_flags_q[FlagOpen];
 
-  // A test frame that carries a newer topology-change sequence acts as that change.
+  // The first test frame after the enable only sets the sequences, because ours are still those
+  // of the reset and compare either way with a running manager's. Only later test frames are
+  // compared, and one that carries a newer topology-change sequence acts as that change.
+  assign test_first = rx_test && !client_q.test_seen;
+  assign test_later = rx_test && client_q.test_seen;
+  assign rx_closed = (test_later || rx_topo) && !in_flags_q[FlagOpen];
   assign test_restart = rx_test && in_flags_q[FlagRestart];
-  assign test_newer = rx_test && seq_newer(in_seq_q, client_q.last_test);
-  assign test_change = rx_test && seq_newer(in_topo_q, client_q.last_topo);
+  assign test_newer = test_later && seq_newer(in_seq_q, client_q.last_test);
+  assign test_change = test_later && seq_newer(in_topo_q, client_q.last_topo);
   assign change = rx_topo || test_change;
   assign change_open = in_flags_q[FlagOpen];
   assign change_seq = rx_topo ? in_seq_q : in_topo_q;
@@ -281,10 +289,11 @@ module lrs_ring_client
       end
     end
 
-    // A restarted manager's sequences are taken even when older, after any release they give.
-    // A report still being repeated takes the round before the frame's, because the manager
-    // keeps the first round that comes back both ways as its close round.
-    if (test_restart) begin
+    // The sequences of a restarted manager, and those of the first test frame after the enable,
+    // are taken even when older, after any release a restart frame gives. A report still being
+    // repeated takes the round before a restart frame's, because the manager keeps the first
+    // round that comes back both ways as its close round.
+    if (test_restart || test_first) begin
       client_d.last_test = in_seq_q;
       client_d.last_topo = in_topo_q;
       for (int p = 0; p < NumRingPorts; p++) begin
@@ -294,10 +303,14 @@ module lrs_ring_client
           client_d.held_age[p]   = '0;
         end
         if (client_d.down_left[p] != '0 || client_d.down_pend[p] != '0) begin
-          client_d.down_test[p] = in_seq_q - 1'b1;
+          client_d.down_test[p] = in_seq_q - ring_seq_t'(test_restart);
           client_d.down_topo[p] = in_topo_q;
         end
       end
+    end
+    if (test_first) begin
+      client_d.test_seen = 1'b1;
+      client_d.open_seen = in_flags_q[FlagOpen];
     end
 
     // own ring ports
@@ -482,7 +495,7 @@ module lrs_ring_client
                 clk_i, rst_ni)
     `LRS_ASSERT(AgeBounded, client_q.held_age[p] <= AgeMax, clk_i, rst_ni)
     `LRS_ASSERT(ClosedTestReleases,
-                enable_i && rx_test && !in_flags_q[FlagOpen] && client_q.held[p] && seq_newer(
+                enable_i && test_later && !in_flags_q[FlagOpen] && client_q.held[p] && seq_newer(
                     in_topo_q, client_q.noted_topo[p]
                 ) |=> !client_q.held[p],
                 clk_i, rst_ni)
