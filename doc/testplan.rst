@@ -41,7 +41,7 @@ Top-level tests
    * - Frame checks
      - ``mac_errors``, ``size_boundaries``, ``cpu_tx_errors``, ``ring_bit_errors``
    * - Forwarding database
-     - ``learn_full``, ``fdb_commands``, ``fdb_capacity``, ``fdb_cpu_traffic``, ``learn_two_ports``, ``aging``
+     - ``learn_full``, ``fdb_commands``, ``fdb_capacity``, ``fdb_cpu_traffic``, ``learn_two_ports``, ``aging``, ``fdb_port_field`` (read and delete with 5, 6 and 7 in the port field of ``RegFdbEntry``)
    * - Resets
      - ``core_reset``, ``core_reset_first``, ``rmii_reset``, ``rmii_reset_each``, and random-start runs of ``core_reset``, ``random_single`` and ``ring_random``
    * - Throughput

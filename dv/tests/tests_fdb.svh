@@ -398,3 +398,30 @@ task automatic test_aging();
   void'(env.send(3, lrs_frame::build(kept, station_mac(3), 100)));
   end_test();
 endtask
+
+// Read and delete find an entry by address alone, so the port field of RegFdbEntry may hold any
+// of its eight values when they are written, 5 to 7 included.
+task automatic test_fdb_port_field();
+  mac_t learned = station_mac(2);
+  mac_t absent = 48'h02_00_00_00_F5_01;
+  start_test(400_000);
+  env.open_all();
+
+  // learned on port 2 by a frame from its station
+  void'(env.send(2, lrs_frame::build(BroadcastMac, learned, 64)));
+  wait_quiet();
+
+  for (int field = 5; field < 8; field++) begin
+    env.fdb_expect(lrs_pkg::FDB_CMD_READ, learned, field);
+    env.fdb_expect(lrs_pkg::FDB_CMD_DELETE, absent, field);
+  end
+
+  // delete with the field at 5, then the address is gone
+  env.fdb_expect(lrs_pkg::FDB_CMD_DELETE, learned, 5);
+  env.fdb_expect(lrs_pkg::FDB_CMD_READ, learned, 6);
+  env.fdb_expect(lrs_pkg::FDB_CMD_READ, learned, 7);
+
+  // unknown again, so a frame to it floods
+  void'(env.send(3, lrs_frame::build(learned, station_mac(3), 100)));
+  end_test();
+endtask

@@ -1634,6 +1634,7 @@ task automatic run_test(string name);
     "cpu_hold": test_cpu_hold();
     "ring_queue_limit": test_ring_queue_limit();
     "fdb_capacity": test_fdb_capacity();
+    "fdb_port_field": test_fdb_port_field();
     "fdb_cpu_traffic": test_fdb_cpu_traffic();
     "learn_two_ports": test_learn_two_ports();
     "mcast_port_down": test_mcast_port_down();
