@@ -1605,6 +1605,7 @@ endtask
 `include "tests_fdb.svh"
 `include "tests_faults.svh"
 `include "tests_cpu.svh"
+`include "tests_link_single.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1635,6 +1636,9 @@ task automatic run_test(string name);
     "ring_queue_limit": test_ring_queue_limit();
     "fdb_capacity": test_fdb_capacity();
     "fdb_port_field": test_fdb_port_field();
+    "link_frames": test_link_frames();
+    "link_silence": test_link_silence();
+    "link_errors": test_link_errors();
     "fdb_cpu_traffic": test_fdb_cpu_traffic();
     "learn_two_ports": test_learn_two_ports();
     "mcast_port_down": test_mcast_port_down();
