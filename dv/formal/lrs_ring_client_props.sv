@@ -186,19 +186,18 @@ module lrs_ring_client_props
       s_seen_topo_d = f_q.topo_seq;
       for (int p = 0; p < NumRingPorts; p++) begin
         if (s_held_d[p]) begin
-          s_noted_test_d[p] = f_q.seq;
+          s_noted_test_d[p] = f_q.seq - 1'b1;
           s_noted_topo_d[p] = f_q.topo_seq;
           s_age_d[p] = '0;
         end
         if (!stop_now[p] && (left_q[p] != '0 || owed_q[p] > 3'(offered[p]))) begin
-          s_down_test_d[p] = f_restart ? f_q.seq - 1'b1 : f_q.seq;
+          s_down_test_d[p] = f_q.seq - 1'b1;
           s_down_topo_d[p] = f_q.topo_seq;
         end
       end
     end
     if (f_first) begin
       s_test_seen_d = 1'b1;
-      s_open_d = f_open;
     end
 
     // Each copy falls due on the S-th tick after the one before it (the first at the failure),
@@ -516,7 +515,7 @@ module lrs_ring_client_props
               status_o.topo_seq, s_seen_test_q, s_seen_topo_q);
   a_client_state_seen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i |-> !state_wrong)
-  else $error("%m: ring state %0d where the latest frame seen gives %s", status_o.state,
+  else $error("%m: ring state %0d where the newest change seen gives %s", status_o.state,
               s_open_q ? "open" : "closed");
   a_client_flush_rules :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_wrong)

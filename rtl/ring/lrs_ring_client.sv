@@ -6,8 +6,8 @@
 // until a topology change newer than the sequences noted at its return releases it. A ring port
 // that fails is reported with link-down frames on the other port until a newer open change
 // arrives or R reports have gone. The first test frame after the enable, and every test frame
-// with the restart flag, set the sequences seen and noted to its own, so a client enabled on a
-// running ring and a manager that starts again from sequence 0 are both followed.
+// with the restart flag, set the sequences seen and noted to its own (the noted test sequence one
+// less), so a client enabled on a running ring and a restarted manager are both followed.
 module lrs_ring_client
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -290,28 +290,26 @@ module lrs_ring_client
     end
 
     // The sequences of a restarted manager, and those of the first test frame after the enable,
-    // are taken even when older, after any release a restart frame gives. A report still being
-    // repeated takes the round before a restart frame's, because the manager keeps the first
-    // round that comes back both ways as its close round.
+    // are taken even when older, after any release a restart frame gives. Held ports and reports
+    // still being repeated note the round before the frame's. The round that closes the ring
+    // next may be the frame's own, and a note one less keeps the reports stale after it and lets
+    // a release naming it free the ports.
     if (test_restart || test_first) begin
       client_d.last_test = in_seq_q;
       client_d.last_topo = in_topo_q;
       for (int p = 0; p < NumRingPorts; p++) begin
         if (client_d.held[p]) begin
-          client_d.noted_test[p] = in_seq_q;
+          client_d.noted_test[p] = in_seq_q - 1'b1;
           client_d.noted_topo[p] = in_topo_q;
           client_d.held_age[p]   = '0;
         end
         if (client_d.down_left[p] != '0 || client_d.down_pend[p] != '0) begin
-          client_d.down_test[p] = in_seq_q - ring_seq_t'(test_restart);
+          client_d.down_test[p] = in_seq_q - 1'b1;
           client_d.down_topo[p] = in_topo_q;
         end
       end
     end
-    if (test_first) begin
-      client_d.test_seen = 1'b1;
-      client_d.open_seen = in_flags_q[FlagOpen];
-    end
+    client_d.test_seen = client_q.test_seen || rx_test;
 
     // own ring ports
     for (int p = 0; p < NumRingPorts; p++) begin
