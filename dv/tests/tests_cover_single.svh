@@ -44,11 +44,30 @@ endclass
 
 cover_ring_log cover_log[2];
 
+// A frame that becomes ready while a continuity frame is handed to the MAC waits for it, so a
+// frame whose SFD follows a continuity frame within one 64-byte frame time and its gap may have
+// started up to that much late.
+localparam real CoverContinuityWaitUs = 6.8;
+
+function automatic real cover_late_us(int port, realtime at);
+  foreach (cover_log[port].frames[i])
+    if (cover_log[port].frames[i].kind == LinkCheckType && cover_log[port].frames[i].at < at &&
+        at - cover_log[port].frames[i].at <= CoverContinuityWaitUs * 1_000.0)
+      return CoverContinuityWaitUs;
+  return 0.0;
+endfunction
+
 // The switch as ring manager with port 0 as its primary. A restart hold of 0 starts it at once
-// after the writes.
+// after the writes. The testbench sends continuity frames into both ring ports, so that neither
+// turns silent and the rounds alone decide the opening.
 task automatic cover_enable_manager(int interval_us, int threshold);
   logic [31:0] ctrl = model.ctrl;
   ctrl[CtrlRingManager] = 1'b1;
+  link_feed = '{1, 1};
+  fork
+    link_feeder(0);
+    link_feeder(1);
+  join_none
   for (int p = 0; p < 2; p++) begin
     cover_log[p] = new();
     phy[p].sinks.push_back(cover_log[p]);
@@ -70,6 +89,7 @@ endtask
 // of the model's comparison, and the engine is stopped before the end of the test.
 task automatic cover_end();
   env.write(RegRingCtrl, 32'h0);
+  link_feed = '{0, 0};
   for (int p = 0; p < 2; p++) begin
     for (int k = 0; k < lrs_pkg::NumMacCnt; k++)
       env.skip_counter[lrs_model_pkg::mac_cnt_addr(p, k)] = 1;
@@ -139,7 +159,8 @@ function automatic int cover_check_rounds(int port, int interval_us, int thresho
                                                                               : real'(interval_us))
                                            : real'(interval_us);
       gap_us = (frame.at - previous.at) / 1000.0;
-      if (gap_us < expected_us - 1.5 || gap_us > expected_us + 1.5)
+      if (gap_us < expected_us - 1.5 - cover_late_us(port, previous.at) ||
+          gap_us > expected_us + 1.5 + cover_late_us(port, frame.at))
         tb_error($sformatf("port %0d: round %0d started %0.2f us after round %0d, expected %0.0f us",
                            port, frame.seq, gap_us, previous.seq, expected_us));
     end
@@ -151,7 +172,8 @@ function automatic int cover_check_rounds(int port, int interval_us, int thresho
     if (opened_by < 0 && misses >= threshold && urgent) begin
       real waited_us = (opening_at - frame.at) / 1000.0;
       opened_by = frame.seq;
-      if (waited_us < urgent_wait_us - 1.5 || waited_us > urgent_wait_us + 5.0)
+      if (waited_us < urgent_wait_us - 1.5 - cover_late_us(port, frame.at) ||
+          waited_us > urgent_wait_us + 5.0 + cover_late_us(port, opening_at))
         tb_error($sformatf("port %0d: opening change %0.2f us after urgent round %0d, expected %0.0f us",
                            port, waited_us, frame.seq, urgent_wait_us));
     end
@@ -221,7 +243,8 @@ task automatic test_ring_interval_max();
       real gap_us = (copies[c].at - copies[c - 1].at) / 1000.0;
       if (copies[c].flags != copies[0].flags || copies[c].seq != copies[0].seq)
         tb_error($sformatf("port %0d: copy %0d of the opening change differs from the first", p, c));
-      if (gap_us < CoverSpacingUs - 1.5 || gap_us > CoverSpacingUs + 1.5)
+      if (gap_us < CoverSpacingUs - 1.5 - cover_late_us(p, copies[c - 1].at) ||
+          gap_us > CoverSpacingUs + 1.5 + cover_late_us(p, copies[c].at))
         tb_error($sformatf("port %0d: copy %0d of the opening change %0.2f us after the one before, expected %0d us",
                            p, c, gap_us, CoverSpacingUs));
     end

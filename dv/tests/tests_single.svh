@@ -749,12 +749,18 @@ task automatic ring_write_expect(logic [11:0] addr, logic [31:0] data, logic [31
   env.read_expect(addr, expected, what);
 endtask
 
-// Ring-control frames that reached the station of a ring port, and the test frames among them
-function automatic int ring_frames_at(int port, ref lrs_frame test_frames[$]);
+// Ring-control frames other than continuity frames that reached the station of a ring port, and
+// the test frames among them. Continuity frames are collected apart.
+function automatic int ring_frames_at(int port, ref lrs_frame test_frames[$],
+                                      ref lrs_frame continuity_frames[$]);
   int count = 0;
   foreach (station[port].received[i]) begin
     lrs_frame frame = station[port].received[i];
     if (frame.data.size() < 64 || frame_mac(frame, 0) != DefaultGroup) continue;
+    if (frame.data[14][3:0] == 4'(LinkCheckType)) begin
+      continuity_frames.push_back(frame);
+      continue;
+    end
     count++;
     if (frame.data[14][3:0] == lrs_ring_pkg::RING_TEST) test_frames.push_back(frame);
   end
@@ -766,9 +772,10 @@ endfunction
 // engine is disabled again well before that and nothing is lost, opened or flushed. The test
 // frames are checked here (flags 0x08, the restart flag of a manager whose rounds have not yet
 // returned) and added to the model's transmit counters of ports 0 and 1.
-task automatic ring_enable_window(bit swap, ref int seen_before[2]);
+task automatic ring_enable_window(bit swap, ref int seen_before[2], ref int checks_before[2]);
   logic [31:0] data;
   lrs_frame test_frames[$];
+  lrs_frame continuity_frames[$];
   int primary = swap ? 1 : 0;
   bit slverr;
 
@@ -818,9 +825,24 @@ task automatic ring_enable_window(bit swap, ref int seen_before[2]);
   wait_quiet();
 
   for (int p = 0; p < 2; p++) begin
-    int count = ring_frames_at(p, test_frames) - seen_before[p];
+    int count;
+    int checks;
     lrs_frame frame;
+    continuity_frames.delete();
+    count = ring_frames_at(p, test_frames, continuity_frames) - seen_before[p];
     seen_before[p] += count;
+
+    // The enable lasts about 10 us, so at most one continuity frame fits in it. Each one is
+    // counted by the MAC like any frame.
+    checks = continuity_frames.size() - checks_before[p];
+    if (checks > 1)
+      tb_error($sformatf("port %0d sent %0d continuity frames in an enable of 10 us", p, checks));
+    for (int i = checks_before[p]; i < continuity_frames.size(); i++) begin
+      link_check_layout(p, continuity_frames[i], "enable window");
+      model.mac_cnt[p][lrs_pkg::MAC_CNT_TX_FRAMES]++;
+      model.mac_cnt[p][lrs_pkg::MAC_CNT_TX_BYTES] += continuity_frames[i].data.size() - 4;
+    end
+    checks_before[p] = continuity_frames.size();
     if (count != 1) begin
       tb_error($sformatf("port %0d sent %0d ring-control frames in an enable of one round, expected one test frame",
                          p, count));
@@ -857,6 +879,7 @@ endtask
 task automatic ring_register_checks();
   logic [11:0] read_only[$] = '{RegRingStatus, RegRingSeq, RegRingMiss};
   int seen[2] = '{0, 0};
+  int checks_seen[2] = '{0, 0};
   bit slverr;
 
   // fields and clamping while the engine is disabled
@@ -936,8 +959,8 @@ task automatic ring_register_checks();
   env.write(RegCtrl, 32'h0000_0005);
   sb.ring_ctrl_allowed[env.sink_name[0]] = 1;
   sb.ring_ctrl_allowed[env.sink_name[1]] = 1;
-  ring_enable_window(0, seen);
-  ring_enable_window(1, seen);
+  ring_enable_window(0, seen, checks_seen);
+  ring_enable_window(1, seen, checks_seen);
 
   // every register is writable again once the engine is off
   env.write(RegCtrl, CtrlReset);
