@@ -221,6 +221,10 @@ The directed tests below each check one rule of the ring engine section, with ev
 
    * - Rule
      - Test
+   * - A client's first test frame after its enable sets both sequences and the ring state, whatever their values (65,517 and 65,500 here, which compare older than the 0 of the enable), and flushes nothing and opens no window. The next frames compare serially from there, and a link-down report carries the sequences taken.
+     - ``client_first_test``
+   * - The first test frame, marked closed with a newer change, reaches a client with a held port and link-down reports still repeating. The port is noted again and stays held, a later frame closed with the same change does not release it, the next link-up repeat carries the new note, and the next link-down repeat carries the frame's sequences, the test sequence one less with the restart flag.
+     - ``client_first_test_held``
    * - A report naming a round older than the last close is stale after 16,383 rounds and not after 16,384 (P = 50 µs, the tick every second cycle)
      - ``stale_age``
    * - A closing return and a fresh link-down report 2 cycles before to 5 cycles after it. The report in the close step (the cycle after the return) wins and the ring stays open, and one after it is judged against the new close.

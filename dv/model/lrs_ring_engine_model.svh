@@ -138,6 +138,7 @@ class lrs_ring_engine_model;
   localparam int HeldRoundsMax = 16_384;
   ring_seq_t noted_test[2], noted_topo[2];
   int held_rounds[2];  // test rounds seen since the port's sequences were noted
+  bit test_seen;  // a test frame from another station has arrived since the enable
   int up_next[2];
   bit down_active[2];
   bit down_soft[2];  // stopped by a test frame acting as a change, later sends optional
@@ -367,6 +368,7 @@ class lrs_ring_engine_model;
     noted_test = '{'0, '0};
     noted_topo = '{'0, '0};
     held_rounds = '{0, 0};
+    test_seen = 0;
     up_next = '{0, 0};
     down_active = '{0, 0};
     down_soft = '{0, 0};
@@ -993,8 +995,39 @@ class lrs_ring_engine_model;
     end
   endfunction
 
+  // The first test frame after the enable sets both sequences and the ring state, whatever their
+  // values, and notes them for the held ports and the reports still repeating. It acts as no
+  // change and releases nothing.
+  function void client_first_test(ring_fields_t f);
+    test_seen = 1;
+    status.test_seq = f.seq;
+    status.topo_seq = f.topo_seq;
+    status.state = f.flags[FlagOpen] ? RING_OPEN : RING_CLOSED;
+    for (int h = 0; h < 2; h++) begin
+      if (status.held[h]) begin
+        noted_test[h]  = f.seq;
+        noted_topo[h]  = f.topo_seq;
+        held_rounds[h] = 0;
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      if (down_active[d]) begin
+        ring_model_reseq_t r;
+        r.from = down_req(d);
+        down_test[d] = f.flags[FlagRestart] ? f.seq - 1'b1 : f.seq;
+        down_topo[d] = f.topo_seq;
+        r.to = down_req(d);
+        if (r.to != r.from) reseqs.push_back(r);
+      end
+    end
+  endfunction
+
   function void client_receive(int port, ring_fields_t f);
     if (f.origin == cfg.station) return;
+    if (f.kind == RING_TEST && !test_seen) begin
+      client_first_test(f);
+      return;
+    end
     case (f.kind)
       RING_TEST: begin
         bit acts;

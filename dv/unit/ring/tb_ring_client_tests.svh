@@ -317,12 +317,125 @@ task automatic client_random(int steps);
   stop();
 endtask
 
+// Flush and window pulses of the engine, for the first test frame after an enable
+int flush_pulses, window_pulses;
+always @(posedge clk) begin
+  if (flush) flush_pulses++;
+  if (|window) window_pulses++;
+end
+
+// Request fields of every frame of a kind sent since a cycle, against the expected sequences
+function automatic bit sent_with(ring_type_e kind, longint since, int port_byte, ring_seq_t seq,
+                                 ring_seq_t topo, output int found);
+  bit ok = 1;
+  found = 0;
+  foreach (sent[i]) begin
+    if (sent[i].kind != kind || sent_at[i] < since || sent[i].port != port_byte) continue;
+    found++;
+    ok &= sent[i].seq == seq && sent[i].topo_seq == topo;
+  end
+  return ok;
+endfunction
+
+// A client enabled on a running ring whose test frames carry sequences that compare older than 0
+// takes them from its first test frame, ring state included, and its report carries them. The
+// frame flushes nothing and opens no window.
+task automatic client_first_test();
+  longint since;
+  int flushes, windows, found;
+  $display("tb_ring_engine: client takes the sequences of its first test frame");
+  reset_network();
+  start(base_cfg(0));
+  wait_us(5);
+  flushes = flush_pulses;
+  windows = window_pulses;
+  inject(0, RING_TEST, 8'h01, 16'd65_517, 16'd65_500, 0, Manager);
+  wait_us(5);
+  check(status.test_seq == 16'd65_517 && status.topo_seq == 16'd65_500, $sformatf(
+        "first test frame: sequences %0d and %0d, expected 65517 and 65500", status.test_seq,
+        status.topo_seq));
+  check(status.state == RING_OPEN, $sformatf("first test frame marked open: state %s",
+                                             status.state.name()));
+  check(flush_pulses == flushes && window_pulses == windows, $sformatf(
+        "first test frame gave %0d flushes and %0d window openings", flush_pulses - flushes,
+        window_pulses - windows));
+  check(state == {PORT_FORWARDING, PORT_FORWARDING}, "ports after the first test frame");
+
+  // later frames compare serially from there
+  inject(1, RING_TEST, 8'h01, 16'd65_518, 16'd65_500, 0, Manager);
+  inject(1, RING_TEST, 8'h01, 16'd65_516, 16'd65_500, 0, Manager);
+  wait_us(5);
+  check(status.test_seq == 16'd65_518, $sformatf("test sequence %0d after two more frames",
+                                                 status.test_seq));
+  since = cycle;
+  set_link(1, 0);
+  wait_us(8);
+  check(sent_with(RING_LINK_DOWN, since, 1, 16'd65_518, 16'd65_500, found) && found == 1,
+        $sformatf("%0d link-down reports after the first test frame, expected one with 65518 and 65500",
+                  found));
+  set_link(1, 1);
+  wait_us(20);
+  stop();
+endtask
+
+// A held port noted at the enable is noted again by the first test frame and not released by it,
+// although the frame is marked closed with a newer change. Reports still repeating take the
+// frame's sequences, the test sequence one less when the frame carries the restart flag.
+task automatic client_first_test_held(bit restart);
+  longint since;
+  int flushes, windows, found;
+  ring_seq_t report_seq;
+  $display("tb_ring_engine: first test frame at a client with a held port%s",
+           restart ? ", restart flag" : "");
+  reset_network();
+  start(base_cfg(0));
+  wait_us(5);
+  set_link(1, 0);
+  wait_us(10);
+  set_link(1, 1);
+  wait_us(10);
+  check(status.held == 2'b10 && state[1] == PORT_BLOCKING, "returned port 1 not held");
+
+  flushes = flush_pulses;
+  windows = window_pulses;
+  since = cycle;
+  inject(0, RING_TEST, restart ? 8'h08 : 8'h00, 16'd7, 16'd5, 0, Manager);
+  wait_us(5);
+  check(status.held == 2'b10 && state[1] == PORT_BLOCKING, "first test frame released the held port");
+  check(status.test_seq == 16'd7 && status.topo_seq == 16'd5 && status.state == RING_CLOSED,
+        $sformatf("first test frame: sequences %0d and %0d, state %s", status.test_seq,
+                  status.topo_seq, status.state.name()));
+  check(flush_pulses == flushes && window_pulses == windows, $sformatf(
+        "first test frame gave %0d flushes and %0d window openings", flush_pulses - flushes,
+        window_pulses - windows));
+
+  // noted again, so a later frame closed with the same change releases nothing
+  inject(0, RING_TEST, 8'h00, 16'd8, 16'd5, 0, Manager);
+  wait_us(160);
+  check(status.held == 2'b10, "held port released by a change it was noted with");
+  report_seq = restart ? 16'd6 : 16'd7;
+  check(sent_with(RING_LINK_DOWN, since, 1, report_seq, 16'd5, found) && found >= 1, $sformatf(
+        "%0d link-down repeats after the first test frame, expected sequences %0d and 5", found,
+        report_seq));
+  check(sent_with(RING_LINK_UP, since, 1, 16'd7, 16'd5, found) && found >= 1, $sformatf(
+        "%0d link-up repeats after the first test frame, expected sequences 7 and 5", found));
+
+  // a newer closed change releases it
+  inject(1, RING_TOPO, 8'h00, 16'd6, 16'd6, 0, Manager);
+  wait_us(5);
+  check(status.held == 2'b00 && state[1] == PORT_FORWARDING, "newer closed change did not release");
+  stop();
+endtask
+
 task automatic run_client_tests();
   client_sequences();
   client_link_down();
   client_link_up();
   client_order();
   client_enable();
+  client_first_test();
+  client_first_test_held(0);
+  client_first_test_held(1);
   client_random(80);
   link = 2'b11;
 endtask
