@@ -138,6 +138,7 @@ class lrs_ring_engine_model;
   localparam int HeldRoundsMax = 16_384;
   ring_seq_t noted_test[2], noted_topo[2];
   int held_rounds[2];  // test rounds seen since the port's sequences were noted
+  bit test_seen;  // a test frame from another station has arrived since the enable
   int up_next[2];
   bit down_active[2];
   bit down_soft[2];  // stopped by a test frame acting as a change, later sends optional
@@ -367,6 +368,7 @@ class lrs_ring_engine_model;
     noted_test = '{'0, '0};
     noted_topo = '{'0, '0};
     held_rounds = '{0, 0};
+    test_seen = 0;
     up_next = '{0, 0};
     down_active = '{0, 0};
     down_soft = '{0, 0};
@@ -993,8 +995,38 @@ class lrs_ring_engine_model;
     end
   endfunction
 
+  // The first test frame after the enable sets both sequences, whatever their values, and notes
+  // them for the held ports and the reports still repeating, with the test sequence one less. It
+  // acts as no change, releases nothing and leaves the ring state.
+  function void client_first_test(ring_fields_t f);
+    test_seen = 1;
+    status.test_seq = f.seq;
+    status.topo_seq = f.topo_seq;
+    for (int h = 0; h < 2; h++) begin
+      if (status.held[h]) begin
+        noted_test[h]  = f.seq - 1'b1;
+        noted_topo[h]  = f.topo_seq;
+        held_rounds[h] = 0;
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      if (down_active[d]) begin
+        ring_model_reseq_t r;
+        r.from = down_req(d);
+        down_test[d] = f.seq - 1'b1;
+        down_topo[d] = f.topo_seq;
+        r.to = down_req(d);
+        if (r.to != r.from) reseqs.push_back(r);
+      end
+    end
+  endfunction
+
   function void client_receive(int port, ring_fields_t f);
     if (f.origin == cfg.station) return;
+    if (f.kind == RING_TEST && !test_seen) begin
+      client_first_test(f);
+      return;
+    end
     case (f.kind)
       RING_TEST: begin
         bit acts;
@@ -1014,13 +1046,13 @@ class lrs_ring_engine_model;
         end
 
         // A restarted manager's sequences are taken even when older, and noted again for the
-        // held ports.
+        // held ports with the test sequence one less.
         if (f.flags[FlagRestart]) begin
           status.test_seq = f.seq;
           status.topo_seq = f.topo_seq;
           for (int h = 0; h < 2; h++) begin
             if (status.held[h]) begin
-              noted_test[h]  = f.seq;
+              noted_test[h]  = f.seq - 1'b1;
               noted_topo[h]  = f.topo_seq;
               held_rounds[h] = 0;
             end
