@@ -31,6 +31,7 @@ rtl/egress/lrs_egress_reader.sv
 rtl/egress/lrs_egress.sv
 rtl/cpu/lrs_cpu_rx.sv
 rtl/ring/lrs_ring_window.sv
+rtl/ring/lrs_ring_link.sv
 rtl/ring/lrs_ring_tx.sv
 rtl/ring/lrs_ring_timer.sv
 rtl/ring/lrs_ring_round.sv

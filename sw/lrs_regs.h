@@ -163,6 +163,9 @@
 #define LRS_RING_STATUS_HELD_W 2u
 #define LRS_RING_STATUS_HOLD_POS 6u  /* enable written, quiet time still running */
 #define LRS_RING_STATUS_HOLD_MASK 0x00000040u
+#define LRS_RING_STATUS_SILENT_POS 7u  /* one bit per ring port */
+#define LRS_RING_STATUS_SILENT_MASK 0x00000180u
+#define LRS_RING_STATUS_SILENT_W 2u
 #define LRS_REG_RING_SEQ 0x318u  /* read only */
 #define LRS_RING_SEQ_TEST_POS 0u
 #define LRS_RING_SEQ_TEST_MASK 0x0000FFFFu

@@ -250,13 +250,17 @@ module lrs_classifier
 
   assign take_window = |(in_window & take_grant[NumRingPorts-1:0]);
 
+  logic take_continuity;
+  assign take_continuity = (take_ring.kind == lrs_ring_pkg::RING_CONTINUITY);
+
   always_comb begin
     if (!take_good) begin
       take_kind = KIND_DROP;
     end else if (take_src == SrcRingId) begin
       take_kind = take_rec.ctrl.directed ? KIND_DIRECTED : KIND_DROP;
     end else if (take_hdr.ring_ctrl) begin
-      take_kind = (take_src < port_id_t'(NumRingPorts)) ? KIND_RING : KIND_DROP;
+      // Continuity frames end at the neighbour, so they are neither relayed nor seen by the engine.
+      take_kind = (take_src < port_id_t'(NumRingPorts) && !take_continuity) ? KIND_RING : KIND_DROP;
     end else if (!take_forwarding) begin
       take_kind = KIND_BLOCKED;
     end else if (take_window) begin

@@ -155,6 +155,8 @@ package lrs_regs_pkg;
   localparam bit_pos_t RingStatusHeld = 4;  // one bit per ring port
   localparam int unsigned RingStatusHeldW = 2;
   localparam bit_pos_t RingStatusHold = 6;  // enable written, quiet time still running
+  localparam bit_pos_t RingStatusSilent = 7;  // one bit per ring port
+  localparam int unsigned RingStatusSilentW = 2;
   localparam reg_addr_t RegRingSeq = 12'h318;  // read only
   localparam bit_pos_t RingSeqTest = 0;
   localparam int unsigned RingSeqTestW = 16;

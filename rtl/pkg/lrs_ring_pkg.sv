@@ -14,10 +14,11 @@ package lrs_ring_pkg;
   localparam int unsigned TstampWord = OffsetTstamp / 4;
 
   typedef enum logic [3:0] {
-    RING_TEST      = 4'd1,
-    RING_TOPO      = 4'd2,
-    RING_LINK_DOWN = 4'd3,
-    RING_LINK_UP   = 4'd4
+    RING_TEST       = 4'd1,
+    RING_TOPO       = 4'd2,
+    RING_LINK_DOWN  = 4'd3,
+    RING_LINK_UP    = 4'd4,
+    RING_CONTINUITY = 4'd5
   } ring_type_e;
 
   // flags byte
@@ -66,6 +67,11 @@ package lrs_ring_pkg;
   localparam int unsigned MissW = 4;
   localparam int unsigned NumDirections = 2;
 
+  // link continuity on each ring port
+  localparam int unsigned ContinuityIdleUs = 20;  // idle transmit time before a continuity frame
+  localparam int unsigned ContinuityLossUs = 30;  // receive silence that fails the port
+  localparam int unsigned ContinuityErrors = 2;  // bad frames in a row that fail the port
+
   // configuration from the register file
   typedef struct packed {
     logic                 enable;
@@ -94,6 +100,7 @@ package lrs_ring_pkg;
     logic                                other_manager;
     logic                                one_way;
     logic [1:0]                          held;
+    logic [1:0]                          silent;
     ring_seq_t                           test_seq;
     ring_seq_t                           topo_seq;
     logic [MissW-1:0]                    miss_shared;

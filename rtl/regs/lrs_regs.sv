@@ -26,6 +26,7 @@ module lrs_regs
     output queue_thresh_t              [    NumPorts-1:0]                thresh_o,
     input  logic                       [ NumMacPorts-1:0]                link_up_i,
     input  logic                       [ NumMacPorts-1:0]                rmii_down_i,
+    input  logic                       [NumRingPorts-1:0]                silent_i,
     output port_state_e                [    NumPorts-1:0]                state_o,
     output logic                                                         fdb_cpu_valid_o,
     input  logic                                                         fdb_cpu_ready_i,
@@ -174,6 +175,9 @@ module lrs_regs
         state_o[p] = ring_follow_q ? ring_state_i[p] : PORT_BLOCKING;
       end
       if (p < NumMacPorts && (!link_up_i[p] || rmii_down_i[p])) begin
+        state_o[p] = PORT_DISABLED;
+      end
+      if (p < NumRingPorts && silent_i[p]) begin
         state_o[p] = PORT_DISABLED;
       end
     end
@@ -637,11 +641,13 @@ module lrs_regs
               rst_ni)
   `LRS_ASSERT(
       RingPort0State,
-      ring_cfg_o.enable && ring_follow_q && link_up_i[0] && !rmii_down_i[0] |-> state_o[0] == ring_state_i[0],
+      ring_cfg_o.enable && ring_follow_q && link_up_i[0] && !rmii_down_i[0] && !silent_i[0] |-> state_o[0] == ring_state_i[0],
       clk_i, rst_ni)
   `LRS_ASSERT(
       RingPort1State,
-      ring_cfg_o.enable && ring_follow_q && link_up_i[1] && !rmii_down_i[1] |-> state_o[1] == ring_state_i[1],
+      ring_cfg_o.enable && ring_follow_q && link_up_i[1] && !rmii_down_i[1] && !silent_i[1] |-> state_o[1] == ring_state_i[1],
       clk_i, rst_ni)
+  `LRS_ASSERT(SilentPort0Disabled, silent_i[0] |-> state_o[0] == PORT_DISABLED, clk_i, rst_ni)
+  `LRS_ASSERT(SilentPort1Disabled, silent_i[1] |-> state_o[1] == PORT_DISABLED, clk_i, rst_ni)
 
 endmodule

@@ -104,6 +104,7 @@ module lrs_regs_ring
     word[SelStatus][RingStatusOneWay] = status_i.one_way;
     word[SelStatus][RingStatusHeld+:RingStatusHeldW] = status_i.held;
     word[SelStatus][RingStatusHold] = status_i.hold;
+    word[SelStatus][RingStatusSilent+:RingStatusSilentW] = status_i.silent;
     word[SelSeq][RingSeqTest+:RingSeqTestW] = status_i.test_seq;
     word[SelSeq][RingSeqTopo+:RingSeqTopoW] = status_i.topo_seq;
     word[SelMiss][RingMissShared+:RingMissSharedW] = status_i.miss_shared;

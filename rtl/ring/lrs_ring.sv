@@ -27,7 +27,8 @@ module lrs_ring
     output logic         [NumRingPorts-1:0] window_open_o,
     output ring_status_t                    status_o,
     output ring_events_t                    events_o,
-    output ring_irq_t                       irq_o
+    output ring_irq_t                       irq_o,
+    output logic                            run_o
 );
 
   `include "lrs_assert.svh"
@@ -82,6 +83,8 @@ module lrs_ring
   assign manager_enable = cfg_i.enable && cfg_i.manager && (running_q || quiet_done_q);
   assign client_enable = cfg_i.enable && !cfg_i.manager;
   assign holding = cfg_i.enable && cfg_i.manager && !manager_enable;
+
+  assign run_o = manager_enable || client_enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

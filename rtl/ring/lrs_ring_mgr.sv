@@ -685,6 +685,7 @@ module lrs_ring_mgr
   assign status_o.other_manager = other;
   assign status_o.one_way = (mgr_q.ring == RING_ONE_WAY);
   assign status_o.held = mgr_q.mark;
+  assign status_o.silent = '0;
   assign status_o.test_seq = mgr_q.test_seq;
   assign status_o.topo_seq = mgr_q.topo_seq;
   assign status_o.miss_shared = mgr_q.miss_shared;

@@ -2,6 +2,7 @@
 rtl/pkg/lrs_pkg.sv
 rtl/pkg/lrs_ring_pkg.sv
 rtl/ring/lrs_ring_window.sv
+rtl/ring/lrs_ring_link.sv
 rtl/ring/lrs_ring_tx.sv
 rtl/ring/lrs_ring_timer.sv
 rtl/ring/lrs_ring_round.sv

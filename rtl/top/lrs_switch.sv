@@ -89,6 +89,12 @@ module lrs_switch
   logic [NumPorts-1:0]    tx_ready;
   tx_word_t [NumPorts-1:0] tx_word;
 
+  // MAC transmit streams, with the continuity frames of the ring ports
+  logic [NumMacPorts-1:0]     mac_tx_valid;
+  logic [NumMacPorts-1:0]     mac_tx_ready;
+  tx_word_t [NumMacPorts-1:0] mac_tx_word;
+  logic [NumRingPorts-1:0]    ring_silent;
+
   // port MACs
   for (genvar port = 0; port < NumMacPorts; port++) begin : g_mac
     lrs_mac u_mac (
@@ -107,9 +113,9 @@ module lrs_switch
       .rx_ready_i   (src_ready[port]),
       .rx_word_o    (src_word[port]),
       .rx_status_o  (src_status[port]),
-      .tx_valid_i   (tx_valid[port]),
-      .tx_ready_o   (tx_ready[port]),
-      .tx_word_i    (tx_word[port]),
+      .tx_valid_i   (mac_tx_valid[port]),
+      .tx_ready_o   (mac_tx_ready[port]),
+      .tx_word_i    (mac_tx_word[port]),
       .link_up_o    (link_up[port]),
       .rmii_down_o  (rmii_down[port]),
       .cnt_o        (mac_cnt[port]),
@@ -447,11 +453,16 @@ module lrs_switch
   logic                        ring_tx_ready;
   port_state_e [NumRingPorts-1:0] ring_state;
   logic [NumRingPorts-1:0]     ring_window_open;
+  logic [NumRingPorts-1:0]     ring_link_up;
   logic [NumRingPorts-1:0]     ring_link;
   logic [NumRingPorts-1:0]     ring_port_up;
   logic [NumRingPorts-1:0]     ring_tx_notify_busy;
+  logic                        ring_run;
+  lrs_ring_pkg::ring_status_t  ring_status_shown;
 
-  assign ring_link = link_up[NumRingPorts-1:0] & ~rmii_down[NumRingPorts-1:0];
+  // A silent ring port counts as down for the engine, as it does for the port state.
+  assign ring_link_up = link_up[NumRingPorts-1:0] & ~rmii_down[NumRingPorts-1:0];
+  assign ring_link = ring_link_up & ~ring_silent;
 
   for (genvar port = 0; port < NumRingPorts; port++) begin : g_ring_port
     assign ring_port_up[port] = state[port] != PORT_DISABLED;
@@ -476,8 +487,47 @@ module lrs_switch
     .window_open_o(ring_window_open),
     .status_o     (ring_status),
     .events_o     (ring_events),
-    .irq_o        (ring_irq)
+    .irq_o        (ring_irq),
+    .run_o        (ring_run)
   );
+
+  // status with the silent ports
+  always_comb begin
+    ring_status_shown = ring_status;
+    ring_status_shown.silent = ring_silent;
+  end
+
+  // link continuity
+  for (genvar port = 0; port < NumMacPorts; port++) begin : g_tx_path
+    if (port < NumRingPorts) begin : g_ring
+      lrs_ring_link #(
+        .Port(port)
+      ) u_link (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .enable_i     (ring_cfg.enable),
+        .run_i        (ring_run),
+        .link_i       (ring_link_up[port]),
+        .tick_us_i    (tick_us),
+        .station_i    (cfg.station),
+        .group_i      (cfg.ring_group),
+        .etype_i      (cfg.ring_etype),
+        .queue_valid_i(tx_valid[port]),
+        .queue_ready_o(tx_ready[port]),
+        .queue_word_i (tx_word[port]),
+        .mac_valid_o  (mac_tx_valid[port]),
+        .mac_ready_i  (mac_tx_ready[port]),
+        .mac_word_o   (mac_tx_word[port]),
+        .rx_end_i     (src_fire[port] && src_word[port].last),
+        .rx_err_i     (src_status[port].err),
+        .silent_o     (ring_silent[port])
+      );
+    end else begin : g_local
+      assign mac_tx_valid[port] = tx_valid[port];
+      assign tx_ready[port]     = mac_tx_ready[port];
+      assign mac_tx_word[port]  = tx_word[port];
+    end
+  end
 
   lrs_ring_tx u_ring_tx (
     .clk_i       (clk_i),
@@ -531,6 +581,7 @@ module lrs_switch
     .thresh_o         (thresh),
     .link_up_i        (link_up),
     .rmii_down_i      (rmii_down),
+    .silent_i         (ring_silent),
     .state_o          (state),
     .fdb_cpu_valid_o  (fdb_cpu_valid),
     .fdb_cpu_ready_i  (fdb_cpu_ready),
@@ -563,7 +614,7 @@ module lrs_switch
     .rx_dropped_i      (rx_dropped),
     .ring_cfg_o        (ring_cfg),
     .ring_state_i      (ring_state),
-    .ring_status_i     (ring_status),
+    .ring_status_i     (ring_status_shown),
     .ring_events_i     (ring_events),
     .window_drop_i     (window_drop),
     .purge_discard_i   (purge_discard),

@@ -1,0 +1,232 @@
+// Link continuity of one ring port
+//
+// We sit between the port's egress unit and its MAC. When no word has been handed to the MAC for
+// 20 us, we hand it a continuity frame of our own between two queued frames, and a queued frame
+// that becomes ready meanwhile waits for it. On the receive side we watch the frame ends that
+// reach the core from the port, and while the engine runs we call the port silent after 30 us
+// without one, or after two bad frames in a row, until the next good frame.
+module lrs_ring_link
+  import lrs_pkg::*;
+  import lrs_ring_pkg::*;
+#(
+    parameter int unsigned Port = 0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             enable_i,
+    input  logic             run_i,
+    input  logic             link_i,
+    input  logic             tick_us_i,
+    input  mac_addr_t        station_i,
+    input  mac_addr_t        group_i,
+    input  logic      [15:0] etype_i,
+    input  logic             queue_valid_i,
+    output logic             queue_ready_o,
+    input  tx_word_t         queue_word_i,
+    output logic             mac_valid_o,
+    input  logic             mac_ready_i,
+    output tx_word_t         mac_word_o,
+    input  logic             rx_end_i,
+    input  rx_err_t          rx_err_i,
+    output logic             silent_o
+);
+
+  `include "lrs_assert.svh"
+
+  // verilator lint_off SYNCASYNCNET
+  // The assertions read the reset in their disable iff, which is not a synchronous use.
+
+  localparam int unsigned HeaderWords = 6;
+  localparam int unsigned HeaderBytes = HeaderWords * 4;
+  localparam int unsigned AddrBytes = 6;
+  localparam int unsigned OffsetStation = 6;
+  localparam int unsigned WordCountW = $clog2(RingFrameWords);
+  localparam int unsigned IdleW = $clog2(ContinuityIdleUs + 1);
+  localparam int unsigned QuietW = $clog2(ContinuityLossUs + 1);
+  localparam int unsigned ErrorsW = $clog2(ContinuityErrors + 1);
+
+  localparam logic [WordCountW-1:0] LastWord = WordCountW'(RingFrameWords - 1);
+  localparam logic [IdleW-1:0] IdleDue = IdleW'(ContinuityIdleUs);
+  localparam logic [QuietW-1:0] QuietLimit = QuietW'(ContinuityLossUs);
+  localparam logic [ErrorsW-1:0] ErrorsLimit = ErrorsW'(ContinuityErrors);
+
+  typedef logic [WordCountW-1:0] word_count_t;
+
+  // frame header, byte 0 in bits [7:0], zero from byte 24 on
+  logic [HeaderWords-1:0][31:0] header;
+
+  always_comb begin
+    logic [HeaderBytes-1:0][7:0] bytes;
+    bytes = '0;
+    for (int k = 0; k < AddrBytes; k++) begin
+      bytes[k] = group_i[8*(AddrBytes-1-k)+:8];
+      bytes[OffsetStation+k] = station_i[8*(AddrBytes-1-k)+:8];
+    end
+    bytes[OffsetEtype] = etype_i[15:8];
+    bytes[OffsetEtype+1] = etype_i[7:0];
+    bytes[OffsetType] = {4'd0, RING_CONTINUITY};
+    bytes[OffsetPort] = 8'(Port);
+    header = bytes;
+  end
+
+  // transmit side
+  logic                    sending_q;
+  word_count_t             count_q;
+  logic        [     31:0] data_q;
+  logic                    queue_open_q;
+  logic        [IdleW-1:0] idle_q;
+  logic                    mac_fire;
+  logic                    queue_fire;
+  logic                    send_fire;
+  logic                    due;
+  logic                    start;
+  word_count_t             next_count;
+  logic        [     31:0] next_data;
+
+  assign mac_fire = mac_valid_o && mac_ready_i;
+  assign queue_fire = queue_valid_i && queue_ready_o;
+  assign send_fire = sending_q && mac_ready_i;
+  assign due = (idle_q == IdleDue);
+
+  // A queued frame that is already offered goes first, and its words restart the idle count.
+  assign start = due && enable_i && link_i && !sending_q && !queue_open_q && !queue_valid_i;
+
+  assign next_count = start ? '0 : count_q + 1'b1;
+  assign next_data = (next_count < word_count_t'(HeaderWords)) ? header[next_count[2:0]] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_open_q <= 1'b0;
+    end else if (queue_fire) begin
+      queue_open_q <= !(queue_word_i.last || queue_word_i.abort);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '0;
+    end else if (mac_fire || sending_q || queue_open_q) begin
+      idle_q <= '0;
+    end else if (tick_us_i && !due) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  // Once started, the frame is handed over whole, also when the enable or the link falls, so
+  // the MAC never sees a frame without its end.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sending_q <= 1'b0;
+      count_q   <= '0;
+      data_q    <= '0;
+    end else if (start || (send_fire && count_q != LastWord)) begin
+      sending_q <= 1'b1;
+      count_q   <= next_count;
+      data_q    <= next_data;
+    end else if (send_fire) begin
+      sending_q <= 1'b0;
+      count_q   <= '0;
+      data_q    <= '0;
+    end
+  end
+
+  assign mac_valid_o   = sending_q || queue_valid_i;
+  assign queue_ready_o = !sending_q && mac_ready_i;
+
+  always_comb begin
+    mac_word_o = queue_word_i;
+    if (sending_q) begin
+      mac_word_o = '{
+          data: data_q,
+          bytes: 2'd3,
+          last: (count_q == LastWord),
+          abort: 1'b0,
+          tstamp: 1'b0
+      };
+    end
+  end
+
+  // receive watch
+  // Errors are classed in the order of the MAC's counters, so a runt or RX_ER frame counts even
+  // with a complemented FCS, while FIFO overflow, oversize and sender aborts count neither way.
+  logic               watch;
+  logic               rx_good;
+  logic               rx_bad;
+  logic [ QuietW-1:0] quiet_q;
+  logic [ QuietW-1:0] quiet_d;
+  logic [ErrorsW-1:0] errors_q;
+  logic [ErrorsW-1:0] errors_d;
+  logic               silent_q;
+  logic               silent_d;
+
+  assign watch = run_i && link_i;
+  assign rx_good = (rx_err_i == '0);
+  assign rx_bad = !rx_err_i.overflow && (rx_err_i.rx_er || rx_err_i.runt
+      || (!rx_err_i.oversize && !rx_err_i.aborted && (rx_err_i.align || rx_err_i.fcs)));
+
+  always_comb begin
+    quiet_d  = quiet_q;
+    errors_d = errors_q;
+    if (rx_end_i) begin
+      quiet_d = '0;
+    end else if (tick_us_i && quiet_q != QuietLimit) begin
+      quiet_d = quiet_q + 1'b1;
+    end
+    if (rx_end_i && rx_good) begin
+      errors_d = '0;
+    end else if (rx_end_i && rx_bad && errors_q != ErrorsLimit) begin
+      errors_d = errors_q + 1'b1;
+    end
+    silent_d = !(rx_end_i && rx_good)
+        && (silent_q || quiet_d == QuietLimit || errors_d == ErrorsLimit);
+
+    // engine stopped or link down
+    if (!watch) begin
+      quiet_d  = '0;
+      errors_d = '0;
+      silent_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q  <= '0;
+      errors_q <= '0;
+      silent_q <= 1'b0;
+    end else begin
+      quiet_q  <= quiet_d;
+      errors_q <= errors_d;
+      silent_q <= silent_d;
+    end
+  end
+
+  // The register lags a disable or a link loss by a cycle, which the gate hides.
+  assign silent_o = silent_q && watch;
+
+  // checks
+  `LRS_ASSERT(StartBetweenFrames, start |-> !queue_open_q && !queue_fire, clk_i, rst_ni)
+  `LRS_ASSERT(StartOnlyWhileUp, start |-> enable_i && link_i, clk_i, rst_ni)
+  `LRS_ASSERT(QueueWaitsForFrame, sending_q |-> !queue_ready_o, clk_i, rst_ni)
+  `LRS_ASSERT(NoSendInsideQueuedFrame, sending_q |-> !queue_open_q, clk_i, rst_ni)
+  `LRS_ASSERT(MacHeld, mac_valid_o && !mac_ready_i |=> mac_valid_o && $stable(mac_word_o), clk_i,
+              rst_ni)
+  `LRS_ASSERT(FrameEndsOnLastWord, send_fire |-> mac_word_o.last == (count_q == LastWord), clk_i,
+              rst_ni)
+  `LRS_ASSERT(FrameNeverCut, sending_q && !send_fire |=> sending_q, clk_i, rst_ni)
+  `LRS_ASSERT(IdleBounded, idle_q <= IdleDue, clk_i, rst_ni)
+  `LRS_ASSERT(QuietBounded, quiet_q <= QuietLimit, clk_i, rst_ni)
+  `LRS_ASSERT(ErrorsBounded, errors_q <= ErrorsLimit, clk_i, rst_ni)
+  `LRS_ASSERT(SilentOnlyWatched, silent_o |-> run_i && link_i, clk_i, rst_ni)
+  `LRS_ASSERT(SilentEndsOnGoodFrame, rx_end_i && rx_good |=> !silent_q, clk_i, rst_ni)
+  `LRS_ASSERT(SilentHasCause, $rose(silent_q) |-> $past(watch && !(rx_end_i && rx_good)) && ($past
+                              (quiet_d) == QuietLimit || $past(errors_d) == ErrorsLimit), clk_i,
+              rst_ni)
+  `LRS_ASSERT(SilentAfterQuiet, watch && quiet_q == QuietLimit && !rx_end_i |=> silent_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT(SilentAfterErrors,
+              watch && rx_end_i && rx_bad && errors_q == ErrorsLimit - 1'b1 |=> silent_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT_KNOWN(InputsKnown, {enable_i, run_i, link_i, tick_us_i, queue_valid_i, mac_ready_i,
+                                  rx_end_i}, clk_i, rst_ni)
+
+endmodule
