@@ -68,7 +68,7 @@ package lrs_ring_pkg;
   localparam int unsigned NumDirections = 2;
 
   // link continuity on each ring port
-  localparam int unsigned ContinuityIdleUs = 20;  // idle transmit time before a continuity frame
+  localparam int unsigned ContinuityIdleUs = 10;  // idle transmit time before a continuity frame
   localparam int unsigned ContinuityLossUs = 30;  // receive silence that fails the port
   localparam int unsigned ContinuityErrors = 2;  // bad frames in a row that fail the port
 

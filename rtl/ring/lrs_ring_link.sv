@@ -1,10 +1,10 @@
 // Link continuity of one ring port
 //
 // We sit between the port's egress unit and its MAC. When no word has been handed to the MAC for
-// 20 us, we hand it a continuity frame of our own between two queued frames, and a queued frame
-// that becomes ready meanwhile waits for it. On the receive side we watch the frame ends that
-// reach the core from the port, and while the engine runs we call the port silent after 30 us
-// without one, or after two bad frames in a row, until the next good frame.
+// 10 us, we hand it a continuity frame of our own between two queued frames, and a queued frame
+// that becomes ready meanwhile waits for it. On the receive side we watch the words that reach
+// the core from the port, and while the engine runs we call the port silent after 30 us without
+// one, or after two bad frames in a row, until the next good frame.
 module lrs_ring_link
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -26,6 +26,7 @@ module lrs_ring_link
     output logic             mac_valid_o,
     input  logic             mac_ready_i,
     output tx_word_t         mac_word_o,
+    input  logic             rx_word_i,
     input  logic             rx_end_i,
     input  rx_err_t          rx_err_i,
     output logic             silent_o
@@ -75,6 +76,7 @@ module lrs_ring_link
   logic        [     31:0] data_q;
   logic                    queue_open_q;
   logic        [IdleW-1:0] idle_q;
+  logic                    sending_allowed;
   logic                    mac_fire;
   logic                    queue_fire;
   logic                    send_fire;
@@ -83,13 +85,14 @@ module lrs_ring_link
   word_count_t             next_count;
   logic        [     31:0] next_data;
 
+  assign sending_allowed = enable_i && link_i;
   assign mac_fire = mac_valid_o && mac_ready_i;
   assign queue_fire = queue_valid_i && queue_ready_o;
   assign send_fire = sending_q && mac_ready_i;
   assign due = (idle_q == IdleDue);
 
   // A queued frame that is already offered goes first, and its words restart the idle count.
-  assign start = due && enable_i && link_i && !sending_q && !queue_open_q && !queue_valid_i;
+  assign start = due && sending_allowed && !sending_q && !queue_open_q && !queue_valid_i;
 
   assign next_count = start ? '0 : count_q + 1'b1;
   assign next_data = (next_count < word_count_t'(HeaderWords)) ? header[next_count[2:0]] : '0;
@@ -105,7 +108,7 @@ module lrs_ring_link
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_q <= '0;
-    end else if (mac_fire || sending_q || queue_open_q) begin
+    end else if (!sending_allowed || mac_fire || sending_q || queue_open_q) begin
       idle_q <= '0;
     end else if (tick_us_i && !due) begin
       idle_q <= idle_q + 1'b1;
@@ -147,10 +150,14 @@ module lrs_ring_link
   end
 
   // receive watch
-  // Errors are classed in the order of the MAC's counters, so a runt or RX_ER frame counts even
-  // with a complemented FCS, while FIFO overflow, oversize and sender aborts count neither way.
+  // Every word restarts the silence count, not only a frame end, because a 1518-byte frame takes
+  // 121 us to arrive.
+  // Errors are classed in the order of the MAC's counters, and only the RX_ER, alignment and FCS
+  // classes count. A frame with a complemented FCS never counts, whatever its class, because the
+  // data frames that urgent frames cut end that way.
   logic               watch;
   logic               rx_good;
+  logic               rx_checksum;
   logic               rx_bad;
   logic [ QuietW-1:0] quiet_q;
   logic [ QuietW-1:0] quiet_d;
@@ -161,13 +168,13 @@ module lrs_ring_link
 
   assign watch = run_i && link_i;
   assign rx_good = (rx_err_i == '0);
-  assign rx_bad = !rx_err_i.overflow && (rx_err_i.rx_er || rx_err_i.runt
-      || (!rx_err_i.oversize && !rx_err_i.aborted && (rx_err_i.align || rx_err_i.fcs)));
+  assign rx_checksum = !rx_err_i.runt && !rx_err_i.oversize && (rx_err_i.align || rx_err_i.fcs);
+  assign rx_bad = !rx_err_i.aborted && !rx_err_i.overflow && (rx_err_i.rx_er || rx_checksum);
 
   always_comb begin
     quiet_d  = quiet_q;
     errors_d = errors_q;
-    if (rx_end_i) begin
+    if (rx_word_i) begin
       quiet_d = '0;
     end else if (tick_us_i && quiet_q != QuietLimit) begin
       quiet_d = quiet_q + 1'b1;
@@ -206,6 +213,7 @@ module lrs_ring_link
   // checks
   `LRS_ASSERT(StartBetweenFrames, start |-> !queue_open_q && !queue_fire, clk_i, rst_ni)
   `LRS_ASSERT(StartOnlyWhileUp, start |-> enable_i && link_i, clk_i, rst_ni)
+  `LRS_ASSERT(IdleFromZero, !sending_allowed |=> idle_q == '0, clk_i, rst_ni)
   `LRS_ASSERT(QueueWaitsForFrame, sending_q |-> !queue_ready_o, clk_i, rst_ni)
   `LRS_ASSERT(NoSendInsideQueuedFrame, sending_q |-> !queue_open_q, clk_i, rst_ni)
   `LRS_ASSERT(MacHeld, mac_valid_o && !mac_ready_i |=> mac_valid_o && $stable(mac_word_o), clk_i,
@@ -221,12 +229,13 @@ module lrs_ring_link
   `LRS_ASSERT(SilentHasCause, $rose(silent_q) |-> $past(watch && !(rx_end_i && rx_good)) && ($past
                               (quiet_d) == QuietLimit || $past(errors_d) == ErrorsLimit), clk_i,
               rst_ni)
-  `LRS_ASSERT(SilentAfterQuiet, watch && quiet_q == QuietLimit && !rx_end_i |=> silent_q, clk_i,
+  `LRS_ASSERT(SilentAfterQuiet, watch && quiet_q == QuietLimit && !rx_word_i |=> silent_q, clk_i,
               rst_ni)
+  `LRS_ASSERT(EndIsWord, rx_end_i |-> rx_word_i, clk_i, rst_ni)
   `LRS_ASSERT(SilentAfterErrors,
               watch && rx_end_i && rx_bad && errors_q == ErrorsLimit - 1'b1 |=> silent_q, clk_i,
               rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {enable_i, run_i, link_i, tick_us_i, queue_valid_i, mac_ready_i,
-                                  rx_end_i}, clk_i, rst_ni)
+                                  rx_word_i, rx_end_i}, clk_i, rst_ni)
 
 endmodule

@@ -518,6 +518,7 @@ module lrs_switch
         .mac_valid_o  (mac_tx_valid[port]),
         .mac_ready_i  (mac_tx_ready[port]),
         .mac_word_o   (mac_tx_word[port]),
+        .rx_word_i    (src_fire[port]),
         .rx_end_i     (src_fire[port] && src_word[port].last),
         .rx_err_i     (src_status[port].err),
         .silent_o     (ring_silent[port])
