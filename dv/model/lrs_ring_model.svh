@@ -50,6 +50,12 @@ class lrs_ring_model;
     end
   endfunction
 
+  // Ends of cable k that the engines find silent: Disabled while the links stay up
+  function void set_silent(int k, bit near_end, bit far_end);
+    sw[k].ring_silent[1] = near_end;
+    sw[(k+1)%NumSwitches].ring_silent[0] = far_end;
+  endfunction
+
   // Every topology change flushes ports 0 and 1 of every switch it reaches
   function void flush_ring_ports();
     for (int s = 0; s < NumSwitches; s++) sw[s].flush(5'b00011);
@@ -60,6 +66,8 @@ class lrs_ring_model;
     cable_up[k] = up;
     sw[k].link_up[1] = links_up;
     sw[(k+1)%NumSwitches].link_up[0] = links_up;
+    // a link that goes down ends the silence of its port
+    if (!links_up) set_silent(k, 0, 0);
   endfunction
 
   // Frames entering switch s on port src (from a station, or 4 for its CPU), followed hop by

@@ -52,6 +52,8 @@ class lrs_switch_model;
   // Ports 0 and 1 as the ring engine sets them while it is enabled. The model keeps no protocol
   // state, so a test that moves the ring sets them with ring_ports() once it knows the outcome.
   port_state_e ring_port_state[NumRingPorts];
+  // ring ports the engine finds silent, set by the test like the states above
+  bit ring_silent[NumRingPorts];
 
   // pins
   bit link_up[NumMacPorts];
@@ -104,6 +106,7 @@ class lrs_switch_model;
     ring_window = RingWindowReset;
     ring_hold = RingHoldReset;
     ring_port_state = '{PORT_FORWARDING, PORT_FORWARDING};
+    ring_silent = '{0, 0};
     foreach (fdb[s, w]) fdb[s][w] = '{valid: 0, is_static: 0, port: 0, epoch: 0, mac: '0};
     foreach (epoch[p]) epoch[p] = 0;
     cpu_rx.reset();
@@ -141,8 +144,10 @@ class lrs_switch_model;
       AddrIrqStatus, AddrIrqMask:
         write_refused = cpu_rx.write(addr, data);
       RegRingCtrl: begin
-        if (ring_ctrl[RingCtrlEnable]) ring_ctrl[RingCtrlEnable] = data[RingCtrlEnable];
-        else begin
+        if (ring_ctrl[RingCtrlEnable]) begin
+          ring_ctrl[RingCtrlEnable] = data[RingCtrlEnable];
+          if (!ring_ctrl[RingCtrlEnable]) ring_silent = '{0, 0};
+        end else begin
           ring_ctrl = data[1:0];
           if (ring_ctrl[RingCtrlEnable]) ring_engine_start();
         end
@@ -212,6 +217,7 @@ class lrs_switch_model;
   // A started engine has a closed ring: the manager blocks its secondary, a client holds nothing
   function void ring_engine_start();
     ring_port_state = '{PORT_FORWARDING, PORT_FORWARDING};
+    ring_silent = '{0, 0};
     if (ctrl[CtrlRingManager]) ring_port_state[1-primary_port()] = PORT_BLOCKING;
   endfunction
 
@@ -222,7 +228,8 @@ class lrs_switch_model;
 
   function port_state_e state(int port);
     if (port < NumMacPorts && (!link_up[port] || rmii_in_reset[port])) return PORT_DISABLED;
-    if (port < NumRingPorts && ring_engine_on()) return ring_port_state[port];
+    if (port < NumRingPorts && ring_engine_on())
+      return ring_silent[port] ? PORT_DISABLED : ring_port_state[port];
     case (port_state_reg[2*port+:2])
       2'd1: return PORT_BLOCKING;
       2'd2: return PORT_FORWARDING;

@@ -15,6 +15,7 @@ class lrs_wire_record;
   bit       good;
   bit       aborted;
   bit       ring;   // ring-control frame
+  bit       continuity;
   int       kind;
   int       flags;
   int       seq;
@@ -57,6 +58,13 @@ class lrs_ring_watch;
   localparam realtime FlushMargin = 5_000.0;   // flush to the first SFD that must see it
   localparam realtime OpenGrace = 10_000.0;    // opening decision to its topology change SFD
   localparam realtime PollPeriod = 25_000.0;
+  localparam int ContinuityType = 5;
+  // A port sends a continuity frame once nothing has been handed to its MAC for 20 us, and a
+  // frame that becomes ready meanwhile waits for it. The gap between two frames at the pins may
+  // therefore reach 20 us, one 64-byte frame time and about 2 us of MAC latency.
+  localparam realtime IdleLimit = 27_200.0;
+  // a continuity frame may still leave for a hand-over that began before the disable
+  localparam realtime DisableGrace = 8_000.0;
 
   lrs_rmii_phy   phy[NumSwitches][4];
   lrs_cable      cable[NumSwitches];
@@ -91,6 +99,15 @@ class lrs_ring_watch;
   realtime        link_events[NumSwitches][2][$];
   int             polls;
   int             polls_judged;
+
+  // continuity frames and idle ring ports
+  realtime        last_activity_at;  // end of the last frame other than a continuity frame
+  int             continuity_sent[NumSwitches][2];
+  bit             engine_on[NumSwitches];
+  realtime        engine_changed[NumSwitches];
+  realtime        longest_idle[NumSwitches][2];
+  int             idle_errors;
+  bit             idle_watching;
 
   function new(lrs_rmii_phy phys[NumSwitches][4], lrs_cable cables[NumSwitches],
                lrs_switch_env envs[NumSwitches]);
@@ -196,7 +213,12 @@ class lrs_ring_watch;
     rec.stop = $realtime;
     decode(rec);
     if (!rec.ring) last_data_at = rec.stop;
+    if (!rec.continuity) last_activity_at = rec.stop;
     records.push_back(rec);
+    if (rec.continuity) begin
+      check_continuity(rec);
+      return;
+    end
     if (port < 2) ring_port_frame(rec);
     if (ring_mode && sw == manager && port != secondary() && rec.good && !rec.ring && blocking &&
         rec.sfd > block_from)
@@ -218,6 +240,7 @@ class lrs_ring_watch;
       rec.seq = int'(get_be(data, OffsetSeq, 2));
       rec.topo_seq = int'(get_be(data, OffsetTopoSeq, 2));
       rec.origin = rec.sa;
+      rec.continuity = rec.kind == ContinuityType;
     end
   endfunction
 
@@ -516,6 +539,124 @@ class lrs_ring_watch;
                  ring_log[i].cut ? " cut" : "");
   endfunction
 
+  // continuity frames
+
+  // 0 while too little of a frame has arrived to tell, 1 for a continuity frame, 2 for any other
+  function int frame_class(int sw, lrs_frame frame);
+    lrs_frame bytes = (frame.feed != null) ? frame.feed : frame;
+    byte_q_t data = bytes.data;
+    if (data.size() < 15) return bytes.complete ? 2 : 0;
+    if (get_mac(data, 0) == env[sw].model.ring_group &&
+        get_be(data, 12, 2) == 64'(env[sw].model.ring_etype) &&
+        int'(data[OffsetType] & 8'h0F) == ContinuityType)
+      return 1;
+    return 2;
+  endfunction
+
+  // Whether a ring port has a frame other than a continuity frame on its pins or queued toward
+  // them. A frame too short to tell is reported in undecided.
+  function bit ring_port_busy(int sw, int port, output bit undecided);
+    lrs_rmii_phy port_phy = phy[sw][port];
+    bit busy = 0;
+    undecided = 0;
+    foreach (inflight[sw][port][i])
+      case (frame_class(sw, inflight[sw][port][i].frame))
+        0: undecided = 1;
+        2: busy = 1;
+        default: ;
+      endcase
+    if (port_phy.vif.tx_en === 1'b1 && inflight[sw][port].size() == 0) undecided = 1;
+    if (port_phy.current != null)
+      case (frame_class(sw, port_phy.current))
+        0: undecided = 1;
+        2: busy = 1;
+        default: ;
+      endcase
+    foreach (port_phy.pending[i])
+      case (frame_class(sw, port_phy.pending[i]))
+        0: undecided = 1;
+        2: busy = 1;
+        default: ;
+      endcase
+    return busy;
+  endfunction
+
+  // Layout of a continuity frame, and the ports and times it may leave on
+  function void check_continuity(lrs_wire_record rec);
+    byte_q_t data = rec.frame.data;
+    string where = $sformatf("S%0d.port%0d continuity frame at %.3f us", rec.sw, rec.port,
+                             rec.sfd / 1000.0);
+    if (rec.port >= 2) begin
+      error($sformatf("%s: sent on a station port", where));
+      return;
+    end
+    continuity_sent[rec.sw][rec.port]++;
+    if (!engine_on[rec.sw] && rec.sfd > engine_changed[rec.sw] + DisableGrace)
+      error($sformatf("%s: sent %.3f us after the engine was disabled", where,
+                      (rec.sfd - engine_changed[rec.sw]) / 1000.0));
+    if (!rec.good) begin
+      error($sformatf("%s: bad FCS%s", where, rec.aborted ? " (aborted)" : ""));
+      return;
+    end
+    if (data.size() != 64) begin
+      error($sformatf("%s: %0d bytes with the FCS, expected 64", where, data.size()));
+      return;
+    end
+    if (rec.sa != env[rec.sw].model.station)
+      error($sformatf("%s: origin %012h, expected the station address %012h", where, rec.sa,
+                      env[rec.sw].model.station));
+    for (int b = OffsetFlags; b < 60; b++) begin
+      byte unsigned expected = (b == 20) ? 8'(rec.port) : 8'h00;
+      if (data[b] != expected) begin
+        error($sformatf("%s: byte %0d is 0x%02h, expected 0x%02h", where, b, data[b], expected));
+        break;
+      end
+    end
+  endfunction
+
+  // Polls every ring port once a microsecond. A port counts as idle from the end of its last
+  // frame at the pins, and only while its engine is enabled, its core and RMII domain are out of
+  // reset and its link is up, so each of these restarts the idle time.
+  task run_idle_check();
+    realtime idle_from[NumSwitches][2];
+    bit active[NumSwitches][2];
+    bit reported[NumSwitches][2];
+    idle_watching = 1;
+    foreach (active[s, p]) begin
+      active[s][p] = 0;
+      reported[s][p] = 0;
+      longest_idle[s][p] = 0.0;
+    end
+    while (idle_watching) begin
+      #(1_000.0);
+      for (int s = 0; s < NumSwitches; s++) begin
+        bit on = env[s].model.ring_engine_on() && env[s].apb.vif.rst_n === 1'b1;
+        if (on != engine_on[s]) begin
+          engine_on[s] = on;
+          engine_changed[s] = $realtime;
+        end
+        for (int p = 0; p < 2; p++) begin
+          bit now_active = on && phy[s][p].link && phy[s][p].vif.rst_n === 1'b1;
+          realtime from;
+          if (!now_active || !active[s][p] || phy[s][p].vif.tx_en === 1'b1) begin
+            idle_from[s][p] = $realtime;
+            reported[s][p] = 0;
+          end
+          active[s][p] = now_active;
+          if (!now_active) continue;
+          from = (phy[s][p].end_time > idle_from[s][p]) ? phy[s][p].end_time : idle_from[s][p];
+          if ($realtime - from > longest_idle[s][p]) longest_idle[s][p] = $realtime - from;
+          if ($realtime - from > IdleLimit && !reported[s][p]) begin
+            reported[s][p] = 1;
+            idle_errors++;
+            error($sformatf("S%0d.port%0d idle at the pins since %.3f us with the engine enabled and the link up, beyond the %.1f us allowed",
+                            s, p, from / 1000.0, IdleLimit / 1000.0));
+          end
+        end
+      end
+    end
+  endtask
+
   // A run with the engines on must have judged the manager's ports at least once, or invariant
   // (a) went unchecked.
   function void report();
@@ -526,5 +667,11 @@ class lrs_ring_watch;
              entry_checked, stale_checked, errors);
     if (ring_mode && polls_judged == 0)
       error($sformatf("none of %0d register polls judged the manager's ring ports", polls));
+    for (int s = 0; s < NumSwitches; s++)
+      $display("ring checks: S%0d continuity frames %0d and %0d, longest idle %.2f and %.2f us on ports 0 and 1",
+               s, continuity_sent[s][0], continuity_sent[s][1], longest_idle[s][0] / 1000.0,
+               longest_idle[s][1] / 1000.0);
+    if (ring_mode && !idle_watching)
+      error("the idle check of the ring ports was not running");
   endfunction
 endclass

@@ -35,6 +35,7 @@ task automatic start_test(longint unsigned budget);
     for (int p = 2; p < 4; p++) watch.station_mac[s][p] = station_mac(s, p);
   end
   max_cycles = cycles + budget;
+  fork watch.run_idle_check(); join_none
 endtask
 
 // ring engine set-up and status
@@ -177,16 +178,26 @@ task automatic inject(int s, int src, lrs_frame frame, bit [7:0] tuser = '0);
   else station[s][src-2].send(frame);
 endtask
 
-// Drains the ring: no PHY busy and nothing moving for quiet_ns
+// Drains the ring: no PHY busy and nothing moving for quiet_ns. Ring ports that carry only
+// continuity frames count as quiet, and a frame too short to tell keeps the wait going.
 task automatic wait_ring_quiet(realtime quiet_ns = 30_000.0);
   realtime idle_since = $realtime;
-  while ($realtime - idle_since < quiet_ns) begin
+  bit undecided = 0;
+  while ($realtime - idle_since < quiet_ns || undecided) begin
     bit busy = 0;
     #(1_000.0);
+    undecided = 0;
     for (int s = 0; s < NumSwitches; s++)
       for (int p = 0; p < 4; p++)
-        busy |= phy[s][p].playing || phy[s][p].pending.size() > 0 ||
-                phy[s][p].vif.tx_en === 1'b1;
+        if (p < 2 && watch != null) begin
+          bit unsure;
+          busy |= watch.ring_port_busy(s, p, unsure);
+          undecided |= unsure;
+        end else begin
+          busy |= phy[s][p].playing || phy[s][p].pending.size() > 0 ||
+                  phy[s][p].vif.tx_en === 1'b1;
+        end
+    if (watch != null && watch.last_activity_at > idle_since) idle_since = watch.last_activity_at;
     if (busy) idle_since = $realtime;
   end
 endtask
@@ -481,6 +492,21 @@ task automatic repair_ring_cable(int k);
   ring.flush_ring_ports();
 endtask
 
+// First link-down report of an end of cable k that reached the manager between two times, or null
+function automatic lrs_wire_record report_at_manager(int k, realtime from, realtime to);
+  lrs_wire_record first = null;
+  foreach (watch.ring_log[i]) begin
+    lrs_wire_record rec = watch.ring_log[i];
+    int far_sw, far_port, c, direction;
+    if (rec.kind != RING_LINK_DOWN || !rec.good || rec.lost || rec.sfd < from) continue;
+    if (rec.origin != switch_mac(k) && rec.origin != switch_mac((k + 1) % NumSwitches)) continue;
+    watch.far_end(rec.sw, rec.port, far_sw, far_port, c, direction);
+    if (far_sw != RingManager || watch.arrival(rec, 1) > to) continue;
+    if (first == null || rec.sfd < first.sfd) first = rec;
+  end
+  return first;
+endfunction
+
 // The manager's opening after a cable cut between two clients, found by test frames alone. The
 // link indication of both ends drops 1.1 ms after the cut, so only lost test frames show it. Full-size
 // frames fill every ring link that carries data. The cut falls at several instants across one
@@ -492,6 +518,7 @@ task automatic test_ring_cut_timing();
   localparam realtime LinkDelay = 1_100_000.0;
   realtime offsets[4] = '{5_000.0, 30_000.0, 55_000.0, 80_000.0};
   realtime worst = 0.0;
+  int by_report = 0;
   logic [31:0] openings_before, openings;
   start_test(2_000_000);
   ring_target_setup();
@@ -502,7 +529,7 @@ task automatic test_ring_cut_timing();
 
   foreach (offsets[i]) begin
     int k = 1 + i % 2;
-    lrs_wire_record round, opened, other;
+    lrs_wire_record round, opened, other, report;
     realtime cut_at, figure;
 
     // the intact ring under this load must still be closed, or the figure would mean nothing
@@ -529,6 +556,14 @@ task automatic test_ring_cut_timing();
     if (figure > worst) worst = figure;
     $display("ring_cut_timing: cable %0d cut at %.1f us, %.1f us after test round %0d, opened after %.1f us",
              k, cut_at / 1000.0, (cut_at - round.sfd) / 1000.0, round.seq, figure);
+    // The links stay up, so the ends find the cut by their silence and report it, unless the
+    // test frames were lost first
+    report = report_at_manager(k, cut_at, opened.sfd);
+    if (report != null) begin
+      by_report++;
+      $display("ring_cut_timing: a link-down report of S%0d, sent %.1f us after the cut, reached the manager before it opened",
+               watch.home_of(report.origin), (report.sfd - cut_at) / 1000.0);
+    end else $display("ring_cut_timing: no link-down report reached the manager before it opened");
 
     wait_ring_state(RingManager, int'(RING_OPEN), 20_000.0);
     ring.engine_ports(0);
@@ -543,6 +578,8 @@ task automatic test_ring_cut_timing();
   stop_line_traffic();
   sb.change_end();
   ring_broadcast_check();
+  $display("ring_cut_timing: %0d of %0d openings came after a link-down report of an end of the cut cable",
+           by_report, $size(offsets));
   $display("FIGURE ring_cut_timing %.1f us", worst);
   if (worst == 0.0 || worst > 320.0)
     tb_error($sformatf("ring_cut_timing: worst opening %.1f us after a cut, limit 320 us", worst));

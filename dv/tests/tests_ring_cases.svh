@@ -10,6 +10,7 @@ localparam int CaseTest = 1;
 localparam int CaseChange = 2;
 localparam int CaseDown = 3;
 localparam int CaseUp = 4;
+localparam int CaseContinuity = 5;
 
 // One frame that a switch sent on a ring port, as its PHY decoded it
 class case_sent;
@@ -26,10 +27,13 @@ class case_sent;
   byte_q_t  data;  // ring-control frames only
 endclass
 
+// Continuity frames are counted apart, so the frames list holds what the protocol sent. The ring
+// checks judge their layout and spacing.
 class case_port_log extends lrs_frame_sink;
   int       sw;
   int       port;
   case_sent frames[$];
+  int       continuity;
 
   function new(int sw, int port);
     this.sw = sw;
@@ -46,6 +50,10 @@ class case_port_log extends lrs_frame_sink;
         get_be(frame.data, 12, 2) == 64'(DefaultEtype)) begin
       entry.ring = 1;
       entry.kind = frame.data[14] & 8'h0F;
+      if (entry.kind == CaseContinuity) begin
+        continuity++;
+        return;
+      end
       entry.flags = frame.data[15];
       entry.seq = int'(get_be(frame.data, 16, 2));
       entry.topo = int'(get_be(frame.data, 18, 2));
