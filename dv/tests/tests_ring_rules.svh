@@ -1197,13 +1197,299 @@ task automatic rule_end_probes();
   case_probe_all(usable, "at the end");
 endtask
 
+// link continuity
+
+localparam int SilentNoFrames = 0;
+localparam int SilentBitErrors = 1;
+localparam int SilentOneWay = 2;
+localparam int StatusSilent = 7;  // RegRingStatus bits 8:7, ring ports 0 and 1
+
+// End of the last frame that reached the far end of a ring port before a cut, as the ring checks
+// take it. A frame that the cut caught after its SFD reached the far switch ends at the cut, and
+// one caught earlier never arrives.
+function automatic realtime silent_last_arrival(int sw, int port, realtime cut_at);
+  realtime last = -1.0e9;
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    realtime ends;
+    if (rec.sw != sw || rec.port != port || rec.lost || rec.sfd >= cut_at) continue;
+    ends = watch.arrival(rec, 1);
+    if (rec.cut && ends > cut_at) begin
+      if (watch.arrival(rec, 0) >= cut_at) continue;
+      ends = cut_at;
+    end
+    if (ends > last) last = ends;
+  end
+  return last;
+endfunction
+
+// End at the far switch of the n-th damaged frame that a ring port sent after a time
+function automatic realtime silent_damaged_arrival(int sw, int port, realtime since, int n);
+  int seen = 0;
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    if (rec.sw != sw || rec.port != port || rec.sfd < since || !rec.corrupted || rec.lost)
+      continue;
+    seen++;
+    if (seen == n) return watch.arrival(rec, 1);
+  end
+  return -1.0;
+endfunction
+
+// Copies of one topology change of the manager on a port, by its sequence
+function automatic int silent_copies(int port, int seq, realtime since);
+  int count = 0;
+  foreach (case_log[0][port].frames[i])
+    if (case_match(case_log[0][port].frames[i], CaseChange, 0, since, 0, 0) &&
+        case_log[0][port].frames[i].good && case_log[0][port].frames[i].seq == seq)
+      count++;
+  return count;
+endfunction
+
+// The manager's first topology change since a time on either port, marked open or closed
+function automatic case_sent silent_first_change(realtime since, bit open);
+  case_sent first = null;
+  for (int p = 0; p < 2; p++) begin
+    case_sent entry = case_first(0, p, CaseChange, 0, since, 8'h01, 8'(open));
+    if (entry != null && (first == null || entry.at < first.at)) first = entry;
+  end
+  return first;
+endfunction
+
+// A topology change sent R times at the spacing S, unless a newer change replaced the copies
+// not yet offered: a copy due after the newer change's decision may then be missing
+task automatic silent_check_copies(case_sent first, realtime newer_at, string what);
+  localparam int Repeats = 3;
+  localparam realtime Spacing = 124_000.0;
+  for (int p = 0; p < 2; p++) begin
+    int count = silent_copies(p, first.seq, first.at - 20_000.0);
+    int low = Repeats;
+    for (int c = 1; c < Repeats; c++)
+      if (newer_at >= 0.0 && newer_at < first.at + c * Spacing + 20_000.0) begin
+        low = c;
+        break;
+      end
+    if (count < low || count > Repeats)
+      tb_error($sformatf("S0 port %0d sent %0d copies of the %s %0d, expected %0d%s", p, count,
+                         what, first.seq, Repeats,
+                         low < Repeats ? $sformatf(" or at least %0d before the newer change", low) : ""));
+    else
+      $display("ring_silent: %s %0d sent %0d times on S0 port %0d", what, first.seq, count, p);
+  end
+endtask
+
+// Cable 2 (S2.port1 to S3.port0) stops carrying frames while its links stay up: no frames in
+// either direction, every frame damaged in both, or no frames from S2 to S3 only. Each end that
+// hears nothing must be silent, and the ring opens on the ends' reports. The cable carries frames
+// again 150 us after the opening, and at that moment every station sends a 64-byte broadcast,
+// which must reach every other station once. The silent ends come back held until the manager
+// has closed the ring again.
+task automatic test_ring_silent(int mode);
+  localparam int Cable = 2;
+  localparam realtime OpenToRepair = 150_000.0;
+  int ends_sw[2] = '{Cable, (Cable + 1) % NumSwitches};
+  int ends_port[2] = '{1, 0};
+  bit expect_silent[2];
+  realtime silent_at[2];
+  realtime cut_at, repaired_at, at, limit;
+  int unsigned opened_before, closed_before;
+  logic [31:0] status;
+  case_sent opening, closing;
+  lrs_wire_record report;
+
+  expect_silent[0] = mode != SilentOneWay;
+  expect_silent[1] = 1;
+  for (int s = 0; s < NumSwitches; s++)
+    for (int p = 0; p < 2; p++) case_own_counter(s, lrs_model_pkg::port_cnt_addr(p, 0));
+
+  case_watch_start();
+  rule_enable(100, 3, 3, 124, 16);
+  wait_us(250.0);
+  case_expect_state(0, CaseClosed, "before the outage");
+  case_expect_ports(0, CaseForwarding, CaseBlocking, "before the outage");
+  for (int s = 0; s < NumSwitches; s++) begin
+    case_status(s, status);
+    if (status[StatusSilent+:2] != 0)
+      tb_error($sformatf("S%0d shows ring ports silent on an intact ring (RegRingStatus 0x%03h)", s,
+                         status[8:0]));
+  end
+  case_get_cnt(0, RCNT_OPENED, opened_before);
+  case_get_cnt(0, RCNT_CLOSED, closed_before);
+
+  // outage
+  cut_at = $realtime;
+  case (mode)
+    SilentBitErrors: cable[Cable].corrupt_next(2, 1000, 1);
+    SilentOneWay: case_cut(Cable, -1.0, -1.0, 0);
+    default: case_cut(Cable, -1.0, -1.0);
+  endcase
+  $display("ring_silent: outage of cable %0d (mode %0d) at %.3f us", Cable, mode, cut_at / 1000.0);
+
+  // each end that hears nothing goes silent
+  foreach (silent_at[x]) silent_at[x] = -1.0;
+  limit = cut_at + 90_000.0;
+  while ($realtime < limit &&
+         ((expect_silent[0] && silent_at[0] < 0.0) || (expect_silent[1] && silent_at[1] < 0.0))) begin
+    for (int x = 0; x < 2; x++) begin
+      case_status(ends_sw[x], status);
+      if (status[StatusSilent + ends_port[x]] && silent_at[x] < 0.0) silent_at[x] = $realtime;
+    end
+    wait_us(1.0);
+  end
+  for (int x = 0; x < 2; x++) begin
+    int from_sw = ends_sw[1-x];
+    int from_port = ends_port[1-x];
+    realtime low, high;
+    string name = $sformatf("S%0d port %0d", ends_sw[x], ends_port[x]);
+    if (!expect_silent[x]) begin
+      if (silent_at[x] >= 0.0)
+        tb_error($sformatf("%s went silent at %.3f us, but frames still reached it", name,
+                           silent_at[x] / 1000.0));
+      continue;
+    end
+    if (silent_at[x] < 0.0) begin
+      tb_error($sformatf("%s not silent within %.0f us of the outage", name,
+                         (limit - cut_at) / 1000.0));
+      continue;
+    end
+    // the status is read about 1 us apart, and a read takes a few cycles
+    if (mode == SilentBitErrors) begin
+      low = silent_damaged_arrival(from_sw, from_port, cut_at, 2);
+      high = low + 2_000.0;
+    end else begin
+      low = silent_last_arrival(from_sw, from_port, cut_at) + 29_000.0;
+      high = low + 2_000.0;
+    end
+    $display("ring_silent: %s silent at %.3f us, %.3f us after the outage, expected between %.3f and %.3f us",
+             name, silent_at[x] / 1000.0, (silent_at[x] - cut_at) / 1000.0, low / 1000.0,
+             (high + 2_000.0) / 1000.0);
+    if (low < 0.0) tb_error($sformatf("%s: fewer than two damaged frames were sent to it", name));
+    else if (silent_at[x] < low - 100.0 || silent_at[x] > high + 2_000.0)
+      tb_error($sformatf("%s silent at %.3f us, outside %.3f to %.3f us", name,
+                         silent_at[x] / 1000.0, low / 1000.0, (high + 2_000.0) / 1000.0));
+  end
+
+  // the ring opens on the reports of the silent ends
+  case_wait_state(0, CaseOpen, 400.0, "after the outage", at);
+  case_expect_ports(0, CaseForwarding, CaseForwarding, "after the opening");
+  wait_us(10.0);
+  opening = silent_first_change(cut_at, 1);
+  if (opening == null) begin
+    tb_error("S0 opened but sent no topology change marked open");
+    return;
+  end
+  report = report_at_manager(Cable, cut_at, opening.at);
+  if (report == null)
+    tb_error("no link-down report of an end of the cable reached S0 before it opened");
+  else
+    $display("ring_silent: S%0d reported at %.3f us, S0 opened with change %0d at %.3f us, %.3f us after the outage",
+             watch.home_of(report.origin), report.sfd / 1000.0, opening.seq, opening.at / 1000.0,
+             (opening.at - cut_at) / 1000.0);
+
+  // still silent, and the ring still open, when the cable comes back
+  case_wait_until(opening.at + OpenToRepair - 5_000.0);
+  case_expect_state(0, CaseOpen, "before the repair");
+  for (int x = 0; x < 2; x++) begin
+    case_status(ends_sw[x], status);
+    if (status[StatusSilent + ends_port[x]] != expect_silent[x] ||
+        status[RingStatusHeld + ends_port[x]] != 1'b0)
+      tb_error($sformatf("S%0d RegRingStatus 0x%03h before the repair, port %0d expected %s and not held",
+                         ends_sw[x], status[8:0], ends_port[x],
+                         expect_silent[x] ? "silent" : "not silent"));
+  end
+  ring.engine_ports(0);
+  ring.set_cable(Cable, 1, 1);
+  ring.set_silent(Cable, expect_silent[0], expect_silent[1]);
+  case_expect_model_ports("before the repair");
+
+  // repair, and a broadcast from every station at once
+  case_wait_until(opening.at + OpenToRepair);
+  repaired_at = $realtime;
+  if (mode == SilentBitErrors) cable[Cable].flip_requests.delete();
+  else restore_ring_cable(Cable);
+  if (!phy[Cable][1].link || !phy[ends_sw[1]][0].link)
+    tb_error("a link of the cable dropped during the outage");
+  for (int s = 0; s < NumSwitches; s++)
+    for (int l = 0; l < 2; l++)
+      inject(s, l + 2, lrs_frame::build(BroadcastMac, station_mac(s, l + 2), 64));
+  $display("ring_silent: cable repaired and 8 broadcasts sent at %.3f us", repaired_at / 1000.0);
+
+  // a silent end comes back held
+  for (int x = 0; x < 2; x++) silent_at[x] = expect_silent[x] ? -1.0 : 0.0;
+  limit = repaired_at + 60_000.0;
+  while ($realtime < limit && (silent_at[0] < 0.0 || silent_at[1] < 0.0)) begin
+    for (int x = 0; x < 2; x++) begin
+      if (silent_at[x] >= 0.0) continue;
+      case_status(ends_sw[x], status);
+      if (status[StatusSilent + ends_port[x]]) continue;
+      silent_at[x] = $realtime;
+      if (status[RingStatusHeld + ends_port[x]] != 1'b1)
+        tb_error($sformatf("S%0d port %0d left silence without being held (RegRingStatus 0x%03h)",
+                           ends_sw[x], ends_port[x], status[8:0]));
+      else
+        $display("ring_silent: S%0d port %0d held at %.3f us, %.3f us after the repair",
+                 ends_sw[x], ends_port[x], $realtime / 1000.0, ($realtime - repaired_at) / 1000.0);
+    end
+    wait_us(1.0);
+  end
+  for (int x = 0; x < 2; x++)
+    if (silent_at[x] < 0.0)
+      tb_error($sformatf("S%0d port %0d still silent %.0f us after the repair", ends_sw[x],
+                         ends_port[x], (limit - repaired_at) / 1000.0));
+
+  // the manager closes and the held ends are released
+  case_wait_state(0, CaseClosed, 1_000.0, "after the repair", at);
+  closing = silent_first_change(repaired_at, 0);
+  limit = $realtime + 500_000.0;
+  do begin
+    bit held = 0;
+    for (int x = 0; x < 2; x++) begin
+      case_status(ends_sw[x], status);
+      held |= status[RingStatusHeld + ends_port[x]];
+    end
+    if (!held) break;
+    wait_us(2.0);
+  end while ($realtime < limit);
+  for (int x = 0; x < 2; x++) begin
+    case_status(ends_sw[x], status);
+    if (status[RingStatusHeld + ends_port[x]] || status[StatusSilent + ends_port[x]])
+      tb_error($sformatf("S%0d port %0d still held or silent after the ring closed (RegRingStatus 0x%03h)",
+                         ends_sw[x], ends_port[x], status[8:0]));
+  end
+  ring.set_silent(Cable, 0, 0);
+  ring.engine_ports(1);
+  ring.flush_ring_ports();
+  case_expect_model_ports("after the ring closed");
+  if (closing != null)
+    $display("ring_silent: S0 closed with change %0d at %.3f us, %.3f us after the repair",
+             closing.seq, closing.at / 1000.0, (closing.at - repaired_at) / 1000.0);
+  else tb_error("S0 closed but sent no topology change marked closed");
+  wait_delivered(500_000.0);
+
+  // one opening and one closing, each sent R times
+  wait_us(270.0);
+  case_cnt_is(0, RCNT_OPENED, opened_before + 1, "after the outage and the repair");
+  case_cnt_is(0, RCNT_CLOSED, closed_before + 1, "after the outage and the repair");
+  silent_check_copies(opening, closing == null ? -1.0 : closing.at, "opening change");
+  if (closing != null) silent_check_copies(closing, -1.0, "closing change");
+
+  // a port that heard frames all along was never taken as failed
+  for (int x = 0; x < 2; x++)
+    if (!expect_silent[x] && case_seen(ends_sw[x], ends_port[x], CaseDisabled, cut_at) >= 0.0)
+      tb_error($sformatf("S%0d port %0d was Disabled after the outage, though it heard frames",
+                         ends_sw[x], ends_port[x]));
+
+  rule_end_probes();
+endtask
+
 // dispatch
 
 function automatic bit rule_test(string name);
   return name inside {"ring_change_window", "ring_report_repeats", "ring_miss_saturate",
                       "ring_restart", "ring_enable_block", "ring_one_way_own_port",
                       "ring_both_return", "ring_window_hold", "ring_test_stops_reports",
-                      "ring_disable_pending", "ring_restart_stale"};
+                      "ring_disable_pending", "ring_restart_stale", "ring_silent_repair",
+                      "ring_silent_errors", "ring_silent_one_way"};
 endfunction
 
 task automatic run_rule_test(string name);
@@ -1228,6 +1514,9 @@ task automatic run_rule_test(string name);
     "ring_test_stops_reports": test_ring_test_stops_reports();
     "ring_disable_pending": test_ring_disable_pending();
     "ring_restart_stale": test_ring_restart_stale();
+    "ring_silent_repair": test_ring_silent(SilentNoFrames);
+    "ring_silent_errors": test_ring_silent(SilentBitErrors);
+    "ring_silent_one_way": test_ring_silent(SilentOneWay);
     default: ;
   endcase
   case_watch_stop();
