@@ -1270,9 +1270,8 @@ task automatic silent_check_copies(case_sent first, realtime newer_at, string wh
         break;
       end
     if (count < low || count > Repeats)
-      tb_error($sformatf("S0 port %0d sent %0d copies of the %s %0d, expected %0d%s", p, count,
-                         what, first.seq, Repeats,
-                         low < Repeats ? $sformatf(" or at least %0d before the newer change", low) : ""));
+      tb_error($sformatf("S0 port %0d sent %0d copies of the %s %0d, expected %0d to %0d", p,
+                         count, what, first.seq, low, Repeats));
     else
       $display("ring_silent: %s %0d sent %0d times on S0 port %0d", what, first.seq, count, p);
   end
@@ -1390,12 +1389,13 @@ task automatic test_ring_silent(int mode);
   case_wait_until(opening.at + OpenToRepair - 5_000.0);
   case_expect_state(0, CaseOpen, "before the repair");
   for (int x = 0; x < 2; x++) begin
+    string expected = "silent";
+    if (!expect_silent[x]) expected = "not silent";
     case_status(ends_sw[x], status);
     if (status[StatusSilent + ends_port[x]] != expect_silent[x] ||
         status[RingStatusHeld + ends_port[x]] != 1'b0)
       tb_error($sformatf("S%0d RegRingStatus 0x%03h before the repair, port %0d expected %s and not held",
-                         ends_sw[x], status[8:0], ends_port[x],
-                         expect_silent[x] ? "silent" : "not silent"));
+                         ends_sw[x], status[8:0], ends_port[x], expected));
   end
   ring.engine_ports(0);
   ring.set_cable(Cable, 1, 1);
