@@ -163,7 +163,7 @@ Three tests check link continuity on ``tb_single``. There the testbench plays th
      - ``link_frames``
    * - A client ring port that receives nothing turns silent 29 to 31 µs after the end of its last frame: it shows in ``RegRingStatus``, is Disabled, and the client flushes ports 0 and 1 and sends one link-down report on port 1. A data frame into the silent port is counted as blocked and ends the silence, and the port returns held with link-up reports on both ring ports. A link-down and an RMII reset each end the silence, and after the link returns the port turns silent again 29 to 31 µs later.
      - ``link_silence``
-   * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
+   * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row, and each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
      - ``link_errors``
 
 Two more ring tests reach rules that the tests above pass by:

@@ -160,6 +160,8 @@ endfunction
 function automatic int link_check_window(int port, realtime from, realtime till, string when);
   int checks = 0;
   int previous = -1;
+  real least_spacing_us = 1.0e9;
+  real most_idle_us = 0.0;
   for (int i = 0; i < link_log[port].frames.size(); i++) begin
     lrs_frame frame = link_log[port].frames[i];
     bit own;
@@ -175,6 +177,8 @@ function automatic int link_check_window(int port, realtime from, realtime till,
     if (previous >= 0) begin
       real spacing_us = (frame.sfd_time - link_log[port].frames[previous].sfd_time) / 1_000.0;
       real idle_us = (frame.sfd_time - link_log[port].ends[previous]) / 1_000.0;
+      if (own && spacing_us < least_spacing_us) least_spacing_us = spacing_us;
+      if (idle_us > most_idle_us) most_idle_us = idle_us;
       if (own && spacing_us < 18.0)
         tb_error($sformatf("%s: port %0d continuity frame %0.2f us after the SFD of the frame before",
                            when, port, spacing_us));
@@ -188,6 +192,8 @@ function automatic int link_check_window(int port, realtime from, realtime till,
     tb_error($sformatf("%s: port %0d idle for %0.2f us at the end of the window", when, port,
                        (till - link_log[port].ends[previous]) / 1_000.0));
   if (previous < 0) tb_error($sformatf("%s: port %0d sent nothing", when, port));
+  $display("%s: port %0d sent %0d continuity frames, each at least %0.2f us after the SFD before, idle gaps up to %0.2f us",
+           when, port, checks, least_spacing_us, most_idle_us);
   return checks;
 endfunction
 
@@ -472,6 +478,26 @@ task automatic test_link_errors();
   link_feed[0] = 1;
   link_expect_status(32'h0000_0190, 32'h0000_0010, "RegRingStatus after the good frame");
   model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+
+  // two bad frames in a row
+  link_feed[0] = 0;
+  #(LinkFeedUs * 1_000.0);
+  while (!phy[0].idle()) #(20.0);
+  link_play(0, link_damaged_frame(0, 0));
+  bad++;
+  #(2_000.0);
+  link_expect_status(32'h0000_0080, 0, "RegRingStatus after the first of two bad frames");
+  link_play(0, link_damaged_frame(0, 0));
+  bad++;
+  #(2_000.0);
+  link_expect_status(32'h0000_0190, 32'h0000_0080, "RegRingStatus after two bad frames");
+  model.ring_ports(lrs_pkg::PORT_DISABLED, lrs_pkg::PORT_FORWARDING);
+  model.flush(5'b00011);
+  link_play(0, link_neighbour_frame(0));
+  #(2_000.0);
+  link_feed[0] = 1;
+  link_expect_status(32'h0000_0190, 32'h0000_0010, "RegRingStatus after the good frame that follows");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
   env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_FCS), bad, "port 0 FCS errors");
   env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_ABORTED), aborted,
                   "port 0 aborted frames");
@@ -481,8 +507,8 @@ task automatic test_link_errors();
   for (int p = 0; p < 2; p++)
     if (link_count(1 - p, LinkCheckType, 0.0, 1.0e18, NeighbourMac[p]) != 0)
       tb_error($sformatf("continuity frame of the neighbour on port %0d relayed", p));
-  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 1, "link-down reports sent");
-  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_UP_SENT), 1, "link-up reports sent");
+  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 2, "link-down reports sent");
+  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_UP_SENT), 2, "link-up reports sent");
   for (int k = 0; k < RingCounters; k++)
     if (k != lrs_ring_pkg::RCNT_DOWN_SENT && k != lrs_ring_pkg::RCNT_UP_SENT)
       env.read_expect(ring_cnt_addr(k), 0, $sformatf("RegRingCnt %0d", k));
