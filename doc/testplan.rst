@@ -163,7 +163,7 @@ Three tests check link continuity on ``tb_single``. There the testbench plays th
      - ``link_frames``
    * - A client ring port that receives nothing turns silent 29 to 31 µs after the end of its last frame: it shows in ``RegRingStatus``, is Disabled, and the client flushes ports 0 and 1 and sends one link-down report on port 1. A data frame into the silent port is counted as blocked and ends the silence, and the port returns held with link-up reports on both ring ports. A link-down and an RMII reset each end the silence, and after the link returns the port turns silent again 29 to 31 µs later.
      - ``link_silence``
-   * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row, and each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
+   * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row and a runt followed by a frame with RX_ER, and each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
      - ``link_errors``
 
 Two more ring tests reach rules that the tests above pass by:
@@ -221,9 +221,9 @@ The directed tests below each check one rule of the ring engine section, with ev
 
    * - Rule
      - Test
-   * - A client's first test frame after its enable sets both sequences and the ring state, whatever their values (65,517 and 65,500 here, which compare older than the 0 of the enable), and flushes nothing and opens no window. The next frames compare serially from there, and a link-down report carries the sequences taken.
+   * - A client's first test frame after its enable sets both sequences, whatever their values (65,517 and 65,500 here, which compare older than the 0 of the enable). It flushes nothing, opens no window and leaves the ring state closed although it is marked open. The next frames compare serially from there, and a link-down report carries the sequences taken.
      - ``client_first_test``
-   * - The first test frame, marked closed with a newer change, reaches a client with a held port and link-down reports still repeating. The port is noted again and stays held, a later frame closed with the same change does not release it, the next link-up repeat carries the new note, and the next link-down repeat carries the frame's sequences, the test sequence one less with the restart flag.
+   * - The first test frame, marked closed with a newer change, reaches a client with a held port and link-down reports still repeating. The port is noted again and stays held, a later frame closed with the same change does not release it, and the next link-up and link-down repeats carry the frame's sequences with the test sequence one less, with the restart flag and without.
      - ``client_first_test_held``
    * - A report naming a round older than the last close is stale after 16,383 rounds and not after 16,384 (P = 50 µs, the tick every second cycle)
      - ``stale_age``

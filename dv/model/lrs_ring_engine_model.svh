@@ -995,17 +995,16 @@ class lrs_ring_engine_model;
     end
   endfunction
 
-  // The first test frame after the enable sets both sequences and the ring state, whatever their
-  // values, and notes them for the held ports and the reports still repeating. It acts as no
-  // change and releases nothing.
+  // The first test frame after the enable sets both sequences, whatever their values, and notes
+  // them for the held ports and the reports still repeating, with the test sequence one less. It
+  // acts as no change, releases nothing and leaves the ring state.
   function void client_first_test(ring_fields_t f);
     test_seen = 1;
     status.test_seq = f.seq;
     status.topo_seq = f.topo_seq;
-    status.state = f.flags[FlagOpen] ? RING_OPEN : RING_CLOSED;
     for (int h = 0; h < 2; h++) begin
       if (status.held[h]) begin
-        noted_test[h]  = f.seq;
+        noted_test[h]  = f.seq - 1'b1;
         noted_topo[h]  = f.topo_seq;
         held_rounds[h] = 0;
       end
@@ -1014,7 +1013,7 @@ class lrs_ring_engine_model;
       if (down_active[d]) begin
         ring_model_reseq_t r;
         r.from = down_req(d);
-        down_test[d] = f.flags[FlagRestart] ? f.seq - 1'b1 : f.seq;
+        down_test[d] = f.seq - 1'b1;
         down_topo[d] = f.topo_seq;
         r.to = down_req(d);
         if (r.to != r.from) reseqs.push_back(r);
@@ -1047,13 +1046,13 @@ class lrs_ring_engine_model;
         end
 
         // A restarted manager's sequences are taken even when older, and noted again for the
-        // held ports.
+        // held ports with the test sequence one less.
         if (f.flags[FlagRestart]) begin
           status.test_seq = f.seq;
           status.topo_seq = f.topo_seq;
           for (int h = 0; h < 2; h++) begin
             if (status.held[h]) begin
-              noted_test[h]  = f.seq;
+              noted_test[h]  = f.seq - 1'b1;
               noted_topo[h]  = f.topo_seq;
               held_rounds[h] = 0;
             end
