@@ -3,8 +3,10 @@
 // We sit between the port's egress unit and its MAC. When no word has been handed to the MAC for
 // 10 us, we hand it a continuity frame of our own between two queued frames, and a queued frame
 // that becomes ready meanwhile waits for it. On the receive side we watch the words that reach
-// the core from the port, and while the engine runs we call the port silent after 30 us without
-// one, or after two bad frames in a row, until the next good frame.
+// the core from the port. While the engine runs, the port hears nothing after 30 us without a
+// word or after two bad frames in a row, until the next good frame, and our continuity frames
+// then carry flag bit 0. A flagged continuity frame from the neighbour makes the port silent too,
+// until an unflagged one arrives.
 module lrs_ring_link
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -27,6 +29,7 @@ module lrs_ring_link
     input  logic             mac_ready_i,
     output tx_word_t         mac_word_o,
     input  logic             rx_word_i,
+    input  logic      [31:0] rx_data_i,
     input  logic             rx_end_i,
     input  rx_err_t          rx_err_i,
     output logic             silent_o
@@ -53,8 +56,17 @@ module lrs_ring_link
 
   typedef logic [WordCountW-1:0] word_count_t;
 
+  localparam int unsigned TypeWord = OffsetType / 4;
+  localparam int unsigned MatchWords = TypeWord + 1;
+  localparam int unsigned MatchCountW = $clog2(MatchWords + 1);
+  localparam int unsigned FlagBit = 8 * (OffsetFlags % 4) + FlagOpen;
+
+  typedef logic [MatchCountW-1:0] match_count_t;
+
   // frame header, byte 0 in bits [7:0], zero from byte 24 on
   logic [HeaderWords-1:0][31:0] header;
+  logic                         deaf_q;
+  logic                         watch;
 
   always_comb begin
     logic [HeaderBytes-1:0][7:0] bytes;
@@ -66,6 +78,7 @@ module lrs_ring_link
     bytes[OffsetEtype] = etype_i[15:8];
     bytes[OffsetEtype+1] = etype_i[7:0];
     bytes[OffsetType] = {4'd0, RING_CONTINUITY};
+    bytes[OffsetFlags][FlagOpen] = deaf_q && watch;
     bytes[OffsetPort] = 8'(Port);
     header = bytes;
   end
@@ -155,7 +168,6 @@ module lrs_ring_link
   // Errors are classed in the order of the MAC's counters, and only the RX_ER, alignment and FCS
   // classes count. A frame with a complemented FCS never counts, whatever its class, because the
   // data frames that urgent frames cut end that way.
-  logic               watch;
   logic               rx_good;
   logic               rx_checksum;
   logic               rx_bad;
@@ -163,8 +175,8 @@ module lrs_ring_link
   logic [ QuietW-1:0] quiet_d;
   logic [ErrorsW-1:0] errors_q;
   logic [ErrorsW-1:0] errors_d;
-  logic               silent_q;
-  logic               silent_d;
+  logic               deaf_d;
+  logic               silence_due;
 
   assign watch = run_i && link_i;
   assign rx_good = (rx_err_i == '0);
@@ -184,14 +196,14 @@ module lrs_ring_link
     end else if (rx_end_i && rx_bad && errors_q != ErrorsLimit) begin
       errors_d = errors_q + 1'b1;
     end
-    silent_d = !(rx_end_i && rx_good)
-        && (silent_q || quiet_d == QuietLimit || errors_d == ErrorsLimit);
+    silence_due = (quiet_d == QuietLimit) || (errors_d == ErrorsLimit);
+    deaf_d = !(rx_end_i && rx_good) && (deaf_q || silence_due);
 
     // engine stopped or link down
     if (!watch) begin
       quiet_d  = '0;
       errors_d = '0;
-      silent_d = 1'b0;
+      deaf_d   = 1'b0;
     end
   end
 
@@ -199,16 +211,71 @@ module lrs_ring_link
     if (!rst_ni) begin
       quiet_q  <= '0;
       errors_q <= '0;
-      silent_q <= 1'b0;
+      deaf_q   <= 1'b0;
     end else begin
       quiet_q  <= quiet_d;
       errors_q <= errors_d;
-      silent_q <= silent_d;
+      deaf_q   <= deaf_d;
     end
   end
 
-  // The register lags a disable or a link loss by a cycle, which the gate hides.
-  assign silent_o = silent_q && watch;
+  // continuity frames from the neighbour
+  // The group address, EtherType and type sit in the first four words, and the flag in the
+  // fourth, so the frame is judged at its end once the MAC has found it good.
+  match_count_t match_count_q;
+  logic         match_q;
+  logic         match_word;
+  logic         flag_q;
+  logic         flagged_q;
+  logic         continuity_end;
+
+  always_comb begin
+    unique case (match_count_q)
+      match_count_t'(0): match_word = (rx_data_i == header[0]);
+      match_count_t'(1): match_word = (rx_data_i[15:0] == header[1][15:0]);
+      match_count_t'(TypeWord): begin
+        match_word = (rx_data_i[15:0] == header[TypeWord][15:0])
+            && (rx_data_i[19:16] == header[TypeWord][19:16]);
+      end
+      default: match_word = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_count_q <= '0;
+      match_q       <= 1'b0;
+      flag_q        <= 1'b0;
+    end else if (rx_end_i) begin
+      match_count_q <= '0;
+      match_q       <= 1'b0;
+      flag_q        <= 1'b0;
+    end else if (rx_word_i) begin
+      if (match_count_q != match_count_t'(MatchWords)) begin
+        match_count_q <= match_count_q + 1'b1;
+        match_q       <= match_word && (match_q || match_count_q == '0);
+      end
+      if (match_count_q == match_count_t'(TypeWord)) begin
+        flag_q <= rx_data_i[FlagBit];
+      end
+    end
+  end
+
+  assign continuity_end = rx_end_i && rx_good && match_q
+      && (match_count_q == match_count_t'(MatchWords));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flagged_q <= 1'b0;
+    end else if (!watch) begin
+      flagged_q <= 1'b0;
+    end else if (continuity_end) begin
+      flagged_q <= flag_q;
+    end
+  end
+
+  // The registers lag a disable or a link loss by a cycle, which the gate hides.
+  assign silent_o = (deaf_q || flagged_q) && watch;
 
   // checks
   `LRS_ASSERT(StartBetweenFrames, start |-> !queue_open_q && !queue_fire, clk_i, rst_ni)
@@ -225,15 +292,16 @@ module lrs_ring_link
   `LRS_ASSERT(QuietBounded, quiet_q <= QuietLimit, clk_i, rst_ni)
   `LRS_ASSERT(ErrorsBounded, errors_q <= ErrorsLimit, clk_i, rst_ni)
   `LRS_ASSERT(SilentOnlyWatched, silent_o |-> run_i && link_i, clk_i, rst_ni)
-  `LRS_ASSERT(SilentEndsOnGoodFrame, rx_end_i && rx_good |=> !silent_q, clk_i, rst_ni)
-  `LRS_ASSERT(SilentHasCause, $rose(silent_q) |-> $past(watch && !(rx_end_i && rx_good)) && ($past
-                              (quiet_d) == QuietLimit || $past(errors_d) == ErrorsLimit), clk_i,
+  `LRS_ASSERT(DeafEndsOnGoodFrame, rx_end_i && rx_good |=> !deaf_q, clk_i, rst_ni)
+  `LRS_ASSERT(DeafHasCause, $rose(deaf_q) |-> $past(watch && silence_due), clk_i, rst_ni)
+  `LRS_ASSERT(DeafAfterQuiet, watch && quiet_q == QuietLimit && !rx_word_i |=> deaf_q, clk_i,
               rst_ni)
-  `LRS_ASSERT(SilentAfterQuiet, watch && quiet_q == QuietLimit && !rx_word_i |=> silent_q, clk_i,
+  `LRS_ASSERT(FlaggedOnContinuity, $changed(flagged_q) |-> $past(continuity_end || !watch), clk_i,
               rst_ni)
+  `LRS_ASSERT(MatchCountBounded, match_count_q <= match_count_t'(MatchWords), clk_i, rst_ni)
   `LRS_ASSERT(EndIsWord, rx_end_i |-> rx_word_i, clk_i, rst_ni)
-  `LRS_ASSERT(SilentAfterErrors,
-              watch && rx_end_i && rx_bad && errors_q == ErrorsLimit - 1'b1 |=> silent_q, clk_i,
+  `LRS_ASSERT(DeafAfterErrors,
+              watch && rx_end_i && rx_bad && errors_q == ErrorsLimit - 1'b1 |=> deaf_q, clk_i,
               rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {enable_i, run_i, link_i, tick_us_i, queue_valid_i, mac_ready_i,
                                   rx_word_i, rx_end_i}, clk_i, rst_ni)

@@ -519,6 +519,7 @@ module lrs_switch
         .mac_ready_i  (mac_tx_ready[port]),
         .mac_word_o   (mac_tx_word[port]),
         .rx_word_i    (src_fire[port]),
+        .rx_data_i    (src_word[port].data),
         .rx_end_i     (src_fire[port] && src_word[port].last),
         .rx_err_i     (src_status[port].err),
         .silent_o     (ring_silent[port])
