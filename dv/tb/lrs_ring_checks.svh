@@ -55,7 +55,9 @@ endclass
 
 class lrs_ring_watch;
   localparam int NumSwitches = 4;
-  localparam realtime FlushMargin = 5_000.0;   // flush to the first SFD that must see it
+  // Flush to the first SFD that must see it. A frame checked at dequeue before the flush may
+  // still wait for a continuity frame being handed over, one 64-byte frame and its gap.
+  localparam realtime FlushMargin = 12_000.0;
   localparam realtime OpenGrace = 10_000.0;    // opening decision to its topology change SFD
   localparam realtime PollPeriod = 25_000.0;
   localparam int ContinuityType = 5;

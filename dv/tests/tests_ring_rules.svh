@@ -1256,6 +1256,21 @@ function automatic case_sent silent_first_change(realtime since, bit open);
   return first;
 endfunction
 
+// Waits for that change at the pins. An urgent change may wait for a continuity frame being handed
+// over, so it can end more than one frame time after the state changed.
+task automatic silent_wait_change(realtime since, bit open, real timeout_us, string when,
+                                  output case_sent first);
+  realtime limit = $realtime + timeout_us * 1000.0;
+  first = silent_first_change(since, open);
+  while (first == null && $realtime < limit) begin
+    wait_us(1.0);
+    first = silent_first_change(since, open);
+  end
+  if (first == null)
+    tb_error($sformatf("S0 sent no topology change marked %s within %0.0f us %s",
+                       open ? "open" : "closed", timeout_us, when));
+endtask
+
 // A topology change sent R times at the spacing S, unless a newer change replaced the copies
 // not yet offered: a copy due after the newer change's decision may then be missing
 task automatic silent_check_copies(case_sent first, realtime newer_at, string what);
@@ -1371,12 +1386,8 @@ task automatic test_ring_silent(int mode);
   // the ring opens on the reports of the silent ends
   case_wait_state(0, CaseOpen, 400.0, "after the outage", at);
   case_expect_ports(0, CaseForwarding, CaseForwarding, "after the opening");
-  wait_us(10.0);
-  opening = silent_first_change(cut_at, 1);
-  if (opening == null) begin
-    tb_error("S0 opened but sent no topology change marked open");
-    return;
-  end
+  silent_wait_change(cut_at, 1, 50.0, "after the opening", opening);
+  if (opening == null) return;
   report = report_at_manager(Cable, cut_at, opening.at);
   if (report == null)
     tb_error("no link-down report of an end of the cable reached S0 before it opened");
@@ -1439,7 +1450,7 @@ task automatic test_ring_silent(int mode);
 
   // the manager closes and the held ends are released
   case_wait_state(0, CaseClosed, 1_000.0, "after the repair", at);
-  closing = silent_first_change(repaired_at, 0);
+  silent_wait_change(repaired_at, 0, 50.0, "after the ring closed", closing);
   limit = $realtime + 500_000.0;
   do begin
     bit held = 0;
@@ -1463,7 +1474,6 @@ task automatic test_ring_silent(int mode);
   if (closing != null)
     $display("ring_silent: S0 closed with change %0d at %.3f us, %.3f us after the repair",
              closing.seq, closing.at / 1000.0, (closing.at - repaired_at) / 1000.0);
-  else tb_error("S0 closed but sent no topology change marked closed");
   wait_delivered(500_000.0);
 
   // one opening and one closing, each sent R times
