@@ -152,18 +152,18 @@ Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to en
    * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later and opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost and one opening.
      - ``ring_interval_max``
 
-Three tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 20 µs and 30 µs timers of the engine, which end up to 1 µs early.
+Three tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 10 µs and 30 µs counts of the engine, which end up to 1 µs early, with 2 µs allowed from a handover to the MAC to the SFD at the pins.
 
 .. list-table::
    :header-rows: 1
 
    * - Rule
      - Test
-   * - No frame leaves any port for 50 µs with the engine disabled. A client with nothing to send puts continuity frames on ports 0 and 1 only, each 64 bytes with the specified layout, at least 18 µs after the SFD of the frame before and with no idle gap at the pins over 22 µs. A manager sends them between its test frames, and a manager in its restart hold sends them alone, with ``RegRingStatus`` at 0x40 and both ring ports Blocking although nothing arrives on them. Continuity frames are not relayed and count in no ``RegRingCnt`` counter.
+   * - No frame leaves any port for 50 µs with the engine disabled. A client with nothing to send puts continuity frames on ports 0 and 1 only, the first 9 to 12 µs after the enable, each 64 bytes with the specified layout, at least 9 µs after the SFD of the frame before and with no idle gap at the pins over 12 µs. A manager sends them between its test frames, and a manager in its restart hold sends them alone, with ``RegRingStatus`` at 0x40 and both ring ports Blocking although nothing arrives on them. Continuity frames are not relayed and count in no ``RegRingCnt`` counter.
      - ``link_frames``
-   * - A client ring port that receives nothing turns silent 29 to 31 µs after the end of its last frame: it shows in ``RegRingStatus``, is Disabled, and the client flushes ports 0 and 1 and sends one link-down report on port 1. A data frame into the silent port is counted as blocked and ends the silence, and the port returns held with link-up reports on both ring ports. A link-down and an RMII reset each end the silence, and after the link returns the port turns silent again 29 to 31 µs later.
+   * - A full-size frame keeps a ring port heard while it arrives. A client ring port that then receives nothing turns silent 29 to 31 µs after the end of that frame: it shows in ``RegRingStatus``, is Disabled, and the client flushes ports 0 and 1 and sends one link-down report on port 1. A data frame into the silent port is counted as blocked and ends the silence, and the port returns held with link-up reports on both ring ports. A link-down and an RMII reset each end the silence, and after the link returns the port turns silent again 29 to 31 µs later.
      - ``link_silence``
-   * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row and a runt followed by a frame with RX_ER, and each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
+   * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row and an RX_ER frame, a runt and a bad frame, while an RX_ER frame and a runt do not. Each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
      - ``link_errors``
 
 Two more ring tests reach rules that the tests above pass by:

@@ -411,9 +411,16 @@ task automatic test_fdb_port_field();
   void'(env.send(2, lrs_frame::build(BroadcastMac, learned, 64)));
   wait_quiet();
 
+  // A delete leaves RegFdbEntry as written, so its port field still reads back.
   for (int field = 5; field < 8; field++) begin
+    logic [31:0] result, entry;
     env.fdb_expect(lrs_pkg::FDB_CMD_READ, learned, field);
-    env.fdb_expect(lrs_pkg::FDB_CMD_DELETE, absent, field);
+    if (model.fdb_delete(absent) != lrs_pkg::FDB_RES_NOT_FOUND)
+      tb_error("model finds the absent address");
+    env.fdb_command(lrs_pkg::FDB_CMD_DELETE, absent, field, 0, result, entry);
+    if (result[1:0] !== lrs_pkg::FDB_RES_NOT_FOUND || entry[3:0] !== 4'(field))
+      tb_error($sformatf("FDB delete of an absent address with port field %0d: result %0d, entry 0x%03h",
+                         field, result[1:0], entry[9:0]));
   end
 
   // delete with the field at 5, then the address is gone

@@ -153,10 +153,11 @@ function automatic void link_check_layout(int port, lrs_frame frame, string when
 endfunction
 
 // Frames of port `port` in a window: every continuity frame is laid out as specified and starts
-// at least 18 us after the SFD of the frame before it, and no idle gap at the pins, from the end
-// of one frame to the SFD of the next, is longer than 22 us. The 20 us idle timer ends after 19
-// to 20 us, the SFD of a frame comes less than 1 us after its handover starts, and a frame has
-// been handed over by the time it ends at the pins. Returns the number of continuity frames.
+// at least 9 us after the SFD of the frame before it, and no idle gap at the pins, from the end
+// of one frame to the SFD of the next, is longer than 12 us. The 10 us send count ends after 9
+// to 10 us, counted from the last word handed to the MAC, which is handed over before the frame
+// ends at the pins and not before its SFD. We allow 2 us from a handover to the SFD at the pins.
+// Returns the number of continuity frames.
 function automatic int link_check_window(int port, realtime from, realtime till, string when);
   int checks = 0;
   int previous = -1;
@@ -179,22 +180,41 @@ function automatic int link_check_window(int port, realtime from, realtime till,
       real idle_us = (frame.sfd_time - link_log[port].ends[previous]) / 1_000.0;
       if (own && spacing_us < least_spacing_us) least_spacing_us = spacing_us;
       if (idle_us > most_idle_us) most_idle_us = idle_us;
-      if (own && spacing_us < 18.0)
+      if (own && spacing_us < 9.0)
         tb_error($sformatf("%s: port %0d continuity frame %0.2f us after the SFD of the frame before",
                            when, port, spacing_us));
-      if (idle_us > 22.0)
+      if (idle_us > 12.0)
         tb_error($sformatf("%s: port %0d idle for %0.2f us between two frames", when, port,
                            idle_us));
     end
     previous = i;
   end
-  if (previous >= 0 && (till - link_log[port].ends[previous]) / 1_000.0 > 22.0)
+  if (previous >= 0 && (till - link_log[port].ends[previous]) / 1_000.0 > 12.0)
     tb_error($sformatf("%s: port %0d idle for %0.2f us at the end of the window", when, port,
                        (till - link_log[port].ends[previous]) / 1_000.0));
   if (previous < 0) tb_error($sformatf("%s: port %0d sent nothing", when, port));
   $display("%s: port %0d sent %0d continuity frames, each at least %0.2f us after the SFD before, idle gaps up to %0.2f us",
            when, port, checks, least_spacing_us, most_idle_us);
   return checks;
+endfunction
+
+// The send count starts from zero at the enable, so on an idle port the first continuity frame is
+// handed over 9 to 10 us later, and its SFD follows within 2 us.
+function automatic void link_check_first(int port, realtime enabled_at, string when);
+  real after_us = -1.0;
+  foreach (link_log[port].frames[i])
+    if (link_log[port].frames[i].sfd_time >= enabled_at) begin
+      after_us = (link_log[port].frames[i].sfd_time - enabled_at) / 1_000.0;
+      if (!link_is_check(link_log[port].frames[i]))
+        tb_error($sformatf("%s: port %0d sent another frame before its first continuity frame",
+                           when, port));
+      break;
+    end
+  if (after_us < 9.0 || after_us > 12.0)
+    tb_error($sformatf("%s: first continuity frame of port %0d %0.2f us after the enable, expected 9 to 12",
+                       when, port, after_us));
+  else $display("%s: first continuity frame of port %0d %0.2f us after the enable", when, port,
+                after_us);
 endfunction
 
 function automatic int link_count(int port, int kind, realtime from, realtime till = 1.0e18,
@@ -241,8 +261,9 @@ task automatic test_link_frames();
   from = $realtime;
   #(150_000.0);
   for (int p = 0; p < 2; p++) begin
+    link_check_first(p, from, "client");
     checks = link_check_window(p, from, $realtime, "client");
-    if (checks < 5)
+    if (checks < 8)
       tb_error($sformatf("client: port %0d sent %0d continuity frames in 150 us", p, checks));
     if (link_frames_in(p, from, $realtime) != checks)
       tb_error($sformatf("client: port %0d sent %0d frames besides continuity frames", p,
@@ -263,7 +284,7 @@ task automatic test_link_frames();
   #(140_000.0);
   for (int p = 0; p < 2; p++) begin
     checks = link_check_window(p, from, $realtime, "manager");
-    if (checks < 4)
+    if (checks < 6)
       tb_error($sformatf("manager: port %0d sent %0d continuity frames in 140 us", p, checks));
     if (link_count(p, lrs_ring_pkg::RING_TEST, from) != 2)
       tb_error($sformatf("manager: port %0d sent %0d test frames in 140 us, expected 2", p,
@@ -280,8 +301,9 @@ task automatic test_link_frames();
   #(70_000.0);
   link_expect_status(32'hFFFF_FFFF, 32'h40, "RegRingStatus in the restart hold");
   for (int p = 0; p < 2; p++) begin
+    link_check_first(p, from, "restart hold");
     checks = link_check_window(p, from, $realtime, "restart hold");
-    if (checks < 2 || link_frames_in(p, from, $realtime) != checks)
+    if (checks < 4 || link_frames_in(p, from, $realtime) != checks)
       tb_error($sformatf("restart hold: port %0d sent %0d frames, %0d of them continuity frames",
                          p, link_frames_in(p, from, $realtime), checks));
   end
@@ -308,15 +330,23 @@ task automatic test_link_silence();
   link_enable(0, 2_400);
   #(20_000.0);
 
-  // a station learned on port 1
+  // stations learned on ports 1 and 2
   void'(env.send(1, lrs_frame::build(BroadcastMac, station_mac(1), 64)));
+  void'(env.send(2, lrs_frame::build(BroadcastMac, station_mac(2), 64)));
   #(20_000.0);
   env.fdb_expect(lrs_pkg::FDB_CMD_READ, station_mac(1));
   link_expect_status(32'h0000_01B3, 32'h1, "client RegRingStatus before the silence");
 
-  // port 0 goes quiet
+  // Port 0 goes quiet after a full-size frame, which lasts about 122 us at the pins. Every word
+  // of it restarts the silence count. The frame goes to port 2 alone, because the link-down
+  // report that follows on port 1 would cut a copy there.
   link_feed[0] = 0;
   #(LinkFeedUs * 1_000.0);
+  while (!phy[0].idle()) #(20.0);
+  void'(env.send(0, lrs_frame::build(station_mac(2), station_mac(0), 1518)));
+  #(100_000.0);
+  if (phy[0].idle()) tb_error("the full-size frame into port 0 ended within 100 us");
+  link_expect_status(32'h0000_0180, 0, "RegRingStatus 100 us into a full-size frame on port 0");
   while (!phy[0].idle()) #(20.0);
   quiet_from = phy[0].idle_since;
   link_wait_status(32'h0000_0180, 32'h0000_0080, 40.0, silent_at);
@@ -418,8 +448,8 @@ task automatic test_link_silence();
 endtask
 
 // Two bad frames in a row make a ring port silent and one does not. Frames that their sender
-// aborted count neither as errors nor as good frames, and continuity frames from a neighbour are
-// neither relayed nor counted.
+// aborted and runts count neither as errors nor as good frames, and continuity frames from a
+// neighbour are neither relayed nor counted.
 task automatic test_link_errors();
   realtime from;
   logic [31:0] data;
@@ -429,6 +459,9 @@ task automatic test_link_errors();
   link_start(1, 1);
   env.open_all();
   env.clear_counters();
+
+  // repeats 1 ms apart, so that each return and failure below is counted once
+  env.write(RegRingRepeat, 32'h03E8_0003);
   link_enable(0, 2_400);
   #(60_000.0);
   from = $realtime;
@@ -498,6 +531,38 @@ task automatic test_link_errors();
   link_feed[0] = 1;
   link_expect_status(32'h0000_0190, 32'h0000_0010, "RegRingStatus after the good frame that follows");
   model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+
+  // RX_ER counts as an error, a runt neither way
+  link_feed[0] = 0;
+  #(LinkFeedUs * 1_000.0);
+  while (!phy[0].idle()) #(20.0);
+  begin
+    lrs_frame runt = link_neighbour_frame(0);
+    lrs_frame marked = link_neighbour_frame(0);
+    runt.data = runt.data[0:39];
+    lrs_model_pkg::add_fcs(runt.data);
+    marked.rx_er_dibit = 100;
+    link_play(0, marked);
+    #(2_000.0);
+    link_expect_status(32'h0000_0080, 0, "RegRingStatus after an RX_ER frame");
+    link_play(0, runt);
+    #(2_000.0);
+    link_expect_status(32'h0000_0080, 0, "RegRingStatus after an RX_ER frame and a runt");
+    link_play(0, link_damaged_frame(0, 0));
+    bad++;
+    #(2_000.0);
+  end
+  link_expect_status(32'h0000_0190, 32'h0000_0080,
+                     "RegRingStatus after an RX_ER frame, a runt and a bad frame");
+  model.ring_ports(lrs_pkg::PORT_DISABLED, lrs_pkg::PORT_FORWARDING);
+  model.flush(5'b00011);
+  link_play(0, link_neighbour_frame(0));
+  #(2_000.0);
+  link_feed[0] = 1;
+  link_expect_status(32'h0000_0190, 32'h0000_0010, "RegRingStatus after the good frame that follows");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+  env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_RUNT), 1, "port 0 runts");
+  env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_RX_ER), 1, "port 0 RX_ER frames");
   env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_FCS), bad, "port 0 FCS errors");
   env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_ABORTED), aborted,
                   "port 0 aborted frames");
@@ -507,8 +572,8 @@ task automatic test_link_errors();
   for (int p = 0; p < 2; p++)
     if (link_count(1 - p, LinkCheckType, 0.0, 1.0e18, NeighbourMac[p]) != 0)
       tb_error($sformatf("continuity frame of the neighbour on port %0d relayed", p));
-  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 2, "link-down reports sent");
-  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_UP_SENT), 2, "link-up reports sent");
+  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 3, "link-down reports sent");
+  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_UP_SENT), 3, "link-up reports sent");
   for (int k = 0; k < RingCounters; k++)
     if (k != lrs_ring_pkg::RCNT_DOWN_SENT && k != lrs_ring_pkg::RCNT_UP_SENT)
       env.read_expect(ring_cnt_addr(k), 0, $sformatf("RegRingCnt %0d", k));
