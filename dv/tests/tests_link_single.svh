@@ -1,6 +1,5 @@
 // Link continuity of the ring ports on one switch, included in tb_single
 
-localparam int LinkCheckType = 5;
 localparam int LinkSilentBit = 7;
 localparam real LinkFeedUs = 10.0;
 localparam mac_t NeighbourMac[2] = '{48'h02_00_00_00_4E_00, 48'h02_00_00_00_4E_01};

@@ -563,6 +563,7 @@ endtask
 localparam int RingCounters = 16;
 localparam logic [11:0] RingHoldAddr = 12'h380;
 localparam int RingCntTestSent = 0;
+localparam int LinkCheckType = 5;  // continuity frame
 localparam logic [11:0] RingProtocolRegs[4] = '{RegRingInterval, RegRingThreshold, RegRingRepeat,
                                                 RegRingWindow};
 
