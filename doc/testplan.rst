@@ -154,7 +154,7 @@ Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to en
    * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later and opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost and one opening.
      - ``ring_interval_max``
 
-Three tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 10 µs and 30 µs counts of the engine, which end up to 1 µs early, with 2 µs allowed from a handover to the MAC to the SFD at the pins.
+Four tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 10 µs and 30 µs counts of the engine, which end up to 1 µs early, with 2 µs allowed from a handover to the MAC to the SFD at the pins.
 
 .. list-table::
    :header-rows: 1
@@ -167,6 +167,8 @@ Three tests check link continuity on ``tb_single``. There the testbench plays th
      - ``link_silence``
    * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row and an RX_ER frame, a runt and a bad frame, while an RX_ER frame and a runt do not. Each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
      - ``link_errors``
+   * - A port that hears nothing sends its continuity frames with flag bit 0 set, and without it again once it has heard a good frame. A flagged continuity frame makes the receiving port silent although it hears, more flagged frames and a good data frame (counted as blocked) do not end that, the port's own continuity frames stay unflagged, and the client reports the port on the other ring port. An unflagged continuity frame brings the port back held.
+     - ``link_flagged``
 
 Two more ring tests reach rules that the tests above pass by:
 

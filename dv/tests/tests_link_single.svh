@@ -47,6 +47,17 @@ function automatic lrs_frame link_neighbour_frame(int port);
   return lrs_frame::from_bytes(data);
 endfunction
 
+// The same frame from a neighbour that hears nothing
+function automatic lrs_frame link_flagged_frame(int port);
+  bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, NeighbourMac[port], DefaultEtype,
+                                                 lrs_ring_pkg::RING_TEST, 16'h0000);
+  data[14] = 8'(LinkCheckType);
+  data[15] = 8'h01;
+  data[20] = 8'(1 - port);
+  lrs_model_pkg::add_fcs(data);
+  return lrs_frame::from_bytes(data);
+endfunction
+
 // The same frame with a wrong FCS, or with the complemented FCS of a sender's abort
 function automatic lrs_frame link_damaged_frame(int port, bit abort);
   lrs_frame frame = link_neighbour_frame(port);
@@ -134,13 +145,15 @@ task automatic link_expect_status(logic [31:0] mask, logic [31:0] value, string 
 endtask
 
 // Byte for byte layout of a continuity frame from ring port `port`
-function automatic void link_check_layout(int port, lrs_frame frame, string when);
+function automatic void link_check_layout(int port, lrs_frame frame, string when,
+                                          logic [7:0] flags = 8'h00);
   string fault = "";
   if (frame.size() != 64) fault = $sformatf("%0d bytes", frame.size());
   else if (!frame.fcs_ok()) fault = "bad FCS";
   else if (get_mac(frame.data, 6) != StationAddr)
     fault = $sformatf("origin %012h", get_mac(frame.data, 6));
-  else if (frame.data[15] != 8'h00) fault = $sformatf("flags 0x%02h", frame.data[15]);
+  else if (frame.data[15] != flags)
+    fault = $sformatf("flags 0x%02h, expected 0x%02h", frame.data[15], flags);
   else if (frame.data[20] != 8'(port)) fault = $sformatf("byte 20 is %0d", frame.data[20]);
   else
     for (int i = 16; i < 60; i++)
@@ -580,3 +593,100 @@ task automatic test_link_errors();
            link_fed[1]);
   link_end();
 endtask
+
+// Continuity frames of port `port` with their SFD in a window all carry `flags`, and there is one
+function automatic void link_check_flags(int port, realtime from, realtime till, logic [7:0] flags,
+                                         string when);
+  int found = 0;
+  foreach (link_log[port].frames[i]) begin
+    lrs_frame frame = link_log[port].frames[i];
+    if (frame.sfd_time < from || frame.sfd_time > till || !link_is_check(frame)) continue;
+    if (get_mac(frame.data, 6) != StationAddr) continue;
+    found++;
+    link_check_layout(port, frame, when, flags);
+  end
+  if (found == 0) tb_error($sformatf("%s: port %0d sent no continuity frame", when, port));
+endfunction
+
+// A port that hears nothing flags its continuity frames until it hears a good frame. A port that
+// receives a flagged continuity frame is silent, although it hears, until an unflagged
+// continuity frame arrives, and its own continuity frames stay unflagged.
+task automatic test_link_flagged();
+  realtime silent_at, from;
+  int found;
+  start_test(64 * 800);
+  link_start(1, 1);
+  env.open_all();
+  link_enable(0, 2_400);
+  #(20_000.0);
+  link_expect_status(32'h0000_01B3, 32'h1, "RegRingStatus before the test");
+
+  // port 0 hears nothing
+  link_feed[0] = 0;
+  link_wait_status(32'h0000_0080, 32'h0000_0080, 45.0, silent_at);
+  if (silent_at < 0.0) tb_error("port 0 not silent 45 us after its feed stopped");
+  model.ring_ports(lrs_pkg::PORT_DISABLED, lrs_pkg::PORT_FORWARDING);
+  model.flush(5'b00011);
+  #(30_000.0);
+  link_check_flags(0, silent_at + 2_000.0, $realtime, 8'h01, "port 0 hearing nothing");
+  link_check_flags(1, silent_at, $realtime, 8'h00, "port 1 while port 0 hears nothing");
+
+  // it hears a good frame, and its frames go out unflagged again
+  link_play(0, link_neighbour_frame(0));
+  from = $realtime;
+  link_feed[0] = 1;
+  #(30_000.0);
+  link_check_flags(0, from + 2_000.0, $realtime, 8'h00, "port 0 hearing again");
+  link_expect_status(32'h0000_01B0, 32'h0000_0010, "RegRingStatus after port 0 heard again");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+
+  // a flagged continuity frame makes port 1 silent
+  link_feed[1] = 0;
+  #(LinkFeedUs * 1_000.0);
+  while (!phy[1].idle()) #(20.0);
+  from = $realtime;
+  link_play(1, link_flagged_frame(1));
+  #(2_000.0);
+  link_expect_status(32'h0000_01B0, 32'h0000_0110, "RegRingStatus after a flagged frame on port 1");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_DISABLED);
+  model.flush(5'b00011);
+
+  // Neither more flagged frames nor a good data frame end it, and port 1 keeps hearing, so
+  // its own frames are not flagged.
+  for (int i = 0; i < 3; i++) begin
+    #(6_000.0);
+    link_play(1, link_flagged_frame(1));
+    #(2_000.0);
+    link_expect_status(32'h0000_0100, 32'h0000_0100,
+                       $sformatf("RegRingStatus after flagged frame %0d more on port 1", i + 1));
+  end
+  void'(env.send(1, lrs_frame::build(BroadcastMac, station_mac(1), 80)));
+  while (!phy[1].idle()) #(20.0);
+  #(2_000.0);
+  link_expect_status(32'h0000_0100, 32'h0000_0100, "RegRingStatus after a data frame on port 1");
+  env.read_expect(lrs_model_pkg::port_cnt_addr(1, PortCntBlocked), model.port_cnt[1][0],
+                  "port 1 blocked frames");
+  link_check_flags(1, from, $realtime, 8'h00, "port 1 silent by its neighbour's flag");
+  if (!sent_report(0, lrs_ring_pkg::RING_LINK_DOWN, 1, from))
+    tb_error("no link-down report for port 1 on port 0");
+
+  // an unflagged continuity frame ends it, and the port comes back held
+  link_play(1, link_neighbour_frame(1));
+  link_feed[1] = 1;
+  #(2_000.0);
+  link_expect_status(32'h0000_01B0, 32'h0000_0030, "RegRingStatus after an unflagged frame on port 1");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_BLOCKING);
+  #(20_000.0);
+  link_end();
+endtask
+
+// A ring-control frame of a kind from this switch on a port, naming a port in byte 20
+function automatic bit sent_report(int port, int kind, int named, realtime from);
+  foreach (link_log[port].frames[i]) begin
+    lrs_frame frame = link_log[port].frames[i];
+    if (frame.sfd_time >= from && link_kind(frame) == kind &&
+        get_mac(frame.data, 6) == StationAddr && frame.data[20] == 8'(named))
+      return 1;
+  end
+  return 0;
+endfunction

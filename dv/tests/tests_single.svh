@@ -1663,6 +1663,7 @@ task automatic run_test(string name);
     "link_frames": test_link_frames();
     "link_silence": test_link_silence();
     "link_errors": test_link_errors();
+    "link_flagged": test_link_flagged();
     "fdb_cpu_traffic": test_fdb_cpu_traffic();
     "learn_two_ports": test_learn_two_ports();
     "mcast_port_down": test_mcast_port_down();
