@@ -563,6 +563,7 @@ endtask
 localparam int RingCounters = 16;
 localparam logic [11:0] RingHoldAddr = 12'h380;
 localparam int RingCntTestSent = 0;
+localparam int LinkCheckType = 5;  // continuity frame
 localparam logic [11:0] RingProtocolRegs[4] = '{RegRingInterval, RegRingThreshold, RegRingRepeat,
                                                 RegRingWindow};
 
@@ -1662,6 +1663,7 @@ task automatic run_test(string name);
     "link_frames": test_link_frames();
     "link_silence": test_link_silence();
     "link_errors": test_link_errors();
+    "link_flagged": test_link_flagged();
     "fdb_cpu_traffic": test_fdb_cpu_traffic();
     "learn_two_ports": test_learn_two_ports();
     "mcast_port_down": test_mcast_port_down();
