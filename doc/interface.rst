@@ -705,7 +705,7 @@ While the engine runs (enabled, and past the restart hold on a manager), it find
 * no word of any frame, good or bad, has reached the core from the port for 30 µs. Every word restarts the count, so a long frame that is still arriving keeps the port heard. At the pins this is 29 to 31 µs without a frame, measured from the end of the last one;
 * two frames in a row have arrived with an FCS, alignment or RX_ER error, without a good frame between them. A frame that ends with the complemented FCS (a sender's abort, whatever counter it is counted in) counts neither as such an error nor as good, so the data frames that urgent frames cut never make a port silent.
 
-On an idle link a frame starts about every 17 µs, so one frame lost whole leaves a gap of about 21 µs and does not make the port silent, while two lost in a row do.
+On an idle link a continuity frame starts every 12 µs at the pins, because the count runs from the handover of the last word, about 2 µs after the SFD while the MAC still sends the frame from its FIFO. One frame lost whole leaves a gap of about 19 µs from the end of the last frame to the next SFD and does not make the port silent. Two lost in a row leave about 31 µs, at the edge of the silence count, so the port may or may not become silent, and three lost in a row always make it silent.
 
 A port that hears nothing by these rules sets flag bit 0 in its continuity frames, and a port that receives a good continuity frame with that bit set is silent as well, because its neighbour does not hear it. A link that stops in one direction only is therefore taken as failed at both of its ends, just as one that stops in both. The port that hears nothing stops doing so at the end of the next good frame it receives, and its continuity frames then go out without the flag. The other end stops being silent at the end of the next good continuity frame without the flag. A port is silent while either holds.
 
