@@ -1,6 +1,5 @@
 // Link continuity of the ring ports on one switch, included in tb_single
 
-localparam int LinkCheckType = 5;
 localparam int LinkSilentBit = 7;
 localparam real LinkFeedUs = 10.0;
 localparam mac_t NeighbourMac[2] = '{48'h02_00_00_00_4E_00, 48'h02_00_00_00_4E_01};
@@ -43,6 +42,17 @@ function automatic lrs_frame link_neighbour_frame(int port);
   bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, NeighbourMac[port], DefaultEtype,
                                                  lrs_ring_pkg::RING_TEST, 16'h0000);
   data[14] = 8'(LinkCheckType);
+  data[20] = 8'(1 - port);
+  lrs_model_pkg::add_fcs(data);
+  return lrs_frame::from_bytes(data);
+endfunction
+
+// The same frame from a neighbour that hears nothing
+function automatic lrs_frame link_flagged_frame(int port);
+  bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, NeighbourMac[port], DefaultEtype,
+                                                 lrs_ring_pkg::RING_TEST, 16'h0000);
+  data[14] = 8'(LinkCheckType);
+  data[15] = 8'h01;
   data[20] = 8'(1 - port);
   lrs_model_pkg::add_fcs(data);
   return lrs_frame::from_bytes(data);
@@ -135,13 +145,15 @@ task automatic link_expect_status(logic [31:0] mask, logic [31:0] value, string 
 endtask
 
 // Byte for byte layout of a continuity frame from ring port `port`
-function automatic void link_check_layout(int port, lrs_frame frame, string when);
+function automatic void link_check_layout(int port, lrs_frame frame, string when,
+                                          logic [7:0] flags = 8'h00);
   string fault = "";
   if (frame.size() != 64) fault = $sformatf("%0d bytes", frame.size());
   else if (!frame.fcs_ok()) fault = "bad FCS";
   else if (get_mac(frame.data, 6) != StationAddr)
     fault = $sformatf("origin %012h", get_mac(frame.data, 6));
-  else if (frame.data[15] != 8'h00) fault = $sformatf("flags 0x%02h", frame.data[15]);
+  else if (frame.data[15] != flags)
+    fault = $sformatf("flags 0x%02h, expected 0x%02h", frame.data[15], flags);
   else if (frame.data[20] != 8'(port)) fault = $sformatf("byte 20 is %0d", frame.data[20]);
   else
     for (int i = 16; i < 60; i++)
@@ -153,13 +165,16 @@ function automatic void link_check_layout(int port, lrs_frame frame, string when
 endfunction
 
 // Frames of port `port` in a window: every continuity frame is laid out as specified and starts
-// at least 18 us after the SFD of the frame before it, and no idle gap at the pins, from the end
-// of one frame to the SFD of the next, is longer than 22 us. The 20 us idle timer ends after 19
-// to 20 us, the SFD of a frame comes less than 1 us after its handover starts, and a frame has
-// been handed over by the time it ends at the pins. Returns the number of continuity frames.
+// at least 9 us after the SFD of the frame before it, and no idle gap at the pins, from the end
+// of one frame to the SFD of the next, is longer than 12 us. The 10 us send count ends after 9
+// to 10 us, counted from the last word handed to the MAC, which is handed over before the frame
+// ends at the pins and not before its SFD. We allow 2 us from a handover to the SFD at the pins.
+// Returns the number of continuity frames.
 function automatic int link_check_window(int port, realtime from, realtime till, string when);
   int checks = 0;
   int previous = -1;
+  real least_spacing_us = 1.0e9;
+  real most_idle_us = 0.0;
   for (int i = 0; i < link_log[port].frames.size(); i++) begin
     lrs_frame frame = link_log[port].frames[i];
     bit own;
@@ -175,20 +190,43 @@ function automatic int link_check_window(int port, realtime from, realtime till,
     if (previous >= 0) begin
       real spacing_us = (frame.sfd_time - link_log[port].frames[previous].sfd_time) / 1_000.0;
       real idle_us = (frame.sfd_time - link_log[port].ends[previous]) / 1_000.0;
-      if (own && spacing_us < 18.0)
+      if (own && spacing_us < least_spacing_us) least_spacing_us = spacing_us;
+      if (idle_us > most_idle_us) most_idle_us = idle_us;
+      if (own && spacing_us < 9.0)
         tb_error($sformatf("%s: port %0d continuity frame %0.2f us after the SFD of the frame before",
                            when, port, spacing_us));
-      if (idle_us > 22.0)
+      if (idle_us > 12.0)
         tb_error($sformatf("%s: port %0d idle for %0.2f us between two frames", when, port,
                            idle_us));
     end
     previous = i;
   end
-  if (previous >= 0 && (till - link_log[port].ends[previous]) / 1_000.0 > 22.0)
+  if (previous >= 0 && (till - link_log[port].ends[previous]) / 1_000.0 > 12.0)
     tb_error($sformatf("%s: port %0d idle for %0.2f us at the end of the window", when, port,
                        (till - link_log[port].ends[previous]) / 1_000.0));
   if (previous < 0) tb_error($sformatf("%s: port %0d sent nothing", when, port));
+  $display("%s: port %0d sent %0d continuity frames, each at least %0.2f us after the SFD before, idle gaps up to %0.2f us",
+           when, port, checks, least_spacing_us, most_idle_us);
   return checks;
+endfunction
+
+// The send count starts from zero at the enable, so on an idle port the first continuity frame is
+// handed over 9 to 10 us later, and its SFD follows within 2 us.
+function automatic void link_check_first(int port, realtime enabled_at, string when);
+  real after_us = -1.0;
+  foreach (link_log[port].frames[i])
+    if (link_log[port].frames[i].sfd_time >= enabled_at) begin
+      after_us = (link_log[port].frames[i].sfd_time - enabled_at) / 1_000.0;
+      if (!link_is_check(link_log[port].frames[i]))
+        tb_error($sformatf("%s: port %0d sent another frame before its first continuity frame",
+                           when, port));
+      break;
+    end
+  if (after_us < 9.0 || after_us > 12.0)
+    tb_error($sformatf("%s: first continuity frame of port %0d %0.2f us after the enable, expected 9 to 12",
+                       when, port, after_us));
+  else $display("%s: first continuity frame of port %0d %0.2f us after the enable", when, port,
+                after_us);
 endfunction
 
 function automatic int link_count(int port, int kind, realtime from, realtime till = 1.0e18,
@@ -235,8 +273,9 @@ task automatic test_link_frames();
   from = $realtime;
   #(150_000.0);
   for (int p = 0; p < 2; p++) begin
+    link_check_first(p, from, "client");
     checks = link_check_window(p, from, $realtime, "client");
-    if (checks < 5)
+    if (checks < 8)
       tb_error($sformatf("client: port %0d sent %0d continuity frames in 150 us", p, checks));
     if (link_frames_in(p, from, $realtime) != checks)
       tb_error($sformatf("client: port %0d sent %0d frames besides continuity frames", p,
@@ -257,7 +296,7 @@ task automatic test_link_frames();
   #(140_000.0);
   for (int p = 0; p < 2; p++) begin
     checks = link_check_window(p, from, $realtime, "manager");
-    if (checks < 4)
+    if (checks < 6)
       tb_error($sformatf("manager: port %0d sent %0d continuity frames in 140 us", p, checks));
     if (link_count(p, lrs_ring_pkg::RING_TEST, from) != 2)
       tb_error($sformatf("manager: port %0d sent %0d test frames in 140 us, expected 2", p,
@@ -274,8 +313,9 @@ task automatic test_link_frames();
   #(70_000.0);
   link_expect_status(32'hFFFF_FFFF, 32'h40, "RegRingStatus in the restart hold");
   for (int p = 0; p < 2; p++) begin
+    link_check_first(p, from, "restart hold");
     checks = link_check_window(p, from, $realtime, "restart hold");
-    if (checks < 2 || link_frames_in(p, from, $realtime) != checks)
+    if (checks < 4 || link_frames_in(p, from, $realtime) != checks)
       tb_error($sformatf("restart hold: port %0d sent %0d frames, %0d of them continuity frames",
                          p, link_frames_in(p, from, $realtime), checks));
   end
@@ -302,15 +342,23 @@ task automatic test_link_silence();
   link_enable(0, 2_400);
   #(20_000.0);
 
-  // a station learned on port 1
+  // stations learned on ports 1 and 2
   void'(env.send(1, lrs_frame::build(BroadcastMac, station_mac(1), 64)));
+  void'(env.send(2, lrs_frame::build(BroadcastMac, station_mac(2), 64)));
   #(20_000.0);
   env.fdb_expect(lrs_pkg::FDB_CMD_READ, station_mac(1));
   link_expect_status(32'h0000_01B3, 32'h1, "client RegRingStatus before the silence");
 
-  // port 0 goes quiet
+  // Port 0 goes quiet after a full-size frame, which lasts about 122 us at the pins. Every word
+  // of it restarts the silence count. The frame goes to port 2 alone, because the link-down
+  // report that follows on port 1 would cut a copy there.
   link_feed[0] = 0;
   #(LinkFeedUs * 1_000.0);
+  while (!phy[0].idle()) #(20.0);
+  void'(env.send(0, lrs_frame::build(station_mac(2), station_mac(0), 1518)));
+  #(100_000.0);
+  if (phy[0].idle()) tb_error("the full-size frame into port 0 ended within 100 us");
+  link_expect_status(32'h0000_0180, 0, "RegRingStatus 100 us into a full-size frame on port 0");
   while (!phy[0].idle()) #(20.0);
   quiet_from = phy[0].idle_since;
   link_wait_status(32'h0000_0180, 32'h0000_0080, 40.0, silent_at);
@@ -412,8 +460,8 @@ task automatic test_link_silence();
 endtask
 
 // Two bad frames in a row make a ring port silent and one does not. Frames that their sender
-// aborted count neither as errors nor as good frames, and continuity frames from a neighbour are
-// neither relayed nor counted.
+// aborted and runts count neither as errors nor as good frames, and continuity frames from a
+// neighbour are neither relayed nor counted.
 task automatic test_link_errors();
   realtime from;
   logic [31:0] data;
@@ -423,6 +471,9 @@ task automatic test_link_errors();
   link_start(1, 1);
   env.open_all();
   env.clear_counters();
+
+  // repeats 1 ms apart, so that each return and failure below is counted once
+  env.write(RegRingRepeat, 32'h03E8_0003);
   link_enable(0, 2_400);
   #(60_000.0);
   from = $realtime;
@@ -472,6 +523,58 @@ task automatic test_link_errors();
   link_feed[0] = 1;
   link_expect_status(32'h0000_0190, 32'h0000_0010, "RegRingStatus after the good frame");
   model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+
+  // two bad frames in a row
+  link_feed[0] = 0;
+  #(LinkFeedUs * 1_000.0);
+  while (!phy[0].idle()) #(20.0);
+  link_play(0, link_damaged_frame(0, 0));
+  bad++;
+  #(2_000.0);
+  link_expect_status(32'h0000_0080, 0, "RegRingStatus after the first of two bad frames");
+  link_play(0, link_damaged_frame(0, 0));
+  bad++;
+  #(2_000.0);
+  link_expect_status(32'h0000_0190, 32'h0000_0080, "RegRingStatus after two bad frames");
+  model.ring_ports(lrs_pkg::PORT_DISABLED, lrs_pkg::PORT_FORWARDING);
+  model.flush(5'b00011);
+  link_play(0, link_neighbour_frame(0));
+  #(2_000.0);
+  link_feed[0] = 1;
+  link_expect_status(32'h0000_0190, 32'h0000_0010, "RegRingStatus after the good frame that follows");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+
+  // RX_ER counts as an error, a runt neither way
+  link_feed[0] = 0;
+  #(LinkFeedUs * 1_000.0);
+  while (!phy[0].idle()) #(20.0);
+  begin
+    lrs_frame runt = link_neighbour_frame(0);
+    lrs_frame marked = link_neighbour_frame(0);
+    runt.data = runt.data[0:39];
+    lrs_model_pkg::add_fcs(runt.data);
+    marked.rx_er_dibit = 100;
+    link_play(0, marked);
+    #(2_000.0);
+    link_expect_status(32'h0000_0080, 0, "RegRingStatus after an RX_ER frame");
+    link_play(0, runt);
+    #(2_000.0);
+    link_expect_status(32'h0000_0080, 0, "RegRingStatus after an RX_ER frame and a runt");
+    link_play(0, link_damaged_frame(0, 0));
+    bad++;
+    #(2_000.0);
+  end
+  link_expect_status(32'h0000_0190, 32'h0000_0080,
+                     "RegRingStatus after an RX_ER frame, a runt and a bad frame");
+  model.ring_ports(lrs_pkg::PORT_DISABLED, lrs_pkg::PORT_FORWARDING);
+  model.flush(5'b00011);
+  link_play(0, link_neighbour_frame(0));
+  #(2_000.0);
+  link_feed[0] = 1;
+  link_expect_status(32'h0000_0190, 32'h0000_0010, "RegRingStatus after the good frame that follows");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+  env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_RUNT), 1, "port 0 runts");
+  env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_RX_ER), 1, "port 0 RX_ER frames");
   env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_FCS), bad, "port 0 FCS errors");
   env.read_expect(lrs_model_pkg::mac_cnt_addr(0, lrs_pkg::MAC_CNT_ABORTED), aborted,
                   "port 0 aborted frames");
@@ -481,8 +584,8 @@ task automatic test_link_errors();
   for (int p = 0; p < 2; p++)
     if (link_count(1 - p, LinkCheckType, 0.0, 1.0e18, NeighbourMac[p]) != 0)
       tb_error($sformatf("continuity frame of the neighbour on port %0d relayed", p));
-  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 1, "link-down reports sent");
-  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_UP_SENT), 1, "link-up reports sent");
+  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 3, "link-down reports sent");
+  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_UP_SENT), 3, "link-up reports sent");
   for (int k = 0; k < RingCounters; k++)
     if (k != lrs_ring_pkg::RCNT_DOWN_SENT && k != lrs_ring_pkg::RCNT_UP_SENT)
       env.read_expect(ring_cnt_addr(k), 0, $sformatf("RegRingCnt %0d", k));
@@ -490,3 +593,100 @@ task automatic test_link_errors();
            link_fed[1]);
   link_end();
 endtask
+
+// Continuity frames of port `port` with their SFD in a window all carry `flags`, and there is one
+function automatic void link_check_flags(int port, realtime from, realtime till, logic [7:0] flags,
+                                         string when);
+  int found = 0;
+  foreach (link_log[port].frames[i]) begin
+    lrs_frame frame = link_log[port].frames[i];
+    if (frame.sfd_time < from || frame.sfd_time > till || !link_is_check(frame)) continue;
+    if (get_mac(frame.data, 6) != StationAddr) continue;
+    found++;
+    link_check_layout(port, frame, when, flags);
+  end
+  if (found == 0) tb_error($sformatf("%s: port %0d sent no continuity frame", when, port));
+endfunction
+
+// A port that hears nothing flags its continuity frames until it hears a good frame. A port that
+// receives a flagged continuity frame is silent, although it hears, until an unflagged
+// continuity frame arrives, and its own continuity frames stay unflagged.
+task automatic test_link_flagged();
+  realtime silent_at, from;
+  int found;
+  start_test(64 * 800);
+  link_start(1, 1);
+  env.open_all();
+  link_enable(0, 2_400);
+  #(20_000.0);
+  link_expect_status(32'h0000_01B3, 32'h1, "RegRingStatus before the test");
+
+  // port 0 hears nothing
+  link_feed[0] = 0;
+  link_wait_status(32'h0000_0080, 32'h0000_0080, 45.0, silent_at);
+  if (silent_at < 0.0) tb_error("port 0 not silent 45 us after its feed stopped");
+  model.ring_ports(lrs_pkg::PORT_DISABLED, lrs_pkg::PORT_FORWARDING);
+  model.flush(5'b00011);
+  #(30_000.0);
+  link_check_flags(0, silent_at + 2_000.0, $realtime, 8'h01, "port 0 hearing nothing");
+  link_check_flags(1, silent_at, $realtime, 8'h00, "port 1 while port 0 hears nothing");
+
+  // it hears a good frame, and its frames go out unflagged again
+  link_play(0, link_neighbour_frame(0));
+  from = $realtime;
+  link_feed[0] = 1;
+  #(30_000.0);
+  link_check_flags(0, from + 2_000.0, $realtime, 8'h00, "port 0 hearing again");
+  link_expect_status(32'h0000_01B0, 32'h0000_0010, "RegRingStatus after port 0 heard again");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+
+  // a flagged continuity frame makes port 1 silent
+  link_feed[1] = 0;
+  #(LinkFeedUs * 1_000.0);
+  while (!phy[1].idle()) #(20.0);
+  from = $realtime;
+  link_play(1, link_flagged_frame(1));
+  #(2_000.0);
+  link_expect_status(32'h0000_01B0, 32'h0000_0110, "RegRingStatus after a flagged frame on port 1");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_DISABLED);
+  model.flush(5'b00011);
+
+  // Neither more flagged frames nor a good data frame end it, and port 1 keeps hearing, so
+  // its own frames are not flagged.
+  for (int i = 0; i < 3; i++) begin
+    #(6_000.0);
+    link_play(1, link_flagged_frame(1));
+    #(2_000.0);
+    link_expect_status(32'h0000_0100, 32'h0000_0100,
+                       $sformatf("RegRingStatus after flagged frame %0d more on port 1", i + 1));
+  end
+  void'(env.send(1, lrs_frame::build(BroadcastMac, station_mac(1), 80)));
+  while (!phy[1].idle()) #(20.0);
+  #(2_000.0);
+  link_expect_status(32'h0000_0100, 32'h0000_0100, "RegRingStatus after a data frame on port 1");
+  env.read_expect(lrs_model_pkg::port_cnt_addr(1, PortCntBlocked), model.port_cnt[1][0],
+                  "port 1 blocked frames");
+  link_check_flags(1, from, $realtime, 8'h00, "port 1 silent by its neighbour's flag");
+  if (!sent_report(0, lrs_ring_pkg::RING_LINK_DOWN, 1, from))
+    tb_error("no link-down report for port 1 on port 0");
+
+  // an unflagged continuity frame ends it, and the port comes back held
+  link_play(1, link_neighbour_frame(1));
+  link_feed[1] = 1;
+  #(2_000.0);
+  link_expect_status(32'h0000_01B0, 32'h0000_0030, "RegRingStatus after an unflagged frame on port 1");
+  model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_BLOCKING);
+  #(20_000.0);
+  link_end();
+endtask
+
+// A ring-control frame of a kind from this switch on a port, naming a port in byte 20
+function automatic bit sent_report(int port, int kind, int named, realtime from);
+  foreach (link_log[port].frames[i]) begin
+    lrs_frame frame = link_log[port].frames[i];
+    if (frame.sfd_time >= from && link_kind(frame) == kind &&
+        get_mac(frame.data, 6) == StationAddr && frame.data[20] == 8'(named))
+      return 1;
+  end
+  return 0;
+endfunction
