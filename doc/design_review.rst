@@ -288,3 +288,83 @@ The case below came from the top-level test ``ring_queued_copies`` after release
      - medium
      - The generator holds the place on each port of its frame from the take to the cycle after the enqueue, and the classifier marks the generator's frames. A held place refuses every other frame of its kind, except an urgent one over a held frame that is not urgent, and a waiting frame that a held urgent frame may replace is not started. A disable drops the hold at once.
      - ``tb_egress`` hold phase, formal ``ring_held_for_engine`` and ``ring_held_not_started``. ``ring_queued_copies`` (copies behind a relayed report) and ``ring_disable_hold`` (a disable during the hold).
+
+Link continuity on the ring ports
+---------------------------------
+
+A ring link that stopped carrying frames while both PHY links stayed up was found by the manager only through lost test frames, and when it came back without a link event every ring port forwarded, so the ring was a loop until a later round returned. The fix adds a continuity check between the two ends of every ring link (see "Link continuity" in the interface specification), and the same change makes a client take its sequences from its first test frame after an enable. The plan of both was reviewed against the requirements and the specification alone, before and while the RTL was written, and the protocol model was run on it. The rows below are the faults that review and the model showed, each with its failing case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The silence was counted from the end of the last frame received, so a frame of more than about 370 bytes made its port silent while it was still arriving. A 1522-byte broadcast into switch 2 port 0 Disabled the port 30 µs into the frame, the ring opened and the broadcast was dropped, and every long frame repeated it.
+     - high
+     - Every word received restarts the silence count, and every word handed to the MAC restarts the send count.
+     - ``link_silence`` (a full-size frame keeps the port heard)
+   * - L2
+     - A client's first test frame after its enable belonged to the round that closed the ring, while its link-down reports for a flap before that frame were still repeating. The copies took that round's sequence, were not stale, and opened a ring whose held ports the closing change had just released, so the ring looped for about 130 µs.
+     - high
+     - Sequences taken from a first frame or a restart frame are noted by held ports, and taken by repeating reports, with the test sequence one less.
+     - ``tb_ring_engine`` ``client_first_test``
+   * - L3
+     - After a manager restart with a break elsewhere, every round carried the restart flag and noted the held ports again with its own sequence. The release naming that round freed nothing, and the 16,384-round count restarted every round, so the ports stayed held while the break lasted.
+     - high
+     - As for L2, held ports note the test sequence one less from a restart frame.
+     - ``tb_ring_engine`` ``client_first_test_held``
+   * - L4
+     - With a 20 µs send count, one frame lost whole on an idle link left a gap of about 44 µs, past the 30 µs silence, so one lost test frame opened the ring.
+     - medium
+     - The send count is 10 µs. One lost frame leaves about 19 µs, two about 31 µs and three always make the port silent.
+     - ``link_frames``, ``link_silence``
+   * - L5
+     - An outage shorter than 30 µs is not seen at the link's ends. If it destroys both frames of an urgent round that follows a round lost for another reason, the manager opens a ring whose link is already back, and the ring loops until the next round returns, at most 140 µs plus U.
+     - medium
+     - None in this change. Opening on test-frame loss alone only after a second lost urgent round would close it, at the cost of a slower loss-based opening. Listed in the README's known issues.
+     - not covered
+   * - L6
+     - Link-down reports that a client sends after its enable and before its first test frame carry sequence 0, which the manager can take as stale. With P = 1,000 µs every copy of a report was ignored, and the ring healed only by test-frame loss after about 2,400 µs.
+     - medium
+     - None in this change. Listed in the README's known issues.
+     - not covered
+   * - L7
+     - A data frame cut by an urgent frame before 64 bytes is counted as a runt, so one FCS error followed by such a cut made a port silent.
+     - low
+     - Only FCS, alignment and RX_ER errors count in the error run. Runts, aborts, oversize frames and overflows count neither way.
+     - ``link_errors``
+   * - L8
+     - A continuity frame cannot be cut, so an urgent frame behind one waits about 13.5 µs on that hop instead of 11 µs.
+     - low
+     - The specification gives the figure. Four hops still take under the 60 µs wait of an urgent round.
+     - not measured
+   * - L9
+     - The outcome of a queued frame and a due continuity frame in one cycle, of a good frame ending in the cycle of the silence, and the restart of the counts at an enable, a link return and an RMII reset were not stated.
+     - low
+     - The specification states them. The queued frame goes first, the good frame wins, and every count starts from zero.
+     - ``link_frames`` (first frame 9 to 12 µs after the enable), ``link_silence``
+   * - L10
+     - The client's ring state after a first frame with the restart flag was given two ways.
+     - low
+     - The first frame leaves the client's ring state as it was.
+     - ``tb_ring_engine`` ``client_first_test``
+   * - L11
+     - A switch whose engine is disabled sends no continuity frames but may still forward data on ports 0 and 1, so its neighbours' ports flap between silent and held.
+     - low
+     - The specification asks software that disables a ring switch's engine to set its ports 0 and 1 Disabled.
+     - documentation only
+   * - L12
+     - With the engine enabled, test frames take about 6.7% of a ring port at P = 100 µs, so a ring port offered 100% of 64-byte data is oversubscribed. This was not caused by the change.
+     - low
+     - None. Listed in the README's known issues.
+     - not covered
+   * - L13
+     - Protocol model: a link stopped in one direction only, so only one end was silent. The other end kept Forwarding and queued a broadcast behind a backlog while the ring was open. After the repair the silent end was released by a closing change whose relay toward its neighbour it had dropped, because its own link-up report held the other place, so the neighbour never purged and the old copy arrived a second time.
+     - high
+     - A port that hears nothing flags its continuity frames, and a flagged frame makes the receiving port silent too, so a one-way stop fails both ends.
+     - ``link_flagged``, ``ring_silent_one_way``
