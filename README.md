@@ -26,8 +26,9 @@ The design is described in [doc/architecture.rst](doc/architecture.rst), the pin
 - Forwarding database of 2,048 entries in four SRAM ways: learning at the end of each frame, full-set refusal, static entries, software add, delete and read, aging with a programmable period, flush by port through epochs with a background scrub.
 - Four data queues per port with strict priority and per-queue tail-drop thresholds, plus a ring-control queue on the ring ports. Frames for ports that are not forwarding, or that were flushed since their lookup, are discarded at dequeue.
 - VLAN PCP to queue mapping, port default priority, ring-control frame recognition and relay on clients, 64-bin multicast hash filter for the CPU port, promiscuous mode.
-- Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum); a restart hold that keeps a manager from starting until the ring has been quiet for `RegRingHold` µs (2,400 by default, for a ring of 16 switches) after a disable or core reset; a closed manager answers each link-up report once; a held client port is released safely however long it is held.
+- Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum); a restart hold that keeps a manager from starting until the ring has been quiet for `RegRingHold` µs (2,400 by default, for a ring of 16 switches) after a disable or core reset; a closed manager answers each link-up report once; a held client port is released safely however long it is held; a client enabled on a running ring takes its sequences from its first test frame.
 - Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, which is sent again from its head cell if its port still forwards and has not been flushed, and a newer test frame cuts an older one being sent. Each ring-control place keeps two replaced frames for release, so a replacement is never refused in the switch, and the ring engine's own frame keeps its place from the moment the generator takes it until it is queued. Drop windows discard data frames that a neighbour started before it purged.
+- Link continuity on the ring ports: each ring port sends a continuity frame after 10 µs with nothing to send, and a port that receives nothing for 30 µs, or two bad frames in a row, or a continuity frame flagged by a neighbour that hears nothing, is taken as failed at both ends of its link, exactly as if its link had gone down. A ring link that stops carrying frames with its PHY links up is therefore reported within about 30 µs and comes back held.
 - CPU transmit on `s_axis` (looked up, or directed by `tuser`). CPU receive through a 16 KiB paged receive ring streamed on `m_axis`, header first, with overflow dropping and counting whole frames so that a slow CPU never holds the shared buffer.
 - Interrupt status (write one to clear) and mask, with `irq_o`, for frames stored, CPU transmit errors, ring overflow, counter saturation, ring state changes, test-frame loss, another manager and link changes.
 - APB4 register file with read data taken in the setup phase and PSLVERR on unmapped addresses, and a generated C register header, [sw/lrs_regs.h](sw/lrs_regs.h), whose every constant is checked against the RTL register package by the `header` unit test, and which `make test` regenerates and compares.
@@ -89,7 +90,10 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients and the 16,384-round count of held ports). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring, and at its two sizes it never reaches that case. Of its deliberate faults, 12 are caught and 13 run for 120 s on one thread without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. With two threads and a load average of about 18 the two checks take 93 s and 269 s, but `ring_restart` with the generation and compilation of its checker takes 354 s, past the five minutes the model is meant to take. It runs outside CI with `make model`, which needs the Debian package rumur.
 - Beyond its checked sizes the model finds two cases that the specification does not settle. A one-way fault from the manager's primary and one lost urgent test frame from its secondary in the same round reach the shared threshold, and the manager opens while the other direction still circulates, which is a loop until the fault is found. One-way loss ends on a round that came back both ways although a manager ring port went down meanwhile, which leaves the manager closed with that port down. The manager's RTL ends one-way loss on the same condition. Neither case was simulated.
 - When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
-- A ring link that fails silently (frames lost, links up) and is repaired without its links ever dropping leaves an open ring looped until the next test round returns and the manager blocks its secondary, up to one interval plus the round trip. The specification has no rule that prevents it, and `ring_one_way_second_break` stops its port watcher over such a repair.
+- A ring link outage shorter than the 30 µs silence is not seen at its ends. If it destroys both frames of an urgent round that follows a round lost for another reason (a late frame under load, or a fault elsewhere), the manager opens a ring whose link is already back, and the ring is a loop until the next round returns in both directions, at most 140 µs plus U later. Opening on test-frame loss alone only after a second lost urgent round would close this, at the cost of a slower loss-based opening, and was not done. No test makes this case.
+- Link-down reports that a client sends after its enable and before its first test frame carry test sequence 0, which the manager takes as stale when the ring last closed fewer than 16,384 rounds before and in the older half of the sequence space. With a long interval every copy can fall before that frame (with P = 1,000 µs the ring healed by test-frame loss after about 2,400 µs, worked through by hand, not simulated). Later copies carry the first frame's sequence one less.
+- Two continuity frames lost in a row on an idle ring link leave about 31 µs without a frame, at the edge of the 29 to 31 µs silence, so the port may or may not be taken as failed. One lost frame never is, and three always are.
+- With the engine enabled, test frames take about 6.7% of each ring port at P = 100 µs (13% at 50 µs), so a ring port offered 64-byte data at full line rate is oversubscribed and tail-drops. The line-rate test runs with the engine disabled.
 - At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds in an earlier release). The ring stayed closed in both.
 - Two rules of the ring engine section are checked by no top-level test: that no report is stale once 16,384 rounds have passed, and that a manager holds its drop windows while its decided change waits for the generator (at the pins that wait lasts at most about 6 µs behind its own previous copy). Both are checked in the ring engine's unit testbench, the first by `stale_age` and the second by `held_change_windows` and `replaced_change_windows`, with the window unit fed by the engine. The second is also proved on the manager (`mgr_change_holds_windows`, `make formal`), and the generator's hold after its take is not proved. A return and a report in the same cycle cannot meet at the engine's single frame input, so the unit testbench checks a report in the cycle after the return. `ring_cpu_window` uses directed CPU frames only.
 - The specification now states what the engine does with a topology change offered to the generator before a newer decision (it is still sent), a test frame not taken by its round's end (dropped, or sent uncounted once offered) and the fields of a delayed test frame (those of the moment it is offered). The unit testbench's model accepts either outcome in each of these, so no test checks them. The model also ends a round exactly at its tick where the engine may end it a tick later, so a test frame taken in between is counted differently.
