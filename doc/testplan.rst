@@ -56,7 +56,7 @@ Top-level tests
 Ring tests
 ----------
 
-The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` sets a hold of its own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 27.2 µs of the end of its last one (20 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification.
+The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` sets a hold of its own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end.
 
 A test never passes without the check it names. Every wait with a limit (for a state, a counter, a frame at the pins, the ring going quiet before aborts are judged, or delivery to the scoreboard) fails the run with a message when the limit passes, and a wait that a case is timed from ends the run there. The layout and relay checks and the window checks fail when they find no frame to judge. Expected sequence numbers come from the frames at the pins and the protocol rules (for example, an opening and a closing each step the change sequence once), and ``RegRingSeq`` is compared with them rather than taken as the expected value.
 
@@ -137,7 +137,7 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_queued_copies``
    * - A client disabled while its generator holds a place for a link-up copy: the disable ends a few cycles after the take, found by polling ``RegRingCnt``, and a relayed report reaches port 0's queue about 20 cycles after the take, before the copy. The hold is dropped, so the report is sent, and the copy is counted once, refused on port 0 as a tail drop and sent on port 1 only. While it looks for the take with the engine enabled, the same run shows that a report reaching the queue just after a take is dropped at the held place and one just before it is sent ahead of the copy (S = 124 µs).
      - ``ring_disable_hold``
-   * - Link continuity on cable 2 (S2 port 1 to S3 port 0) with both links up: the cable carries no frames, damages every frame, or carries nothing from S2 to S3 only. Each end that hears nothing shows silent (29 to 31 µs after the last frame, or at the second damaged frame) and is Disabled, an end that still hears frames is never silent, and the manager opens on the ends' reports, sending its change R = 3 times. The cable works again 150 µs after the opening with its links still up, and a 64-byte broadcast from every station at that moment reaches every other station once. Each silent end comes back held, the manager closes once, and the held ends are released (P = 100 µs, N = 3, S = 124 µs, W = 16 µs).
+   * - Link continuity on cable 2 (S2 port 1 to S3 port 0) with both links up: the cable carries no frames, damages every frame, or carries nothing from S2 to S3 only. Both ends show silent and are Disabled: an end that hears nothing 29 to 31 µs after the last frame or at the second damaged frame, and in the one-way case the end that still hears frames at the first continuity frame flagged by its neighbour. The manager opens on the ends' reports and sends its change R = 3 times, or fewer when the closing change replaces the last copies. The cable works again 150 µs after the opening with its links still up, and a 64-byte broadcast from every station at that moment reaches every other station once. Each silent end comes back held, the manager closes once, and the held ends are released (P = 100 µs, N = 3, S = 124 µs, W = 16 µs).
      - ``ring_silent_repair``, ``ring_silent_errors``, ``ring_silent_one_way``
 
 Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``. The generator's assertions also check in every run that no hold outlives a disable.

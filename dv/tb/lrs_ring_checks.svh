@@ -61,10 +61,14 @@ class lrs_ring_watch;
   localparam realtime OpenGrace = 10_000.0;    // opening decision to its topology change SFD
   localparam realtime PollPeriod = 25_000.0;
   localparam int ContinuityType = 5;
-  // A port sends a continuity frame once nothing has been handed to its MAC for 20 us, and a
+  // A port sends a continuity frame once no word has been handed to its MAC for 10 us, and a
   // frame that becomes ready meanwhile waits for it. The gap between two frames at the pins may
-  // therefore reach 20 us, one 64-byte frame time and about 2 us of MAC latency.
-  localparam realtime IdleLimit = 27_200.0;
+  // therefore reach 10 us, one 64-byte frame time and about 2 us of MAC latency.
+  localparam realtime IdleLimit = 18_000.0;
+  // A port hears nothing 29 to 31 us after the end of the last frame it received. Its flag is
+  // decided when the frame is handed over, about 2 us before the SFD.
+  localparam realtime HeardLimit = 29_000.0;
+  localparam realtime FlagLead = 3_000.0;
   // a continuity frame may still leave for a hand-over that began before the disable
   localparam realtime DisableGrace = 8_000.0;
 
@@ -108,6 +112,10 @@ class lrs_ring_watch;
   bit             engine_on[NumSwitches];
   realtime        engine_changed[NumSwitches];
   realtime        longest_idle[NumSwitches][2];
+  realtime        arrivals[NumSwitches][2][$];  // ends of the recent frames at each ring port
+  bit             arrival_bad[NumSwitches][2][$];  // and whether each had an FCS error
+  realtime        last_arrival[NumSwitches][2];      // end of the last frame, good or bad
+  int             flagged[NumSwitches][2];
   int             idle_errors;
   bit             idle_watching;
 
@@ -214,6 +222,7 @@ class lrs_ring_watch;
     end
     rec.stop = $realtime;
     decode(rec);
+    if (port < 2 && !rec.lost) note_arrival(rec);
     if (!rec.ring) last_data_at = rec.stop;
     if (!rec.continuity) last_activity_at = rec.stop;
     records.push_back(rec);
@@ -293,11 +302,20 @@ class lrs_ring_watch;
     block_from = at;
   endfunction
 
+  // A client flushes when a ring port becomes Disabled. A port that fails finds its link down or
+  // its cable broken here, and one that returns flushes nothing. A port that had heard nothing
+  // for 31 us was already silent, so its flush came then and not with the link.
   function void link_event(int sw, int port, realtime at = $realtime);
-    if (port < 2) begin
-      link_events[sw][port].push_back(at);
-      if (sw != manager) flush_times[sw].push_back(at);
-    end
+    int far_sw, far_port, k, direction;
+    bit down;
+    if (port >= 2) return;
+    link_events[sw][port].push_back(at);
+    if (sw == manager) return;
+    far_end(sw, port, far_sw, far_port, k, direction);
+    down = !phy[sw][port].link || cable[k].broken[0] || cable[k].broken[1];
+    if (!down) return;
+    if (at - last_arrival[sw][port] > 31_000.0) flush_times[sw].push_back(last_arrival[sw][port] + 31_000.0);
+    else flush_times[sw].push_back(at);
   endfunction
 
   // Frames on the wire of cable k, or queued at its far PHYs, are cut with it
@@ -543,6 +561,36 @@ class lrs_ring_watch;
 
   // continuity frames
 
+  function void note_arrival(lrs_wire_record rec);
+    int far_sw, far_port, k, direction;
+    realtime ends = arrival(rec, 1);
+    far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
+    if (ends > last_arrival[far_sw][far_port]) last_arrival[far_sw][far_port] = ends;
+    // Frames aborted by their sender are neither good nor errors. One cut on the cable is taken
+    // as an error, which can only make a flag look allowed.
+    if (rec.aborted) return;
+    arrivals[far_sw][far_port].push_back(ends);
+    arrival_bad[far_sw][far_port].push_back(!rec.good || rec.corrupted || rec.cut);
+    if (arrivals[far_sw][far_port].size() > 16) begin
+      void'(arrivals[far_sw][far_port].pop_front());
+      void'(arrival_bad[far_sw][far_port].pop_front());
+    end
+  endfunction
+
+  // Whether a ring port surely heard its neighbour when it decided the flag of a frame sent at
+  // sfd: a good frame reached it within HeardLimit before the decision, and fewer than two bad
+  // frames followed that one up to the SFD. A good frame too close to the SFD is left out.
+  function bit heard(int sw, int port, realtime sfd);
+    int bad = 0;
+    for (int i = arrivals[sw][port].size() - 1; i >= 0; i--) begin
+      realtime at = arrivals[sw][port][i];
+      if (at > sfd) continue;
+      if (arrival_bad[sw][port][i]) bad++;
+      else if (at <= sfd - FlagLead) return bad < 2 && at > sfd - FlagLead - HeardLimit;
+    end
+    return 0;
+  endfunction
+
   // 0 while too little of a frame has arrived to tell, 1 for a continuity frame, 2 for any other
   function int frame_class(int sw, lrs_frame frame);
     lrs_frame bytes = (frame.feed != null) ? frame.feed : frame;
@@ -607,7 +655,17 @@ class lrs_ring_watch;
     if (rec.sa != env[rec.sw].model.station)
       error($sformatf("%s: origin %012h, expected the station address %012h", where, rec.sa,
                       env[rec.sw].model.station));
-    for (int b = OffsetFlags; b < 60; b++) begin
+    // Flag bit 0 says the sending port hears nothing. We only check that it is clear while the
+    // port clearly hears its neighbour, not that it is set in every frame that should carry it.
+    if ((data[OffsetFlags] & 8'hFE) != 0)
+      error($sformatf("%s: flags 0x%02h, only bit 0 may be set", where, data[OffsetFlags]));
+    if ((data[OffsetFlags] & 8'h01) != 0) begin
+      flagged[rec.sw][rec.port]++;
+      if (heard(rec.sw, rec.port, rec.sfd))
+        error($sformatf("%s: flagged as hearing nothing, but a good frame reached the port within %.1f us before",
+                        where, (HeardLimit + FlagLead) / 1000.0));
+    end
+    for (int b = OffsetFlags + 1; b < 60; b++) begin
       byte unsigned expected = (b == 20) ? 8'(rec.port) : 8'h00;
       if (data[b] != expected) begin
         error($sformatf("%s: byte %0d is 0x%02h, expected 0x%02h", where, b, data[b], expected));
@@ -670,9 +728,9 @@ class lrs_ring_watch;
     if (ring_mode && polls_judged == 0)
       error($sformatf("none of %0d register polls judged the manager's ring ports", polls));
     for (int s = 0; s < NumSwitches; s++)
-      $display("ring checks: S%0d continuity frames %0d and %0d, longest idle %.2f and %.2f us on ports 0 and 1",
-               s, continuity_sent[s][0], continuity_sent[s][1], longest_idle[s][0] / 1000.0,
-               longest_idle[s][1] / 1000.0);
+      $display("ring checks: S%0d continuity frames %0d and %0d (%0d and %0d flagged), longest idle %.2f and %.2f us on ports 0 and 1",
+               s, continuity_sent[s][0], continuity_sent[s][1], flagged[s][0], flagged[s][1],
+               longest_idle[s][0] / 1000.0, longest_idle[s][1] / 1000.0);
     if (ring_mode && !idle_watching)
       error("the idle check of the ring ports was not running");
   endfunction

@@ -349,6 +349,11 @@ task automatic case_check_aborts(output int aborts, output int by_test, output i
         // unsent when the port goes down behind it. A frame cut before its port went down, and
         // not sent again before that, is never sent.
         link_at = case_link_change(s, p, frames[i].at);
+        // A port that goes silent is Disabled as well, and discards the urgent frame in the same way
+        begin
+          realtime disabled_at = case_seen(s, p, CaseDisabled, frames[i].at);
+          if (disabled_at >= 0.0 && (link_at < 0.0 || disabled_at < link_at)) link_at = disabled_at;
+        end
         if (link_at >= 0.0 && (next == null || next.at > link_at)) begin
           if (copies != 0)
             tb_error($sformatf("S%0d port %0d: frame %0d started at %0.2f us and was cut, its link went down at %0.2f us, and it was sent again",

@@ -1292,9 +1292,22 @@ task automatic silent_check_copies(case_sent first, realtime newer_at, string wh
   end
 endtask
 
+// End at the far switch of the first continuity frame flagged as hearing nothing that a ring port
+// sent after a time
+function automatic realtime silent_flag_arrival(int sw, int port, realtime since);
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    if (rec.sw == sw && rec.port == port && rec.sfd >= since && rec.continuity && rec.good &&
+        rec.flags[0] && !rec.lost && !rec.corrupted)
+      return watch.arrival(rec, 1);
+  end
+  return -1.0;
+endfunction
+
 // Cable 2 (S2.port1 to S3.port0) stops carrying frames while its links stay up: no frames in
-// either direction, every frame damaged in both, or no frames from S2 to S3 only. Each end that
-// hears nothing must be silent, and the ring opens on the ends' reports. The cable carries frames
+// either direction, every frame damaged in both, or no frames from S2 to S3 only. Both ends must
+// go silent, the one-way end that still hears frames through its neighbour's flagged continuity
+// frames, and the ring opens on the ends' reports. The cable carries frames
 // again 150 us after the opening, and at that moment every station sends a 64-byte broadcast,
 // which must reach every other station once. The silent ends come back held until the manager
 // has closed the ring again.
@@ -1311,7 +1324,7 @@ task automatic test_ring_silent(int mode);
   case_sent opening, closing;
   lrs_wire_record report;
 
-  expect_silent[0] = mode != SilentOneWay;
+  expect_silent[0] = 1;
   expect_silent[1] = 1;
   for (int s = 0; s < NumSwitches; s++)
     for (int p = 0; p < 2; p++) case_own_counter(s, lrs_model_pkg::port_cnt_addr(p, 0));
@@ -1367,7 +1380,10 @@ task automatic test_ring_silent(int mode);
       continue;
     end
     // the status is read about 1 us apart, and a read takes a few cycles
-    if (mode == SilentBitErrors) begin
+    if (mode == SilentOneWay && x == 0) begin
+      low = silent_flag_arrival(from_sw, from_port, cut_at);
+      high = low + 2_000.0;
+    end else if (mode == SilentBitErrors) begin
       low = silent_damaged_arrival(from_sw, from_port, cut_at, 2);
       high = low + 2_000.0;
     end else begin
@@ -1377,7 +1393,7 @@ task automatic test_ring_silent(int mode);
     $display("ring_silent: %s silent at %.3f us, %.3f us after the outage, expected between %.3f and %.3f us",
              name, silent_at[x] / 1000.0, (silent_at[x] - cut_at) / 1000.0, low / 1000.0,
              (high + 2_000.0) / 1000.0);
-    if (low < 0.0) tb_error($sformatf("%s: fewer than two damaged frames were sent to it", name));
+    if (low < 0.0) tb_error($sformatf("%s: no frame that makes it silent was sent to it", name));
     else if (silent_at[x] < low - 100.0 || silent_at[x] > high + 2_000.0)
       tb_error($sformatf("%s silent at %.3f us, outside %.3f to %.3f us", name,
                          silent_at[x] / 1000.0, low / 1000.0, (high + 2_000.0) / 1000.0));
@@ -1483,11 +1499,11 @@ task automatic test_ring_silent(int mode);
   silent_check_copies(opening, closing == null ? -1.0 : closing.at, "opening change");
   if (closing != null) silent_check_copies(closing, -1.0, "closing change");
 
-  // a port that heard frames all along was never taken as failed
+  // the silent ends were Disabled at the register view of the port watcher
   for (int x = 0; x < 2; x++)
-    if (!expect_silent[x] && case_seen(ends_sw[x], ends_port[x], CaseDisabled, cut_at) >= 0.0)
-      tb_error($sformatf("S%0d port %0d was Disabled after the outage, though it heard frames",
-                         ends_sw[x], ends_port[x]));
+    if (case_seen(ends_sw[x], ends_port[x], CaseDisabled, cut_at) < 0.0)
+      tb_error($sformatf("S%0d port %0d was never seen Disabled after the outage", ends_sw[x],
+                         ends_port[x]));
 
   rule_end_probes();
 endtask
