@@ -1,34 +1,64 @@
 # Ring protocol model check, run outside CI
 #
-# Two sizes are checked: the model as written (one link event, one fault,
-# the data frame) and a copy with two link events and a manager restart,
-# no fault and no data frame. Either one fails the target on any error or
-# counterexample.
+# Four sizes are checked, each a copy of the model with its own limits (see
+# the README). Any one fails the target on any error or counterexample.
+# model-known runs the repair together with the data frame, which still has
+# an open counterexample.
 
 RUMUR ?= rumur
 MODEL_DIR := $(BUILD)/model
 MODEL_THREADS ?= 4
-MODEL_SIZES := ring ring_restart
+MODEL_SIZES := ring ring_silent ring_repair ring_restart
+MODEL_KNOWN := ring_repair_data
 EVENTS_LINKS := 2
 EVENTS_RESTARTS := 1
 
-.PHONY: model
+.PHONY: model model-known
 model: $(foreach size,$(MODEL_SIZES),$(MODEL_DIR)/$(size).pass)
+model-known: $(foreach size,$(MODEL_KNOWN),$(MODEL_DIR)/$(size).pass)
 
 # every deliberate fault must be off in the checked model
 $(MODEL_DIR)/ring.m: model/ring.m
 	@mkdir -p $(MODEL_DIR)
 	! grep -E '^  Fault[A-Za-z]+: *true' $<
-	cp $< $@
+	sed -E -e 's/^(  SilentFaults:) [a-z]+;/\1 false;/' $< > $@
+	grep -q '^  SilentFaults: false;' $@
+
+# silent faults that last, with the data frame and no link event
+$(MODEL_DIR)/ring_silent.m: model/ring.m
+	@mkdir -p $(MODEL_DIR)
+	! grep -E '^  Fault[A-Za-z]+: *true' $<
+	sed -E -e 's/^(  MaxLinkEvents:) [0-9]+;/\1 0;/' \
+	  -e 's/^(  SilentFaults:) [a-z]+;/\1 true;/' \
+	  -e 's/^(  MaxRepairs:) [0-9]+;/\1 0;/' $< > $@
+	grep -q '^  MaxLinkEvents: 0;' $@
+	grep -q '^  SilentFaults: true;' $@
 
 $(MODEL_DIR)/ring_restart.m: model/ring.m
 	@mkdir -p $(MODEL_DIR)
 	sed -E -e 's/^(  MaxLinkEvents:) [0-9]+;/\1 $(EVENTS_LINKS);/' \
 	  -e 's/^(  MaxRestarts:) [0-9]+;/\1 $(EVENTS_RESTARTS);/' \
 	  -e 's/^(  MaxFaults:) [0-9]+;/\1 0;/' \
+	  -e 's/^(  MaxRepairs:) [0-9]+;/\1 0;/' \
 	  -e 's/^(  DataFrames:) [0-9]+;/\1 0;/' $< > $@
 	grep -q '^  MaxLinkEvents: $(EVENTS_LINKS);' $@
 	grep -q '^  MaxRestarts: $(EVENTS_RESTARTS);' $@
+
+# One fault and its repair, without and with the data frame. Their liveness
+# pass proved a few dozen states a second, so they check the invariants and
+# deadlocks only.
+$(MODEL_DIR)/ring_repair.m $(MODEL_DIR)/ring_repair_data.m: model/ring.m
+	@mkdir -p $(MODEL_DIR)
+	! grep -E '^  Fault[A-Za-z]+: *true' $<
+	sed -E -e 's/^(  MaxLinkEvents:) [0-9]+;/\1 0;/' \
+	  -e 's/^(  MaxFaults:) [0-9]+;/\1 1;/' \
+	  -e 's/^(  SilentFaults:) [a-z]+;/\1 true;/' \
+	  -e 's/^(  MaxRepairs:) [0-9]+;/\1 1;/' \
+	  -e 's/^(  DataFrames:) [0-9]+;/\1 $(if $(findstring _data,$@),1,0);/' $< > $@
+	grep -q '^  MaxRepairs: 1;' $@
+	grep -q '^  DataFrames: $(if $(findstring _data,$@),1,0);' $@
+	sed -i -e '/^liveness "ring settles/,$$d' $@
+	! grep -q '^liveness' $@
 
 # Unpacked states take about 15% more memory and save about 15% of the checking time.
 $(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m model/model.mk

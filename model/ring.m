@@ -8,6 +8,8 @@ const
   MaxLinkEvents: 1;
   MaxRestarts: 0;
   MaxFaults: 1;
+  SilentFaults: true;
+  MaxRepairs: 0;
   DataFrames: 1;
 
   -- Deliberate faults for showing the counterexamples. Every one must be
@@ -38,6 +40,7 @@ const
   FaultShortUrgentRound: false;
   FaultSentTestStays: false;
   FaultClosedTestNeedsChange: false;
+  FaultNoContinuity: false;
 
 type
   Station: 0..2;
@@ -91,10 +94,13 @@ var
   chan: array[Station] of array[Port] of Channel;
   window: array[Station] of array[Port] of boolean;
   faulty: array[Station] of array[Port] of boolean;
+  silent: array[Station] of array[Port] of boolean;
+  recent: array[Station] of array[Port] of boolean;
   linkUp: array[Link] of boolean;
   faults: 0..MaxFaults;
   events: 0..MaxLinkEvents;
   restarts: 0..MaxRestarts;
+  repairs: 0..MaxRepairs;
 
   -- manager
   mode: Mode;
@@ -142,6 +148,28 @@ end;
 function LinkOf(st: Station; p: Port): Link;
 begin
   if p = 0 then return st; else return (st + 2) % 3; end;
+end;
+
+-- the direction that port p of station st receives on carries nothing
+function Deaf(st: Station; p: Port): boolean;
+begin
+  return faulty[PeerStation(st, p)][1 - p];
+end;
+
+-- link up, and neither end found silent
+function Works(l: Link): boolean;
+begin
+  return linkUp[l] & !silent[l][0] & !silent[(l + 1) % 3][1];
+end;
+
+-- a ring port can still become Disabled or leave it
+function PortEventsLeft(): boolean;
+begin
+  return events < MaxLinkEvents | (SilentFaults & faults < MaxFaults) |
+         exists st: Station do exists p: Port do
+           (Deaf(st, p) & !silent[st][p]) |
+           (silent[st][p] & (!Deaf(st, p) | repairs < MaxRepairs))
+         end end;
 end;
 
 -- Sequence numbers are kept as ages: 0 is the current round or change, and
@@ -360,10 +388,17 @@ end;
 -- close round is read only by link-down reports, the round of a release
 -- only by the change that carries it, and the fresh and probe flags only
 -- when a round comes back both ways. A client's last test sequence matters
--- only at its own link events. Once the data frame has left every link, the
--- receipts, the waiver for a lost change and the drop windows act on nothing.
+-- only when one of its ports fails or returns, and the round-start flag of a
+-- direction only while it carries nothing. Once the data frame has left
+-- every link, the receipts, the waiver for a lost change and the drop
+-- windows act on nothing.
 procedure Forget();
 begin
+  for st: Station do
+    for p: Port do
+      if !faulty[st][p] then recent[st][p] := false; end;
+    end;
+  end;
   if mode = Open then
     missAll := 0;
     for p: Port do missDir[p] := 0; end;
@@ -371,7 +406,7 @@ begin
   else
     fresh := false;
   end;
-  if events = MaxLinkEvents &
+  if !PortEventsLeft() &
      !exists st: Station do exists p: Port do HoldsKind(chan[st][p], LinkDown) end end &
      !exists c: Client do exists p: Port do downPend[c][p] > 0 end end then
     undefine closeRound;
@@ -381,7 +416,7 @@ begin
     fresh := false;
     probe := false;
   end;
-  if events = MaxLinkEvents then
+  if !PortEventsLeft() then
     for c: Client do lastTest[c] := 0; end;
   end;
   if DataFrames = 0 |
@@ -641,6 +676,14 @@ begin
   undefine changeRound;
   undefine oneEnd;
 
+  -- a port counts as heard at the start
+  for p: Port do
+    if silent[0][p] then
+      silent[0][p] := false;
+      port[0][p] := Blocking;
+    end;
+  end;
+
   if port[0][0] != Disabled then port[0][0] := Forwarding; end;
   if port[0][1] != Disabled then port[0][1] := Blocking; end;
   if port[0][0] = Disabled | port[0][1] = Disabled then OpenRing(); end;
@@ -854,26 +897,49 @@ begin
   end;
 end;
 
+-- link continuity
+
+-- A silent port is Disabled as if its link were down, and its queue
+-- discards. It keeps sending continuity frames.
+procedure FoundSilent(st: Station; p: Port);
+begin
+  silent[st][p] := true;
+  for pl: Place do
+    if chan[st][p].full[pl] then Remove(chan[st][p], pl); end;
+  end;
+  if chan[st][p].data = Queued then chan[st][p].data := NoCopy; end;
+  if st = 0 then ManagerLinkDown(p); else ClientLinkDown(st, p); end;
+end;
+
+-- The good frame that ends the silence arrives while the port is Disabled,
+-- so it is dropped, and the port then leaves Disabled.
+procedure Heard(st: Station; p: Port);
+begin
+  silent[st][p] := false;
+  if st = 0 then ManagerLinkUp(p); else ClientLinkUp(st, p); end;
+end;
+
 -- properties
 
 function Reachable(st: Station): boolean;
 begin
   switch st
   case 0: return true;
-  case 1: return linkUp[0] | (linkUp[2] & linkUp[1]);
-  case 2: return linkUp[2] | (linkUp[0] & linkUp[1]);
+  case 1: return Works(0) | (Works(2) & Works(1));
+  case 2: return Works(2) | (Works(0) & Works(1));
   end;
   return false;
 end;
 
-function AllUp(): boolean;
+function AllWork(): boolean;
 begin
-  return linkUp[0] & linkUp[1] & linkUp[2];
+  return Works(0) & Works(1) & Works(2);
 end;
 
-function AnyFault(): boolean;
+-- a port whose receive direction is dead and that has not found it yet
+function Unfound(): boolean;
 begin
-  return exists st: Station do exists p: Port do faulty[st][p] end end;
+  return exists st: Station do exists p: Port do Deaf(st, p) & !silent[st][p] end end;
 end;
 
 function Quiet(): boolean;
@@ -896,22 +962,17 @@ end;
 function Settled(): boolean;
 var far: Station;
 begin
-  if !Quiet() then return false; end;
-  if AllUp() then
-    if AnyFault() then
-      if mode != OneWay then return false; end;
-    elsif mode != Closed then
-      return false;
-    end;
-    if port[0][1] != Blocking then return false; end;
+  if !Quiet() | Unfound() then return false; end;
+  if AllWork() then
+    if mode != Closed | port[0][1] != Blocking then return false; end;
   elsif mode != Open then
     return false;
   end;
   for st: Station do
     for p: Port do
       far := PeerStation(st, p);
-      if linkUp[LinkOf(st, p)] & Reachable(st) & Reachable(far) &
-         !(st = 0 & p = 1 & AllUp()) then
+      if Works(LinkOf(st, p)) & Reachable(st) & Reachable(far) &
+         !(st = 0 & p = 1 & AllWork()) then
         if port[st][p] != Forwarding then return false; end;
       end;
     end;
@@ -963,8 +1024,22 @@ ruleset l: Link do
     Empty(chan[b][1]);
     faulty[a][0] := false;
     faulty[b][1] := false;
-    if a = 0 then ManagerLinkDown(0); else ClientLinkDown(a, 0); end;
-    if b = 0 then ManagerLinkDown(1); else ClientLinkDown(b, 1); end;
+
+    -- a silent end is already Disabled and just stops being silent
+    if silent[a][0] then
+      silent[a][0] := false;
+    elsif a = 0 then
+      ManagerLinkDown(0);
+    else
+      ClientLinkDown(a, 0);
+    end;
+    if silent[b][1] then
+      silent[b][1] := false;
+    elsif b = 0 then
+      ManagerLinkDown(1);
+    else
+      ClientLinkDown(b, 1);
+    end;
     Watch();
   end;
 
@@ -979,6 +1054,34 @@ ruleset l: Link do
     events := events + 1;
     if a = 0 then ManagerLinkUp(0); else ClientLinkUp(a, 0); end;
     if b = 0 then ManagerLinkUp(1); else ClientLinkUp(b, 1); end;
+    Watch();
+  end;
+
+  -- both directions stop carrying frames while the PHY links stay up
+  rule "link silent"
+    SilentFaults & linkUp[l] & faults < MaxFaults
+  ==>
+  begin
+    faulty[l][0] := true;
+    faulty[(l + 1) % 3][1] := true;
+    recent[l][0] := true;
+    recent[(l + 1) % 3][1] := true;
+    faults := faults + 1;
+    Watch();
+  end;
+
+  -- An outage that lasts past the 30 us of the silence check is found by
+  -- every end that hears nothing before the link comes back. A shorter one
+  -- goes unseen at the ends and is left out (see the README).
+  rule "link carries frames again"
+    repairs < MaxRepairs & (faulty[l][0] | faulty[(l + 1) % 3][1]) &
+    (FaultNoContinuity |
+     ((!Deaf(l, 0) | silent[l][0]) & (!Deaf((l + 1) % 3, 1) | silent[(l + 1) % 3][1])))
+  ==>
+  begin
+    faulty[l][0] := false;
+    faulty[(l + 1) % 3][1] := false;
+    repairs := repairs + 1;
     Watch();
   end;
 end;
@@ -1013,11 +1116,30 @@ ruleset st: Station; p: Port do
   end;
 
   rule "one-way fault"
-    linkUp[LinkOf(st, p)] & faults < MaxFaults
+    SilentFaults & linkUp[LinkOf(st, p)] & faults < MaxFaults
   ==>
   begin
     faulty[st][p] := true;
+    recent[st][p] := true;
     faults := faults + 1;
+    Watch();
+  end;
+
+  -- an end that hears nothing can find it at any moment before the repair
+  rule "port found silent"
+    !FaultNoContinuity & Deaf(st, p) & !silent[st][p]
+  ==>
+  begin
+    FoundSilent(st, p);
+    Watch();
+  end;
+
+  -- a continuity frame, or any other good frame
+  rule "silence ends"
+    silent[st][p] & !Deaf(st, p)
+  ==>
+  begin
+    Heard(st, p);
     Watch();
   end;
 
@@ -1071,6 +1193,8 @@ ruleset st: Station; p: Port do
     Remove(chan[far][1 - p], chan[far][1 - p].out);
     if faulty[far][1 - p] then
       if f.kind = Change then changeLost := true; end;
+    elsif silent[st][p] then
+      Heard(st, p);
     else
       if port[st][p] = Disabled then error "control frame on a disabled port"; end;
       if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, false); end;
@@ -1097,6 +1221,8 @@ ruleset st: Station; p: Port do
       Remove(chan[far][1 - p], pl);
       if faulty[far][1 - p] then
         if f.kind = Change then changeLost := true; end;
+      elsif silent[st][p] then
+        Heard(st, p);
       else
         if port[st][p] = Disabled then error "control frame on a disabled port"; end;
         if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, busy); end;
@@ -1141,13 +1267,24 @@ begin
   return exists st: Station do exists p: Port do chan[st][p].sending end end;
 end;
 
+-- A port finds silence within 31 us, and a round lasts at least 50 us, so
+-- a port that has heard nothing since before the last round start has
+-- found it by the next one.
+function Overdue(): boolean;
+begin
+  if FaultNoContinuity then return false; end;
+  return exists st: Station do exists p: Port do
+    Deaf(st, p) & !silent[st][p] & !recent[PeerStation(st, p)][1 - p]
+  end end;
+end;
+
 -- A normal round ends when the next one starts, and ending it with frames
 -- still on their way stands for a late round, which uses up a fault. An
 -- urgent round lasts at least 60 us, the trip of an urgent frame, so it
 -- ends only once both of its frames have returned or been lost.
 function IntervalOver(): boolean;
 begin
-  return !Handing() & !OldInFlight() &
+  return !Handing() & !OldInFlight() & !Overdue() &
          (!CurrentInFlight() | ((!urgent | FaultShortUrgentRound) & faults < MaxFaults)) &
          (forall p: Port do changePend[p] < Repeats end);
 end;
@@ -1161,6 +1298,9 @@ ruleset passed: boolean do
       wanted: boolean; f: Frame;
   begin
     if CurrentInFlight() then faults := faults + 1; end;
+    for st: Station do
+      for p: Port do recent[st][p] := false; end;
+    end;
 
     -- close the round just ended
     for d: Port do
@@ -1302,6 +1442,8 @@ begin
       Empty(chan[st][p]);
       window[st][p] := false;
       faulty[st][p] := false;
+      silent[st][p] := false;
+      recent[st][p] := false;
     end;
   end;
   port[0][1] := Blocking;
@@ -1309,6 +1451,7 @@ begin
   faults := 0;
   events := 0;
   restarts := 0;
+  repairs := 0;
 
   mode := Closed;
   for p: Port do
@@ -1350,8 +1493,11 @@ begin
   undefine learned;
 end;
 
+-- A ring with every port Forwarding loops only if one way round it carries
+-- frames on every link.
 invariant "no data loop"
-  exists st: Station do exists p: Port do port[st][p] != Forwarding end end;
+  (exists st: Station do exists p: Port do port[st][p] != Forwarding end end) |
+  (forall p: Port do exists st: Station do faulty[st][p] end end);
 
 invariant "closed ring blocks at the secondary only"
   (mode != Closed | (port[0][1] = Blocking & port[0][0] = Forwarding)) &
