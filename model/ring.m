@@ -94,7 +94,8 @@ var
   chan: array[Station] of array[Port] of Channel;
   window: array[Station] of array[Port] of boolean;
   faulty: array[Station] of array[Port] of boolean;
-  silent: array[Station] of array[Port] of boolean;
+  unheard: array[Station] of array[Port] of boolean;
+  flagged: array[Station] of array[Port] of boolean;
   recent: array[Station] of array[Port] of boolean;
   linkUp: array[Link] of boolean;
   faults: 0..MaxFaults;
@@ -156,10 +157,23 @@ begin
   return faulty[PeerStation(st, p)][1 - p];
 end;
 
--- link up, and neither end found silent
+function Silent(st: Station; p: Port): boolean;
+begin
+  return unheard[st][p] | flagged[st][p];
+end;
+
+-- the neighbour hears nothing and flags its continuity frames, which get
+-- through to this port
+function FlagComing(st: Station; p: Port): boolean;
+begin
+  return !FaultNoContinuity & unheard[PeerStation(st, p)][1 - p] & !Deaf(st, p) &
+         !flagged[st][p];
+end;
+
+-- link up, and neither end silent
 function Works(l: Link): boolean;
 begin
-  return linkUp[l] & !silent[l][0] & !silent[(l + 1) % 3][1];
+  return linkUp[l] & !Silent(l, 0) & !Silent((l + 1) % 3, 1);
 end;
 
 -- a ring port can still become Disabled or leave it
@@ -167,8 +181,8 @@ function PortEventsLeft(): boolean;
 begin
   return events < MaxLinkEvents | (SilentFaults & faults < MaxFaults) |
          exists st: Station do exists p: Port do
-           (Deaf(st, p) & !silent[st][p]) |
-           (silent[st][p] & (!Deaf(st, p) | repairs < MaxRepairs))
+           (Deaf(st, p) & !unheard[st][p]) | FlagComing(st, p) |
+           (Silent(st, p) & (!Deaf(st, p) | repairs < MaxRepairs))
          end end;
 end;
 
@@ -678,8 +692,9 @@ begin
 
   -- a port counts as heard at the start
   for p: Port do
-    if silent[0][p] then
-      silent[0][p] := false;
+    if Silent(0, p) then
+      unheard[0][p] := false;
+      flagged[0][p] := false;
       port[0][p] := Blocking;
     end;
   end;
@@ -754,6 +769,7 @@ begin
       for q: Port do
         if held[c][q] then
           notedTest[c][q] := f.tseq;
+          Older(notedTest[c][q]);
           notedChange[c][q] := f.cseq;
         end;
         -- the failure came before this round, so its reports stay stale
@@ -903,7 +919,6 @@ end;
 -- discards. It keeps sending continuity frames.
 procedure FoundSilent(st: Station; p: Port);
 begin
-  silent[st][p] := true;
   for pl: Place do
     if chan[st][p].full[pl] then Remove(chan[st][p], pl); end;
   end;
@@ -911,12 +926,21 @@ begin
   if st = 0 then ManagerLinkDown(p); else ClientLinkDown(st, p); end;
 end;
 
--- The good frame that ends the silence arrives while the port is Disabled,
--- so it is dropped, and the port then leaves Disabled.
-procedure Heard(st: Station; p: Port);
+procedure BecomeSilent(st: Station; p: Port; flag: boolean);
+var was: boolean;
 begin
-  silent[st][p] := false;
-  if st = 0 then ManagerLinkUp(p); else ClientLinkUp(st, p); end;
+  was := Silent(st, p);
+  if flag then flagged[st][p] := true; else unheard[st][p] := true; end;
+  if !was then FoundSilent(st, p); end;
+end;
+
+-- a good frame, or a continuity frame without the flag
+procedure Heard(st: Station; p: Port; flag: boolean);
+begin
+  if flag then flagged[st][p] := false; else unheard[st][p] := false; end;
+  if !Silent(st, p) then
+    if st = 0 then ManagerLinkUp(p); else ClientLinkUp(st, p); end;
+  end;
 end;
 
 -- properties
@@ -936,10 +960,13 @@ begin
   return Works(0) & Works(1) & Works(2);
 end;
 
--- a port whose receive direction is dead and that has not found it yet
+-- a port that has yet to find its receive direction dead or its
+-- neighbour's flag
 function Unfound(): boolean;
 begin
-  return exists st: Station do exists p: Port do Deaf(st, p) & !silent[st][p] end end;
+  return exists st: Station do exists p: Port do
+    (Deaf(st, p) & !unheard[st][p]) | FlagComing(st, p)
+  end end;
 end;
 
 function Quiet(): boolean;
@@ -1026,15 +1053,17 @@ ruleset l: Link do
     faulty[b][1] := false;
 
     -- a silent end is already Disabled and just stops being silent
-    if silent[a][0] then
-      silent[a][0] := false;
+    if Silent(a, 0) then
+      unheard[a][0] := false;
+      flagged[a][0] := false;
     elsif a = 0 then
       ManagerLinkDown(0);
     else
       ClientLinkDown(a, 0);
     end;
-    if silent[b][1] then
-      silent[b][1] := false;
+    if Silent(b, 1) then
+      unheard[b][1] := false;
+      flagged[b][1] := false;
     elsif b = 0 then
       ManagerLinkDown(1);
     else
@@ -1076,7 +1105,7 @@ ruleset l: Link do
   rule "link carries frames again"
     repairs < MaxRepairs & (faulty[l][0] | faulty[(l + 1) % 3][1]) &
     (FaultNoContinuity |
-     ((!Deaf(l, 0) | silent[l][0]) & (!Deaf((l + 1) % 3, 1) | silent[(l + 1) % 3][1])))
+     ((!Deaf(l, 0) | unheard[l][0]) & (!Deaf((l + 1) % 3, 1) | unheard[(l + 1) % 3][1])))
   ==>
   begin
     faulty[l][0] := false;
@@ -1126,20 +1155,36 @@ ruleset st: Station; p: Port do
   end;
 
   -- an end that hears nothing can find it at any moment before the repair
-  rule "port found silent"
-    !FaultNoContinuity & Deaf(st, p) & !silent[st][p]
+  rule "port hears nothing"
+    !FaultNoContinuity & Deaf(st, p) & !unheard[st][p]
   ==>
   begin
-    FoundSilent(st, p);
+    BecomeSilent(st, p, false);
+    Watch();
+  end;
+
+  rule "flagged continuity frame received"
+    FlagComing(st, p)
+  ==>
+  begin
+    BecomeSilent(st, p, true);
     Watch();
   end;
 
   -- a continuity frame, or any other good frame
-  rule "silence ends"
-    silent[st][p] & !Deaf(st, p)
+  rule "port hears again"
+    unheard[st][p] & !Deaf(st, p)
   ==>
   begin
-    Heard(st, p);
+    Heard(st, p, false);
+    Watch();
+  end;
+
+  rule "unflagged continuity frame received"
+    flagged[st][p] & !Deaf(st, p) & !unheard[PeerStation(st, p)][1 - p]
+  ==>
+  begin
+    Heard(st, p, true);
     Watch();
   end;
 
@@ -1193,11 +1238,10 @@ ruleset st: Station; p: Port do
     Remove(chan[far][1 - p], chan[far][1 - p].out);
     if faulty[far][1 - p] then
       if f.kind = Change then changeLost := true; end;
-    elsif silent[st][p] then
-      Heard(st, p);
     else
-      if port[st][p] = Disabled then error "control frame on a disabled port"; end;
+      if port[st][p] = Disabled & !Silent(st, p) then error "control frame on a disabled port"; end;
       if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, false); end;
+      if unheard[st][p] then Heard(st, p, false); end;
     end;
     Watch();
   end;
@@ -1221,11 +1265,10 @@ ruleset st: Station; p: Port do
       Remove(chan[far][1 - p], pl);
       if faulty[far][1 - p] then
         if f.kind = Change then changeLost := true; end;
-      elsif silent[st][p] then
-        Heard(st, p);
       else
-        if port[st][p] = Disabled then error "control frame on a disabled port"; end;
+        if port[st][p] = Disabled & !Silent(st, p) then error "control frame on a disabled port"; end;
         if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, busy); end;
+        if unheard[st][p] then Heard(st, p, false); end;
       end;
       Watch();
     end;
@@ -1267,14 +1310,15 @@ begin
   return exists st: Station do exists p: Port do chan[st][p].sending end end;
 end;
 
--- A port finds silence within 31 us, and a round lasts at least 50 us, so
--- a port that has heard nothing since before the last round start has
--- found it by the next one.
+-- A port finds silence within 31 us and flags it to its neighbour within
+-- about 17 us more, while a round lasts at least 50 us. A fault from before
+-- the last round start has therefore been found at both ends by the next.
 function Overdue(): boolean;
 begin
   if FaultNoContinuity then return false; end;
   return exists st: Station do exists p: Port do
-    Deaf(st, p) & !silent[st][p] & !recent[PeerStation(st, p)][1 - p]
+    (Deaf(st, p) & !unheard[st][p] & !recent[PeerStation(st, p)][1 - p]) |
+    (FlagComing(st, p) & faulty[st][p] & !recent[st][p])
   end end;
 end;
 
@@ -1442,7 +1486,8 @@ begin
       Empty(chan[st][p]);
       window[st][p] := false;
       faulty[st][p] := false;
-      silent[st][p] := false;
+      unheard[st][p] := false;
+      flagged[st][p] := false;
       recent[st][p] := false;
     end;
   end;
