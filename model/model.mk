@@ -2,8 +2,8 @@
 #
 # Four sizes are checked, each a copy of the model with its own limits (see
 # the README). Any one fails the target on any error or counterexample.
-# model-known runs the repair together with the data frame, which still has
-# an open counterexample.
+# model-known runs the repair together with the data frame, which has not
+# been run to its end.
 
 RUMUR ?= rumur
 MODEL_DIR := $(BUILD)/model
