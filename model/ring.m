@@ -8,6 +8,8 @@ const
   MaxLinkEvents: 1;
   MaxRestarts: 0;
   MaxFaults: 1;
+  SilentFaults: true;
+  MaxRepairs: 0;
   DataFrames: 1;
 
   -- Deliberate faults for showing the counterexamples. Every one must be
@@ -38,6 +40,7 @@ const
   FaultShortUrgentRound: false;
   FaultSentTestStays: false;
   FaultClosedTestNeedsChange: false;
+  FaultNoContinuity: false;
 
 type
   Station: 0..2;
@@ -91,10 +94,14 @@ var
   chan: array[Station] of array[Port] of Channel;
   window: array[Station] of array[Port] of boolean;
   faulty: array[Station] of array[Port] of boolean;
+  unheard: array[Station] of array[Port] of boolean;
+  flagged: array[Station] of array[Port] of boolean;
+  recent: array[Station] of array[Port] of boolean;
   linkUp: array[Link] of boolean;
   faults: 0..MaxFaults;
   events: 0..MaxLinkEvents;
   restarts: 0..MaxRestarts;
+  repairs: 0..MaxRepairs;
 
   -- manager
   mode: Mode;
@@ -142,6 +149,41 @@ end;
 function LinkOf(st: Station; p: Port): Link;
 begin
   if p = 0 then return st; else return (st + 2) % 3; end;
+end;
+
+-- the direction that port p of station st receives on carries nothing
+function Deaf(st: Station; p: Port): boolean;
+begin
+  return faulty[PeerStation(st, p)][1 - p];
+end;
+
+function Silent(st: Station; p: Port): boolean;
+begin
+  return unheard[st][p] | flagged[st][p];
+end;
+
+-- the neighbour hears nothing and flags its continuity frames, which get
+-- through to this port
+function FlagComing(st: Station; p: Port): boolean;
+begin
+  return !FaultNoContinuity & unheard[PeerStation(st, p)][1 - p] & !Deaf(st, p) &
+         !flagged[st][p];
+end;
+
+-- link up, and neither end silent
+function Works(l: Link): boolean;
+begin
+  return linkUp[l] & !Silent(l, 0) & !Silent((l + 1) % 3, 1);
+end;
+
+-- a ring port can still become Disabled or leave it
+function PortEventsLeft(): boolean;
+begin
+  return events < MaxLinkEvents | (SilentFaults & faults < MaxFaults) |
+         exists st: Station do exists p: Port do
+           (Deaf(st, p) & !unheard[st][p]) | FlagComing(st, p) |
+           (Silent(st, p) & (!Deaf(st, p) | repairs < MaxRepairs))
+         end end;
 end;
 
 -- Sequence numbers are kept as ages: 0 is the current round or change, and
@@ -360,10 +402,17 @@ end;
 -- close round is read only by link-down reports, the round of a release
 -- only by the change that carries it, and the fresh and probe flags only
 -- when a round comes back both ways. A client's last test sequence matters
--- only at its own link events. Once the data frame has left every link, the
--- receipts, the waiver for a lost change and the drop windows act on nothing.
+-- only when one of its ports fails or returns, and the round-start flag of a
+-- direction only while it carries nothing. Once the data frame has left
+-- every link, the receipts, the waiver for a lost change and the drop
+-- windows act on nothing.
 procedure Forget();
 begin
+  for st: Station do
+    for p: Port do
+      if !faulty[st][p] then recent[st][p] := false; end;
+    end;
+  end;
   if mode = Open then
     missAll := 0;
     for p: Port do missDir[p] := 0; end;
@@ -371,7 +420,7 @@ begin
   else
     fresh := false;
   end;
-  if events = MaxLinkEvents &
+  if !PortEventsLeft() &
      !exists st: Station do exists p: Port do HoldsKind(chan[st][p], LinkDown) end end &
      !exists c: Client do exists p: Port do downPend[c][p] > 0 end end then
     undefine closeRound;
@@ -381,7 +430,7 @@ begin
     fresh := false;
     probe := false;
   end;
-  if events = MaxLinkEvents then
+  if !PortEventsLeft() then
     for c: Client do lastTest[c] := 0; end;
   end;
   if DataFrames = 0 |
@@ -641,6 +690,15 @@ begin
   undefine changeRound;
   undefine oneEnd;
 
+  -- a port counts as heard at the start
+  for p: Port do
+    if Silent(0, p) then
+      unheard[0][p] := false;
+      flagged[0][p] := false;
+      port[0][p] := Blocking;
+    end;
+  end;
+
   if port[0][0] != Disabled then port[0][0] := Forwarding; end;
   if port[0][1] != Disabled then port[0][1] := Blocking; end;
   if port[0][0] = Disabled | port[0][1] = Disabled then OpenRing(); end;
@@ -711,6 +769,7 @@ begin
       for q: Port do
         if held[c][q] then
           notedTest[c][q] := f.tseq;
+          Older(notedTest[c][q]);
           notedChange[c][q] := f.cseq;
         end;
         -- the failure came before this round, so its reports stay stale
@@ -854,26 +913,60 @@ begin
   end;
 end;
 
+-- link continuity
+
+-- A silent port is Disabled as if its link were down, and its queue
+-- discards. It keeps sending continuity frames.
+procedure FoundSilent(st: Station; p: Port);
+begin
+  for pl: Place do
+    if chan[st][p].full[pl] then Remove(chan[st][p], pl); end;
+  end;
+  if chan[st][p].data = Queued then chan[st][p].data := NoCopy; end;
+  if st = 0 then ManagerLinkDown(p); else ClientLinkDown(st, p); end;
+end;
+
+procedure BecomeSilent(st: Station; p: Port; flag: boolean);
+var was: boolean;
+begin
+  was := Silent(st, p);
+  if flag then flagged[st][p] := true; else unheard[st][p] := true; end;
+  if !was then FoundSilent(st, p); end;
+end;
+
+-- a good frame, or a continuity frame without the flag
+procedure Heard(st: Station; p: Port; flag: boolean);
+begin
+  if flag then flagged[st][p] := false; else unheard[st][p] := false; end;
+  if !Silent(st, p) then
+    if st = 0 then ManagerLinkUp(p); else ClientLinkUp(st, p); end;
+  end;
+end;
+
 -- properties
 
 function Reachable(st: Station): boolean;
 begin
   switch st
   case 0: return true;
-  case 1: return linkUp[0] | (linkUp[2] & linkUp[1]);
-  case 2: return linkUp[2] | (linkUp[0] & linkUp[1]);
+  case 1: return Works(0) | (Works(2) & Works(1));
+  case 2: return Works(2) | (Works(0) & Works(1));
   end;
   return false;
 end;
 
-function AllUp(): boolean;
+function AllWork(): boolean;
 begin
-  return linkUp[0] & linkUp[1] & linkUp[2];
+  return Works(0) & Works(1) & Works(2);
 end;
 
-function AnyFault(): boolean;
+-- a port that has yet to find its receive direction dead or its
+-- neighbour's flag
+function Unfound(): boolean;
 begin
-  return exists st: Station do exists p: Port do faulty[st][p] end end;
+  return exists st: Station do exists p: Port do
+    (Deaf(st, p) & !unheard[st][p]) | FlagComing(st, p)
+  end end;
 end;
 
 function Quiet(): boolean;
@@ -896,22 +989,17 @@ end;
 function Settled(): boolean;
 var far: Station;
 begin
-  if !Quiet() then return false; end;
-  if AllUp() then
-    if AnyFault() then
-      if mode != OneWay then return false; end;
-    elsif mode != Closed then
-      return false;
-    end;
-    if port[0][1] != Blocking then return false; end;
+  if !Quiet() | Unfound() then return false; end;
+  if AllWork() then
+    if mode != Closed | port[0][1] != Blocking then return false; end;
   elsif mode != Open then
     return false;
   end;
   for st: Station do
     for p: Port do
       far := PeerStation(st, p);
-      if linkUp[LinkOf(st, p)] & Reachable(st) & Reachable(far) &
-         !(st = 0 & p = 1 & AllUp()) then
+      if Works(LinkOf(st, p)) & Reachable(st) & Reachable(far) &
+         !(st = 0 & p = 1 & AllWork()) then
         if port[st][p] != Forwarding then return false; end;
       end;
     end;
@@ -963,8 +1051,24 @@ ruleset l: Link do
     Empty(chan[b][1]);
     faulty[a][0] := false;
     faulty[b][1] := false;
-    if a = 0 then ManagerLinkDown(0); else ClientLinkDown(a, 0); end;
-    if b = 0 then ManagerLinkDown(1); else ClientLinkDown(b, 1); end;
+
+    -- a silent end is already Disabled and just stops being silent
+    if Silent(a, 0) then
+      unheard[a][0] := false;
+      flagged[a][0] := false;
+    elsif a = 0 then
+      ManagerLinkDown(0);
+    else
+      ClientLinkDown(a, 0);
+    end;
+    if Silent(b, 1) then
+      unheard[b][1] := false;
+      flagged[b][1] := false;
+    elsif b = 0 then
+      ManagerLinkDown(1);
+    else
+      ClientLinkDown(b, 1);
+    end;
     Watch();
   end;
 
@@ -979,6 +1083,34 @@ ruleset l: Link do
     events := events + 1;
     if a = 0 then ManagerLinkUp(0); else ClientLinkUp(a, 0); end;
     if b = 0 then ManagerLinkUp(1); else ClientLinkUp(b, 1); end;
+    Watch();
+  end;
+
+  -- both directions stop carrying frames while the PHY links stay up
+  rule "link silent"
+    SilentFaults & linkUp[l] & faults < MaxFaults
+  ==>
+  begin
+    faulty[l][0] := true;
+    faulty[(l + 1) % 3][1] := true;
+    recent[l][0] := true;
+    recent[(l + 1) % 3][1] := true;
+    faults := faults + 1;
+    Watch();
+  end;
+
+  -- An outage that lasts past the 30 us of the silence check is found by
+  -- every end that hears nothing before the link comes back. A shorter one
+  -- goes unseen at the ends and is left out (see the README).
+  rule "link carries frames again"
+    repairs < MaxRepairs & (faulty[l][0] | faulty[(l + 1) % 3][1]) &
+    (FaultNoContinuity |
+     ((!Deaf(l, 0) | unheard[l][0]) & (!Deaf((l + 1) % 3, 1) | unheard[(l + 1) % 3][1])))
+  ==>
+  begin
+    faulty[l][0] := false;
+    faulty[(l + 1) % 3][1] := false;
+    repairs := repairs + 1;
     Watch();
   end;
 end;
@@ -1013,11 +1145,46 @@ ruleset st: Station; p: Port do
   end;
 
   rule "one-way fault"
-    linkUp[LinkOf(st, p)] & faults < MaxFaults
+    SilentFaults & linkUp[LinkOf(st, p)] & faults < MaxFaults
   ==>
   begin
     faulty[st][p] := true;
+    recent[st][p] := true;
     faults := faults + 1;
+    Watch();
+  end;
+
+  -- an end that hears nothing can find it at any moment before the repair
+  rule "port hears nothing"
+    !FaultNoContinuity & Deaf(st, p) & !unheard[st][p]
+  ==>
+  begin
+    BecomeSilent(st, p, false);
+    Watch();
+  end;
+
+  rule "flagged continuity frame received"
+    FlagComing(st, p)
+  ==>
+  begin
+    BecomeSilent(st, p, true);
+    Watch();
+  end;
+
+  -- a continuity frame, or any other good frame
+  rule "port hears again"
+    unheard[st][p] & !Deaf(st, p)
+  ==>
+  begin
+    Heard(st, p, false);
+    Watch();
+  end;
+
+  rule "unflagged continuity frame received"
+    flagged[st][p] & !Deaf(st, p) & !unheard[PeerStation(st, p)][1 - p]
+  ==>
+  begin
+    Heard(st, p, true);
     Watch();
   end;
 
@@ -1072,8 +1239,9 @@ ruleset st: Station; p: Port do
     if faulty[far][1 - p] then
       if f.kind = Change then changeLost := true; end;
     else
-      if port[st][p] = Disabled then error "control frame on a disabled port"; end;
+      if port[st][p] = Disabled & !Silent(st, p) then error "control frame on a disabled port"; end;
       if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, false); end;
+      if unheard[st][p] then Heard(st, p, false); end;
     end;
     Watch();
   end;
@@ -1098,8 +1266,9 @@ ruleset st: Station; p: Port do
       if faulty[far][1 - p] then
         if f.kind = Change then changeLost := true; end;
       else
-        if port[st][p] = Disabled then error "control frame on a disabled port"; end;
+        if port[st][p] = Disabled & !Silent(st, p) then error "control frame on a disabled port"; end;
         if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, busy); end;
+        if unheard[st][p] then Heard(st, p, false); end;
       end;
       Watch();
     end;
@@ -1141,13 +1310,25 @@ begin
   return exists st: Station do exists p: Port do chan[st][p].sending end end;
 end;
 
+-- A port finds silence within 31 us and flags it to its neighbour within
+-- about 17 us more, while a round lasts at least 50 us. A fault from before
+-- the last round start has therefore been found at both ends by the next.
+function Overdue(): boolean;
+begin
+  if FaultNoContinuity then return false; end;
+  return exists st: Station do exists p: Port do
+    (Deaf(st, p) & !unheard[st][p] & !recent[PeerStation(st, p)][1 - p]) |
+    (FlagComing(st, p) & faulty[st][p] & !recent[st][p])
+  end end;
+end;
+
 -- A normal round ends when the next one starts, and ending it with frames
 -- still on their way stands for a late round, which uses up a fault. An
 -- urgent round lasts at least 60 us, the trip of an urgent frame, so it
 -- ends only once both of its frames have returned or been lost.
 function IntervalOver(): boolean;
 begin
-  return !Handing() & !OldInFlight() &
+  return !Handing() & !OldInFlight() & !Overdue() &
          (!CurrentInFlight() | ((!urgent | FaultShortUrgentRound) & faults < MaxFaults)) &
          (forall p: Port do changePend[p] < Repeats end);
 end;
@@ -1161,6 +1342,9 @@ ruleset passed: boolean do
       wanted: boolean; f: Frame;
   begin
     if CurrentInFlight() then faults := faults + 1; end;
+    for st: Station do
+      for p: Port do recent[st][p] := false; end;
+    end;
 
     -- close the round just ended
     for d: Port do
@@ -1302,6 +1486,9 @@ begin
       Empty(chan[st][p]);
       window[st][p] := false;
       faulty[st][p] := false;
+      unheard[st][p] := false;
+      flagged[st][p] := false;
+      recent[st][p] := false;
     end;
   end;
   port[0][1] := Blocking;
@@ -1309,6 +1496,7 @@ begin
   faults := 0;
   events := 0;
   restarts := 0;
+  repairs := 0;
 
   mode := Closed;
   for p: Port do
@@ -1350,8 +1538,11 @@ begin
   undefine learned;
 end;
 
+-- A ring with every port Forwarding loops only if one way round it carries
+-- frames on every link.
 invariant "no data loop"
-  exists st: Station do exists p: Port do port[st][p] != Forwarding end end;
+  (exists st: Station do exists p: Port do port[st][p] != Forwarding end end) |
+  (forall p: Port do exists st: Station do faulty[st][p] end end);
 
 invariant "closed ring blocks at the secondary only"
   (mode != Closed | (port[0][1] = Blocking & port[0][0] = Forwarding)) &
