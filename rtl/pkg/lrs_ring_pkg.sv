@@ -36,7 +36,7 @@ package lrs_ring_pkg;
     ring_seq_t   topo_seq;
     logic [7:0]  port;
     logic [31:0] tstamp;
-    logic [47:0] origin;  // source address of the frame
+    logic [47:0] origin;    // source address of the frame
   } ring_fields_t;
 
   localparam logic [15:0] DefaultEtype = 16'h88B5;
@@ -96,7 +96,7 @@ package lrs_ring_pkg;
   // status for the register file, direction d is sent on port d and returns on the other port
   typedef struct packed {
     ring_state_e                         state;
-    logic                                hold;  // an enable waits for the quiet time
+    logic                                hold;           // an enable waits for the quiet time
     logic                                other_manager;
     logic                                one_way;
     logic [1:0]                          held;
@@ -121,22 +121,22 @@ package lrs_ring_pkg;
 
   // counted events, one pulse each
   typedef enum logic [3:0] {
-    RCNT_TEST_SENT       = 4'd0,
-    RCNT_TEST_RETURNED   = 4'd1,
-    RCNT_TEST_LOST       = 4'd2,
-    RCNT_TEST_LATE       = 4'd3,
-    RCNT_OPENED          = 4'd4,
-    RCNT_CLOSED          = 4'd5,
-    RCNT_TOPO_SENT       = 4'd6,
-    RCNT_TOPO_RECEIVED   = 4'd7,
-    RCNT_DOWN_SENT       = 4'd8,
-    RCNT_DOWN_RECEIVED   = 4'd9,
-    RCNT_UP_SENT         = 4'd10,
-    RCNT_UP_RECEIVED     = 4'd11,
-    RCNT_STALE_REPORT    = 4'd12,
-    RCNT_OTHER_MANAGER   = 4'd13,
-    RCNT_WINDOW_DROP     = 4'd14,
-    RCNT_ONE_WAY         = 4'd15
+    RCNT_TEST_SENT     = 4'd0,
+    RCNT_TEST_RETURNED = 4'd1,
+    RCNT_TEST_LOST     = 4'd2,
+    RCNT_TEST_LATE     = 4'd3,
+    RCNT_OPENED        = 4'd4,
+    RCNT_CLOSED        = 4'd5,
+    RCNT_TOPO_SENT     = 4'd6,
+    RCNT_TOPO_RECEIVED = 4'd7,
+    RCNT_DOWN_SENT     = 4'd8,
+    RCNT_DOWN_RECEIVED = 4'd9,
+    RCNT_UP_SENT       = 4'd10,
+    RCNT_UP_RECEIVED   = 4'd11,
+    RCNT_STALE_REPORT  = 4'd12,
+    RCNT_OTHER_MANAGER = 4'd13,
+    RCNT_WINDOW_DROP   = 4'd14,
+    RCNT_ONE_WAY       = 4'd15
   } ring_cnt_e;
 
   localparam int unsigned NumRingCnt = 16;
@@ -172,14 +172,14 @@ package lrs_ring_pkg;
 
   // a frame for the generator, sent on the ring ports in mask that are not Disabled
   typedef struct packed {
-    ring_type_e  kind;
-    logic [7:0]  flags;
-    ring_seq_t   seq;
-    ring_seq_t   topo_seq;
-    logic [7:0]  port;
-    logic [1:0]  mask;
-    logic        urgent;
-    logic        notify;
+    ring_type_e kind;
+    logic [7:0] flags;
+    ring_seq_t  seq;
+    ring_seq_t  topo_seq;
+    logic [7:0] port;
+    logic [1:0] mask;
+    logic       urgent;
+    logic       notify;
   } ring_tx_req_t;
 
 endpackage
