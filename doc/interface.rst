@@ -703,15 +703,15 @@ Each ring port sends a continuity frame when no word has been handed to its MAC 
 While the engine runs (enabled, and past the restart hold on a manager), it finds a ring port silent when either holds:
 
 * no word of any frame, good or bad, has reached the core from the port for 30 µs. Every word restarts the count, so a long frame that is still arriving keeps the port heard. At the pins this is 29 to 31 µs without a frame, measured from the end of the last one;
-* two frames in a row have arrived with an FCS, alignment or RX_ER error, without a good frame between them. A frame that ends with the complemented FCS (a sender's abort, whatever counter it is counted in) counts neither as such an error nor as good, so the data frames that urgent frames cut never make a port silent.
+* two frames in a row have arrived with an FCS, alignment or RX_ER error, without a good frame between them. A frame that ends with the complemented FCS (a sender's abort, whatever counter it is counted in) counts neither as such an error nor as good, so the data frames that urgent frames cut never make a port silent. A runt or an oversize frame counts as such an error only when it carries RX_ER, and a frame lost to a receive FIFO overflow never does. None of these counts as good either.
 
 On an idle link a continuity frame starts every 12 µs at the pins, because the count runs from the handover of the last word, about 2 µs after the SFD while the MAC still sends the frame from its FIFO. One frame lost whole leaves a gap of about 19 µs from the end of the last frame to the next SFD and does not make the port silent. Two lost in a row leave about 31 µs, at the edge of the silence count, so the port may or may not become silent, and three lost in a row always make it silent.
 
-A port that hears nothing by these rules sets flag bit 0 in its continuity frames, and a port that receives a good continuity frame with that bit set is silent as well, because its neighbour does not hear it. A link that stops in one direction only is therefore taken as failed at both of its ends, just as one that stops in both. The port that hears nothing stops doing so at the end of the next good frame it receives, and its continuity frames then go out without the flag. The other end stops being silent at the end of the next good continuity frame without the flag. A port is silent while either holds.
+A port that hears nothing by these rules sets flag bit 0 in its continuity frames, and a port that receives a good continuity frame with that bit set is silent as well, because its neighbour does not hear it. A link that stops in one direction only is therefore taken as failed at both of its ends, just as one that stops in both. The port that hears nothing stops doing so at the end of the next good frame it receives, and then sends a continuity frame without the flag at once, after the frame being handed over and ahead of any frame from the queues. The other end stops being silent at the end of the next good continuity frame without the flag. A port is silent while either holds.
 
-A silent port is Disabled: it forwards nothing, the engine takes it as down (a client flushes and reports it, a manager opens), and its ring-control queue discards as that of any Disabled port. It still sends continuity frames and still receives. When neither of the two holds any more it stops being silent, and from the next cycle it follows the rules for a ring port that leaves Disabled. A good frame that ends in the cycle in which the silence would begin wins, and the port does not become silent. After a repair of a link that stopped both ways, each end first hears the other's flagged continuity frames, sends its own without the flag, and is silent until the first unflagged one arrives, which takes at most two send counts and a frame time. A silent port whose link goes down or whose RMII domain is reset stops being silent, and when the link returns both of its watches start again from zero. The send count, the silence count and the error run all start again from zero at the engine's enable, when a port's link returns and when its RMII reset ends, so a port sends its first continuity frame 9 to 10 µs after any of these if nothing else is sent, and counts as heard at that moment with no error seen. ``RegRingStatus`` bits 7 and 8 show ports 0 and 1 silent. A disabled engine finds no port silent.
+A silent port is Disabled: it forwards nothing, the engine takes it as down (a client flushes and reports it, a manager opens), and its ring-control queue discards as that of any Disabled port. It still sends continuity frames and still receives. When neither of the two holds any more it stops being silent, and from the next cycle it follows the rules for a ring port that leaves Disabled. A good frame that ends in the cycle in which the silence would begin wins, and the port does not become silent. After a repair of a link that stopped both ways, each end first hears the other's flagged continuity frames, sends its own without the flag, and is silent until the first unflagged one arrives, which takes at most two send counts and a frame time. A silent port whose link goes down or whose RMII domain is reset stops being silent, and when the link returns both of its watches start again from zero. The send count starts again from zero at the engine's enable, and the silence count and the error run when the engine starts to run (at the enable on a client, at the end of the restart hold on a manager). All three also start again from zero when a port's link returns and when its RMII reset ends, so a port sends its first continuity frame 9 to 10 µs after any of these if nothing else is sent, and counts as heard at that moment with no error seen. A flagged continuity frame that arrives during a manager's restart hold is ignored. ``RegRingStatus`` bits 7 and 8 show ports 0 and 1 silent. A disabled engine finds no port silent.
 
-Every switch of a ring must therefore run its engine. A neighbour whose engine is disabled sends no continuity frames, so the port facing it is silent whenever that neighbour sends nothing for 30 µs, and it comes back held with the neighbour's next frame. Software that disables the engine of a switch on a ring should therefore also set its ports 0 and 1 Disabled in ``RegPortState`` (value 3), so that it sends nothing on them.
+Every switch of a ring must therefore run its engine. A neighbour whose engine is disabled sends no continuity frames, so the port facing it is silent whenever that neighbour sends nothing for 30 µs, and it comes back held with the neighbour's next good frame. A port whose last continuity frame from that neighbour was flagged stays silent until the neighbour's engine runs again and sends one without the flag. Software that disables the engine of a switch on a ring should therefore also set its ports 0 and 1 Disabled in ``RegPortState`` (value 3), so that it sends nothing on them.
 
 Frames the engine sends
 ~~~~~~~~~~~~~~~~~~~~~~~
