@@ -35,7 +35,16 @@ task automatic start_test(longint unsigned budget);
     for (int p = 2; p < 4; p++) watch.station_mac[s][p] = station_mac(s, p);
   end
   max_cycles = cycles + budget;
-  fork watch.run_idle_check(); join_none
+
+  // The idle check runs under a process of its own, so that a test's wait fork does not wait
+  // for it.
+  fork
+    begin
+      fork
+        watch.run_idle_check();
+      join_none
+    end
+  join
 endtask
 
 // ring engine set-up and status
