@@ -31,6 +31,7 @@ module lrs_egress_reader
     input  cell_t             walk_next_i,
     output logic              tx_valid_o,
     input  logic              tx_ready_i,
+    input  logic              tx_held_i,
     output tx_word_t          tx_word_o,
     output logic              done_valid_o,
     input  logic              done_ready_i,
@@ -96,6 +97,9 @@ module lrs_egress_reader
   logic                             read_fire;
   logic                             tx_fire;
   logic                             cut_take;
+  logic                             withdraw;
+  logic                             withdrawn;
+  logic                             tx_waits;
   logic                             drained;
   logic                             cell_end;
   logic                             walk_start;
@@ -314,9 +318,14 @@ module lrs_egress_reader
 
   // cut
   // A cut waits while a word is offered and not taken, so the stream never changes under
-  // backpressure, and it never comes once the last word has gone.
-  assign cut_take = cut_i && (state_q == READ_BUSY) && (!tx_valid_o || tx_ready_i)
+  // backpressure, and it never comes once the last word has gone. The exception is a frame whose
+  // first word waits while the port hands over a frame of its own. That frame is withdrawn whole,
+  // because a one-word frame with a complemented FCS would only delay the urgent frame further.
+  assign withdraw = tx_held_i && !pushed_q;
+  assign cut_take = cut_i && (state_q == READ_BUSY) && (!tx_valid_o || tx_ready_i || withdraw)
       && !(tx_fire && tx_word_o.last);
+  assign withdrawn = cut_take && withdraw;
+  assign tx_waits = tx_valid_o && !tx_ready_i && !withdrawn;
   assign drained = (state_q == READ_CUT) && (read_left_q == '0) && (tag_valid_q == '0)
       && (fifo_count == '0) && !walk_req_q && !walk_wait_q && !abort_pending_q;
   assign cut_done_o = drained && !cut_release_q;
@@ -369,11 +378,13 @@ module lrs_egress_reader
   `LRS_ASSERT(BufReqStable, buf_req_o && !buf_gnt_i |=> buf_req_o && $stable(buf_o), clk_i, rst_ni)
   `LRS_ASSERT(WalkReqStable, walk_req_o && !walk_gnt_i |=> walk_req_o && $stable(walk_cell_o),
               clk_i, rst_ni)
-  `LRS_ASSERT(TxStable, tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(tx_word_o), clk_i,
-              rst_ni)
+  `LRS_ASSERT(TxStable, tx_waits |=> tx_valid_o && $stable(tx_word_o), clk_i, rst_ni)
+  `LRS_ASSERT(HeldNotReady, tx_held_i |-> !tx_ready_i, clk_i, rst_ni)
+  `LRS_ASSERT(WithdrawnWhole, withdrawn |=> !tx_valid_o, clk_i, rst_ni)
   `LRS_ASSERT(DoneStable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_head_o),
               clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {job_valid_i, buf_gnt_i, buf_rvalid_i, walk_gnt_i, walk_rvalid_i,
-                                  tx_ready_i, done_ready_i, cut_i, cut_release_i}, clk_i, rst_ni)
+                                  tx_ready_i, tx_held_i, done_ready_i, cut_i, cut_release_i},
+                    clk_i, rst_ni)
 
 endmodule

@@ -24,6 +24,7 @@ module lrs_ring_link
     input  logic      [15:0] etype_i,
     input  logic             queue_valid_i,
     output logic             queue_ready_o,
+    output logic             queue_held_o,
     input  tx_word_t         queue_word_i,
     output logic             mac_valid_o,
     input  logic             mac_ready_i,
@@ -148,6 +149,7 @@ module lrs_ring_link
 
   assign mac_valid_o   = sending_q || queue_valid_i;
   assign queue_ready_o = !sending_q && mac_ready_i;
+  assign queue_held_o  = sending_q;
 
   always_comb begin
     mac_word_o = queue_word_i;

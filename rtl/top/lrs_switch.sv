@@ -87,6 +87,7 @@ module lrs_switch
   // egress streams
   logic          [    NumPorts-1:0]                tx_valid;
   logic          [    NumPorts-1:0]                tx_ready;
+  logic          [    NumPorts-1:0]                tx_held;
   tx_word_t      [    NumPorts-1:0]                tx_word;
 
   // MAC transmit streams, with the continuity frames of the ring ports
@@ -396,6 +397,7 @@ module lrs_switch
         .rel_gnt_i    (rel_gnt[port]),
         .tx_valid_o   (tx_valid[port]),
         .tx_ready_i   (tx_ready[port]),
+        .tx_held_i    (tx_held[port]),
         .tx_word_o    (tx_word[port]),
         .tail_drop_o  (tail_drop[port]),
         .discard_o    (discard[port]),
@@ -514,6 +516,7 @@ module lrs_switch
           .etype_i      (cfg.ring_etype),
           .queue_valid_i(tx_valid[port]),
           .queue_ready_o(tx_ready[port]),
+          .queue_held_o (tx_held[port]),
           .queue_word_i (tx_word[port]),
           .mac_valid_o  (mac_tx_valid[port]),
           .mac_ready_i  (mac_tx_ready[port]),
@@ -527,9 +530,12 @@ module lrs_switch
     end else begin : g_local
       assign mac_tx_valid[port] = tx_valid[port];
       assign tx_ready[port]     = mac_tx_ready[port];
+      assign tx_held[port]      = 1'b0;
       assign mac_tx_word[port]  = tx_word[port];
     end
   end
+
+  assign tx_held[CpuPort] = 1'b0;
 
   lrs_ring_tx u_ring_tx (
       .clk_i        (clk_i),

@@ -77,6 +77,7 @@ module tb_egress_env
       .rel_gnt_i    (rel_gnt),
       .tx_valid_o   (tx_valid),
       .tx_ready_i   (tx_ready),
+      .tx_held_i    (1'b0),
       .tx_word_o    (tx_word),
       .tail_drop_o  (tail_drop),
       .discard_o    (discard),
