@@ -26,8 +26,10 @@ package lrs_ring_pkg;
   localparam int unsigned FlagUrgent = 1;  // test frame of an urgent round
   localparam int unsigned FlagRelease = 2;  // topology change that frees ports held before a round
   localparam int unsigned FlagRestart = 3;  // test frame of a manager that has not closed since its enable
+  localparam int unsigned FlagDeaf = 0;  // continuity frame of a port that hears nothing
 
   typedef logic [15:0] ring_seq_t;
+  typedef logic [15:0] etype_t;
 
   typedef struct packed {
     ring_type_e  kind;

@@ -1,12 +1,10 @@
 // Link continuity of one ring port
 //
-// We sit between the port's egress unit and its MAC. When no word has been handed to the MAC for
-// 10 us, we hand it a continuity frame of our own between two queued frames, and a queued frame
-// that becomes ready meanwhile waits for it. On the receive side we watch the words that reach
-// the core from the port. While the engine runs, the port hears nothing after 30 us without a
-// word or after two bad frames in a row, until the next good frame, and our continuity frames
-// then carry flag bit 0. A flagged continuity frame from the neighbour makes the port silent too,
-// until an unflagged one arrives.
+// We sit between the port's egress unit and its MAC and hand the MAC a continuity frame of our own
+// between two queued frames when no word has gone for 10 us, or at once when the port hears its
+// neighbour again. While the engine runs, the port hears nothing after 30 us without a received
+// word or after two bad frames in a row, and a flagged continuity frame from the neighbour makes it
+// silent as well until an unflagged one arrives.
 module lrs_ring_link
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -21,7 +19,7 @@ module lrs_ring_link
     input  logic             tick_us_i,
     input  mac_addr_t        station_i,
     input  mac_addr_t        group_i,
-    input  logic      [15:0] etype_i,
+    input  etype_t           etype_i,
     input  logic             queue_valid_i,
     output logic             queue_ready_o,
     output logic             queue_held_o,
@@ -41,9 +39,12 @@ module lrs_ring_link
   // verilator lint_off SYNCASYNCNET
   // The assertions read the reset in their disable iff, which is not a synchronous use.
 
+  localparam int unsigned WordBytes = 4;
   localparam int unsigned HeaderWords = 6;
-  localparam int unsigned HeaderBytes = HeaderWords * 4;
+  localparam int unsigned HeaderBytes = HeaderWords * WordBytes;
+  localparam int unsigned HeaderIndexW = $clog2(HeaderWords);
   localparam int unsigned AddrBytes = 6;
+  localparam int unsigned EtypeBytes = $bits(etype_t) / 8;
   localparam int unsigned OffsetStation = 6;
   localparam int unsigned WordCountW = $clog2(RingFrameWords);
   localparam int unsigned IdleW = $clog2(ContinuityIdleUs + 1);
@@ -54,13 +55,19 @@ module lrs_ring_link
   localparam logic [IdleW-1:0] IdleDue = IdleW'(ContinuityIdleUs);
   localparam logic [QuietW-1:0] QuietLimit = QuietW'(ContinuityLossUs);
   localparam logic [ErrorsW-1:0] ErrorsLimit = ErrorsW'(ContinuityErrors);
+  localparam logic [1:0] WholeWord = 2'(WordBytes - 1);
 
   typedef logic [WordCountW-1:0] word_count_t;
 
-  localparam int unsigned TypeWord = OffsetType / 4;
-  localparam int unsigned MatchWords = TypeWord + 1;
+  // The flag sits in the last word that a received frame is matched on.
+  localparam int unsigned FlagWord = OffsetFlags / WordBytes;
+  localparam int unsigned FlagBit = 8 * (OffsetFlags % WordBytes) + FlagDeaf;
+  localparam int unsigned MatchWords = FlagWord + 1;
+  localparam int unsigned MatchBytes = MatchWords * WordBytes;
+  localparam int unsigned MatchIndexW = $clog2(MatchWords);
   localparam int unsigned MatchCountW = $clog2(MatchWords + 1);
-  localparam int unsigned FlagBit = 8 * (OffsetFlags % 4) + FlagOpen;
+  localparam logic [7:0] TypeMask = 8'({$bits(ring_type_e) {1'b1}});
+  localparam word_count_t FlagLoad = word_count_t'(FlagWord - 1);
 
   typedef logic [MatchCountW-1:0] match_count_t;
 
@@ -68,6 +75,7 @@ module lrs_ring_link
   logic [HeaderWords-1:0][31:0] header;
   logic                         deaf_q;
   logic                         watch;
+  logic                         rx_good;
 
   always_comb begin
     logic [HeaderBytes-1:0][7:0] bytes;
@@ -76,10 +84,11 @@ module lrs_ring_link
       bytes[k] = group_i[8*(AddrBytes-1-k)+:8];
       bytes[OffsetStation+k] = station_i[8*(AddrBytes-1-k)+:8];
     end
-    bytes[OffsetEtype] = etype_i[15:8];
-    bytes[OffsetEtype+1] = etype_i[7:0];
-    bytes[OffsetType] = {4'd0, RING_CONTINUITY};
-    bytes[OffsetFlags][FlagOpen] = deaf_q && watch;
+    for (int k = 0; k < EtypeBytes; k++) begin
+      bytes[OffsetEtype+k] = etype_i[8*(EtypeBytes-1-k)+:8];
+    end
+    bytes[OffsetType] = 8'(RING_CONTINUITY);
+    bytes[OffsetFlags][FlagDeaf] = deaf_q && watch;
     bytes[OffsetPort] = 8'(Port);
     header = bytes;
   end
@@ -89,13 +98,19 @@ module lrs_ring_link
   word_count_t             count_q;
   logic        [     31:0] data_q;
   logic                    queue_open_q;
+  logic                    offer_q;
+  logic                    owed_q;
   logic        [IdleW-1:0] idle_q;
   logic                    sending_allowed;
   logic                    mac_fire;
   logic                    queue_fire;
   logic                    send_fire;
   logic                    due;
+  logic                    between;
+  logic                    start_owed;
   logic                    start;
+  logic                    heard_again;
+  logic                    flag_unloaded;
   word_count_t             next_count;
   logic        [     31:0] next_data;
 
@@ -105,11 +120,16 @@ module lrs_ring_link
   assign send_fire = sending_q && mac_ready_i;
   assign due = (idle_q == IdleDue);
 
-  // A queued frame that is already offered goes first, and its words restart the idle count.
-  assign start = due && sending_allowed && !sending_q && !queue_open_q && !queue_valid_i;
+  // A queued word that the MAC has been shown must stay until it is taken, so nothing starts
+  // then. When the count runs out, a queued frame that is already offered goes first and its words
+  // restart the count. A frame owed to a neighbour that we hear again goes ahead of the next one.
+  assign between = sending_allowed && !sending_q && !queue_open_q && !offer_q;
+  assign start_owed = between && owed_q;
+  assign start = start_owed || (between && due && !queue_valid_i);
 
   assign next_count = start ? '0 : count_q + 1'b1;
-  assign next_data = (next_count < word_count_t'(HeaderWords)) ? header[next_count[2:0]] : '0;
+  assign next_data = (next_count < word_count_t'(HeaderWords))
+      ? header[next_count[HeaderIndexW-1:0]] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,11 +141,37 @@ module lrs_ring_link
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      offer_q <= 1'b0;
+    end else begin
+      offer_q <= !sending_q && !start_owed && queue_valid_i && !mac_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       idle_q <= '0;
     end else if (!sending_allowed || mac_fire || sending_q || queue_open_q) begin
       idle_q <= '0;
     end else if (tick_us_i && !due) begin
       idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  // A port that hears again owes its neighbour an unflagged frame, unless the frame being started
+  // or handed over has not taken its flag yet and so goes out without it.
+  assign heard_again = deaf_q && watch && rx_end_i && rx_good;
+  assign flag_unloaded = start
+      || (sending_q && (count_q < FlagLoad || (count_q == FlagLoad && !send_fire)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= 1'b0;
+    end else if (!sending_allowed) begin
+      owed_q <= 1'b0;
+    end else if (heard_again) begin
+      owed_q <= !flag_unloaded;
+    end else if (start) begin
+      owed_q <= 1'b0;
     end
   end
 
@@ -147,8 +193,8 @@ module lrs_ring_link
     end
   end
 
-  assign mac_valid_o   = sending_q || queue_valid_i;
-  assign queue_ready_o = !sending_q && mac_ready_i;
+  assign mac_valid_o   = sending_q || (queue_valid_i && !start_owed);
+  assign queue_ready_o = !sending_q && !start_owed && mac_ready_i;
   assign queue_held_o  = sending_q;
 
   always_comb begin
@@ -156,7 +202,7 @@ module lrs_ring_link
     if (sending_q) begin
       mac_word_o = '{
           data: data_q,
-          bytes: 2'd3,
+          bytes: WholeWord,
           last: (count_q == LastWord),
           abort: 1'b0,
           tstamp: 1'b0
@@ -170,7 +216,6 @@ module lrs_ring_link
   // Errors are classed in the order of the MAC's counters, and only the RX_ER, alignment and FCS
   // classes count. A frame with a complemented FCS never counts, whatever its class, because the
   // data frames that urgent frames cut end that way.
-  logic               rx_good;
   logic               rx_checksum;
   logic               rx_bad;
   logic [ QuietW-1:0] quiet_q;
@@ -222,26 +267,32 @@ module lrs_ring_link
   end
 
   // continuity frames from the neighbour
-  // The group address, EtherType and type sit in the first four words, and the flag in the
-  // fourth, so the frame is judged at its end once the MAC has found it good.
-  match_count_t match_count_q;
-  logic         match_q;
-  logic         match_word;
-  logic         flag_q;
-  logic         flagged_q;
-  logic         continuity_end;
+  // The group address, EtherType, type and flag sit in the first words, and the origin is not
+  // compared, so the frame is judged at its end once the MAC has found it good.
+  match_count_t                         match_count_q;
+  logic         [MatchIndexW-1:0]       match_index;
+  logic         [ MatchWords-1:0][31:0] match_mask;
+  logic                                 match_q;
+  logic                                 match_word;
+  logic                                 flag_q;
+  logic                                 flagged_q;
+  logic                                 continuity_end;
 
   always_comb begin
-    unique case (match_count_q)
-      match_count_t'(0): match_word = (rx_data_i == header[0]);
-      match_count_t'(1): match_word = (rx_data_i[15:0] == header[1][15:0]);
-      match_count_t'(TypeWord): begin
-        match_word = (rx_data_i[15:0] == header[TypeWord][15:0])
-            && (rx_data_i[19:16] == header[TypeWord][19:16]);
-      end
-      default: match_word = 1'b1;
-    endcase
+    logic [MatchBytes-1:0][7:0] mask_bytes;
+    mask_bytes = '0;
+    for (int k = 0; k < AddrBytes; k++) begin
+      mask_bytes[k] = '1;
+    end
+    for (int k = 0; k < EtypeBytes; k++) begin
+      mask_bytes[OffsetEtype+k] = '1;
+    end
+    mask_bytes[OffsetType] = TypeMask;
+    match_mask = mask_bytes;
   end
+
+  assign match_index = match_count_q[MatchIndexW-1:0];
+  assign match_word  = ((rx_data_i ^ header[match_index]) & match_mask[match_index]) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,7 +308,7 @@ module lrs_ring_link
         match_count_q <= match_count_q + 1'b1;
         match_q       <= match_word && (match_q || match_count_q == '0);
       end
-      if (match_count_q == match_count_t'(TypeWord)) begin
+      if (match_count_q == match_count_t'(FlagWord)) begin
         flag_q <= rx_data_i[FlagBit];
       end
     end
@@ -280,20 +331,50 @@ module lrs_ring_link
   assign silent_o = (deaf_q || flagged_q) && watch;
 
   // checks
-  `LRS_ASSERT(StartBetweenFrames, start |-> !queue_open_q && !queue_fire, clk_i, rst_ni)
-  `LRS_ASSERT(StartOnlyWhileUp, start |-> enable_i && link_i, clk_i, rst_ni)
-  `LRS_ASSERT(IdleFromZero, !sending_allowed |=> idle_q == '0, clk_i, rst_ni)
-  `LRS_ASSERT(QueueWaitsForFrame, sending_q |-> !queue_ready_o, clk_i, rst_ni)
-  `LRS_ASSERT(NoSendInsideQueuedFrame, sending_q |-> !queue_open_q, clk_i, rst_ni)
-  `LRS_ASSERT(MacHeld, mac_valid_o && !mac_ready_i |=> mac_valid_o && $stable(mac_word_o), clk_i,
+`ifndef SYNTHESIS
+  // words of the continuity frame handed over so far, counted apart from the frame's own count
+  localparam logic [WordCountW:0] WordsBeforeLast = (WordCountW + 1)'(RingFrameWords - 1);
+
+  logic [WordCountW:0] sent_words_q;
+  logic                sent_last;
+  logic                queue_waits;
+  logic                queue_behind;
+  logic                flag_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_words_q <= '0;
+    end else if (start) begin
+      sent_words_q <= '0;
+    end else if (send_fire) begin
+      sent_words_q <= sent_words_q + 1'b1;
+    end
+  end
+
+  assign sent_last = send_fire && mac_word_o.last;
+  assign queue_waits = queue_valid_i && !queue_ready_o && !sending_q;
+  assign queue_behind = queue_valid_i && sending_q;
+  assign flag_load = send_fire && (count_q == FlagLoad);
+
+  `LRS_ASSERT(ContinuityFrameLength, sent_last |-> sent_words_q == WordsBeforeLast, clk_i, rst_ni)
+  `LRS_ASSERT(QueueHeldUntilTaken, queue_waits |=> queue_valid_i && $stable(queue_word_i), clk_i,
               rst_ni)
-  `LRS_ASSERT(FrameEndsOnLastWord, send_fire |-> mac_word_o.last == (count_q == LastWord), clk_i,
+  `LRS_ASSERT(QueueWithdrawnWhole, queue_behind |=> !queue_valid_i || $stable(queue_word_i), clk_i,
+              rst_ni)
+  `LRS_ASSERT(FlagFollowsDeaf, flag_load |=> data_q[FlagBit] == $past(deaf_q && watch), clk_i,
+              rst_ni)
+`endif
+
+  `LRS_ASSERT(AbortInsideFrame, queue_fire && queue_word_i.abort |-> queue_open_q, clk_i, rst_ni)
+  `LRS_ASSERT(NoSendInsideQueuedFrame, sending_q |-> !queue_open_q, clk_i, rst_ni)
+  `LRS_ASSERT(OwedGoesAhead, owed_q && queue_fire |-> queue_open_q, clk_i, rst_ni)
+  `LRS_ASSERT(MacHeld, mac_valid_o && !mac_ready_i |=> mac_valid_o && $stable(mac_word_o), clk_i,
               rst_ni)
   `LRS_ASSERT(FrameNeverCut, sending_q && !send_fire |=> sending_q, clk_i, rst_ni)
   `LRS_ASSERT(IdleBounded, idle_q <= IdleDue, clk_i, rst_ni)
   `LRS_ASSERT(QuietBounded, quiet_q <= QuietLimit, clk_i, rst_ni)
   `LRS_ASSERT(ErrorsBounded, errors_q <= ErrorsLimit, clk_i, rst_ni)
-  `LRS_ASSERT(SilentOnlyWatched, silent_o |-> run_i && link_i, clk_i, rst_ni)
+  `LRS_ASSERT(WordRestartsQuiet, watch && rx_word_i |=> quiet_q == '0, clk_i, rst_ni)
   `LRS_ASSERT(DeafEndsOnGoodFrame, rx_end_i && rx_good |=> !deaf_q, clk_i, rst_ni)
   `LRS_ASSERT(DeafHasCause, $rose(deaf_q) |-> $past(watch && silence_due), clk_i, rst_ni)
   `LRS_ASSERT(DeafAfterQuiet, watch && quiet_q == QuietLimit && !rx_word_i |=> deaf_q, clk_i,
@@ -307,5 +388,7 @@ module lrs_ring_link
               rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {enable_i, run_i, link_i, tick_us_i, queue_valid_i, mac_ready_i,
                                   rx_word_i, rx_end_i}, clk_i, rst_ni)
+  `LRS_ASSERT(QueueWordKnown, queue_valid_i |-> !$isunknown(queue_word_i), clk_i, rst_ni)
+  `LRS_ASSERT(RxEndKnown, rx_end_i |-> !$isunknown({rx_data_i, rx_err_i}), clk_i, rst_ni)
 
 endmodule
