@@ -238,13 +238,13 @@ module lrs_mac
   token_t tokens_q, tokens_next, token_gray_q, token_gray_rmii;
   logic [TxFreeW-1:0] unused_tx_free;
 
-  // While the RMII side is down, every word offered is taken and dropped, and a frame that is open
-  // when it comes back is dropped up to its end. A frame taken from the queue before the reset
-  // therefore never reaches the pins after it, and no frame tail goes out as a frame of its own.
+  // A frame that was open when the RMII side went down is taken and dropped up to its end, also
+  // after the RMII side is back, so no frame tail ever reaches the pins as a frame of its own. A
+  // new frame waits, as it does after a core reset.
   logic tx_fifo_ready, tx_drop, tx_accept, tx_open_q, tx_open_next, tx_skip_q;
 
   assign tx_end = tx_word_i.last || tx_word_i.abort;
-  assign tx_drop = tx_skip_q || tx_in_held;
+  assign tx_drop = tx_skip_q || (tx_in_held && tx_open_q);
   assign tx_ready_o = tx_drop || tx_fifo_ready;
   assign tx_accept = tx_valid_i && tx_ready_o;
   assign tx_push = tx_valid_i && !tx_drop && tx_fifo_ready;
@@ -494,8 +494,7 @@ module lrs_mac
   `LRS_ASSERT(RxWordKnown, rx_valid_o |-> !$isunknown(rx_word_o), clk_i, rst_ni)
   `LRS_ASSERT(OneErrorCountPerBadFrame, error_room |=> error_total == $past(error_next), clk_i,
               rst_ni)
-  `LRS_ASSERT(FrameTakenWhileDownDropped, tx_in_held && tx_accept && !tx_end |=> tx_drop, clk_i,
-              rst_ni)
+  `LRS_ASSERT(NoPushWhileDown, tx_in_held |-> !tx_push, clk_i, rst_ni)
   `LRS_ASSERT(DropOneStep, rx_drop |-> $onehot(rx_drop_core ^ rx_drop_seen_q), clk_i, rst_ni)
   `LRS_ASSERT(SkipEndsAtFrameEnd, tx_skip_q && !tx_in_held && tx_accept && tx_end |=> !tx_skip_q,
               clk_i, rst_ni)
