@@ -707,7 +707,7 @@ While the engine runs (enabled, and past the restart hold on a manager), it find
 
 On an idle link a continuity frame starts every 12 µs at the pins, because the count runs from the handover of the last word, about 2 µs after the SFD while the MAC still sends the frame from its FIFO. One frame lost whole leaves a gap of about 19 µs from the end of the last frame to the next SFD and does not make the port silent. Two lost in a row leave about 31 µs, at the edge of the silence count, so the port may or may not become silent, and three lost in a row always make it silent.
 
-A port that hears nothing by these rules sets flag bit 0 in its continuity frames, and a port that receives a good continuity frame with that bit set is silent as well, because its neighbour does not hear it. A link that stops in one direction only is therefore taken as failed at both of its ends, just as one that stops in both. The port that hears nothing stops doing so at the end of the next good frame it receives, and then sends a continuity frame without the flag at once, after the frame being handed over and ahead of any frame from the queues. The other end stops being silent at the end of the next good continuity frame without the flag. A port is silent while either holds.
+A port that hears nothing by these rules sets flag bit 0 in its continuity frames, and a port that receives a good continuity frame with that bit set is silent as well, because its neighbour does not hear it. A link that stops in one direction only is therefore taken as failed at both of its ends, just as one that stops in both. The port that hears nothing stops doing so at the end of the next good frame it receives, and then sends a continuity frame without the flag at once, after the frame being handed over and ahead of any other frame from the queues. A frame from the queues counts as being handed over once its first word is offered to the MAC, and a continuity frame whose flag byte has not yet been handed over at that moment goes out without the flag and is that frame. The other end stops being silent at the end of the next good continuity frame without the flag. A port is silent while either holds.
 
 A silent port is Disabled: it forwards nothing, the engine takes it as down (a client flushes and reports it, a manager opens), and its ring-control queue discards as that of any Disabled port. It still sends continuity frames and still receives. When neither of the two holds any more it stops being silent, and from the next cycle it follows the rules for a ring port that leaves Disabled. A good frame that ends in the cycle in which the silence would begin wins, and the port does not become silent. After a repair of a link that stopped both ways, each end first hears the other's flagged continuity frames, sends its own without the flag, and is silent until the first unflagged one arrives, which takes at most two send counts and a frame time. A silent port whose link goes down or whose RMII domain is reset stops being silent, and when the link returns both of its watches start again from zero. The send count starts again from zero at the engine's enable, and the silence count and the error run when the engine starts to run (at the enable on a client, at the end of the restart hold on a manager). All three also start again from zero when a port's link returns and when its RMII reset ends, so a port sends its first continuity frame 9 to 10 µs after any of these if nothing else is sent, and counts as heard at that moment with no error seen. A flagged continuity frame that arrives during a manager's restart hold is ignored. ``RegRingStatus`` bits 7 and 8 show ports 0 and 1 silent. A disabled engine finds no port silent.
 
