@@ -154,7 +154,7 @@ Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to en
    * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later and opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost and one opening.
      - ``ring_interval_max``
 
-Four tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 10 µs and 30 µs counts of the engine, which end up to 1 µs early, with 2 µs allowed from a handover to the MAC to the SFD at the pins.
+Seven tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 10 µs and 30 µs counts of the engine, which end up to 1 µs early, with 2 µs allowed from a handover to the MAC to the SFD at the pins.
 
 .. list-table::
    :header-rows: 1
@@ -169,6 +169,12 @@ Four tests check link continuity on ``tb_single``. There the testbench plays the
      - ``link_errors``
    * - A port that hears nothing sends its continuity frames with flag bit 0 set, and without it again once it has heard a good frame. A flagged continuity frame makes the receiving port silent although it hears, more flagged frames and a good data frame (counted as blocked) do not end that, the port's own continuity frames stay unflagged, and the client reports the port on the other ring port. An unflagged continuity frame brings the port back held.
      - ``link_flagged``
+   * - Three CPU frames go back to back to local port 3, and its RMII domain is reset for 4 µs at an instant 0 to 426 core cycles after the first of them starts at the pins, in steps of 6 cycles (72 resets), so that some resets fall while the port holds a frame taken from its queue that has not yet reached the pins. No frame may start at the pins after a reset ends until the one queued 15 µs later, which must be the first. The same 72 resets of client ring port 0, with the engine enabled afresh before each, leave the port held (``RegRingStatus`` bit 4), and no data frame may leave it after the reset, not even the one queued later. The test takes the 4 µs of reset to be long enough for the port to discard the frames waiting in its queue, which the specification does not time.
+     - ``link_reset_taken``
+   * - A manager's primary port 0, whose secondary stays Blocking because another manager's test frames arrive on port 1, gets a 64-byte CPU frame every 5 µs, more than it can send. It is made deaf eight times, and each time a good frame ends the deafness at an instant placed 0 to 10.5 µs after a flagged continuity frame started. The next frame that the port starts after the one in progress at that moment (a flagged continuity frame starting up to 2 µs after the good frame ends counts as in progress) must be an unflagged continuity frame, starting within 3 µs of the end of the good frame or of the frame in progress, and a data frame must follow it at once, or behind one ring-control frame, which shows that the queue competed with it. No data frame leaves the port while it is silent, and it is Forwarding again afterwards.
+     - ``link_unflag_busy``
+   * - A client ring port 0, idle for nearly 10 µs, gets a CPU frame and an urgent frame relayed from port 1 at instants swept over 5 µs around the start of its next continuity frame (80 cases, urgent test frames and then link-down reports). Every urgent frame must go from its SFD at port 1 to its SFD at port 0 within 13.5 µs, the figure that the test-round rules give for a hop with a continuity frame ahead. When the urgent frame had ended at port 1 before that continuity frame started, no data frame ending with the complemented FCS may come between the two. Data frames cut by an urgent test frame must still arrive whole, and at least one case must have the urgent frame queued before a continuity frame just ahead of it started.
+     - ``link_urgent_wait``
 
 Two more ring tests reach rules that the tests above pass by:
 

@@ -690,3 +690,510 @@ function automatic bit sent_report(int port, int kind, int named, realtime from)
   end
   return 0;
 endfunction
+
+// Start of the last transmission at the pins of each port
+realtime link_tx_start[4] = '{-1.0, -1.0, -1.0, -1.0};
+always @(posedge rmii_tx_en[0]) link_tx_start[0] = $realtime;
+always @(posedge rmii_tx_en[1]) link_tx_start[1] = $realtime;
+always @(posedge rmii_tx_en[2]) link_tx_start[2] = $realtime;
+always @(posedge rmii_tx_en[3]) link_tx_start[3] = $realtime;
+
+localparam real LinkFrameUs = 6.72;  // 64-byte frame with preamble and gap
+localparam mac_t ForeignMac = 48'h02_00_00_00_4F_00;
+
+function automatic bit link_own_check(lrs_frame frame);
+  return link_is_check(frame) && get_mac(frame.data, 6) == StationAddr;
+endfunction
+
+function automatic string link_describe(lrs_frame frame);
+  if (link_own_check(frame)) return $sformatf("continuity frame (flags 0x%02h)", frame.data[15]);
+  if (link_is_ring(frame))
+    return $sformatf("ring-control frame type %0d from %012h", link_kind(frame),
+                     get_mac(frame.data, 6));
+  return $sformatf("data frame %0d of %0d bytes%s", lrs_model_pkg::frame_id(frame.data),
+                   frame.size(), frame.aborted() ? " ending with the complemented FCS" : "");
+endfunction
+
+// Waits until port `port` starts a frame after `after`. Returns its start, or -1 after limit_us.
+task automatic link_wait_start(int port, realtime after, real limit_us, output realtime at);
+  realtime limit = $realtime + limit_us * 1_000.0;
+  while (link_tx_start[port] <= after && $realtime < limit) #(10.0);
+  at = (link_tx_start[port] > after) ? link_tx_start[port] : -1.0;
+endtask
+
+// Index of the first frame of a port's log that ended after `at`, or -1
+function automatic int link_first_ending_after(int port, realtime at);
+  foreach (link_log[port].ends[i]) if (link_log[port].ends[i] > at) return i;
+  return -1;
+endfunction
+
+// Frame `index` of a port's log and the next one are separated by no more than the gap and a
+// preamble, with some margin
+function automatic bit link_back_to_back(int port, int index);
+  return index + 1 < link_log[port].frames.size() &&
+         link_log[port].frames[index+1].sfd_time - link_log[port].ends[index] < 2_000.0;
+endfunction
+
+// 60-byte CPU frame for the station on `port`
+function automatic bytes_t link_cpu_data(int port);
+  return cpu_frame(station_mac(port), CpuMac, 60);
+endfunction
+
+localparam int ResetHoldClocks = 200;  // 4 us of RMII reset
+localparam int ResetLocalRounds = 72;
+localparam int ResetRingRounds = 72;
+localparam int ResetStepCycles = 6;
+
+// One RMII reset of `port`, asserted `delay` core cycles after the first of three CPU frames
+// for the port starts at the pins. Every frame queued before the reset ends must be gone once it
+// ends, so the port may start only a frame queued later, and on a held ring port no data frame
+// at all. Returns the frames of the three sent whole before the reset and the frames that broke
+// the rule.
+task automatic link_reset_once(int port, int delay, bit ring, output int whole, output int late);
+  bytes_t marker;
+  longint burst[3];
+  longint marker_id;
+  realtime burst_at, started, asserted, released, limit;
+  int first;
+  whole = 0;
+  late = 0;
+
+  // three frames back to back, the first one timed at the pins
+  burst_at = $realtime;
+  for (int i = 0; i < 3; i++) begin
+    bytes_t data = link_cpu_data(port);
+    burst[i] = lrs_model_pkg::frame_id(data);
+    env.cpu_send(data, directed(5'(1 << port), 0), 1);
+  end
+  link_wait_start(port, burst_at, 20.0, started);
+  if (started < 0.0) begin
+    tb_error($sformatf("port %0d started no frame within 20 us of the burst", port));
+    return;
+  end
+  repeat (delay) @(posedge clk);
+
+  rmii_rst_n[port] = 1'b0;
+  model.rmii_in_reset[port] = 1;
+  asserted = $realtime;
+  repeat (ResetHoldClocks) @(posedge rmii_ref_clk[port]);
+  rmii_rst_n[port] = 1'b1;
+  model.rmii_in_reset[port] = 0;
+  released = $realtime;
+  if (ring) model.ring_ports(port == 0 ? lrs_pkg::PORT_BLOCKING : lrs_pkg::PORT_FORWARDING,
+                             port == 1 ? lrs_pkg::PORT_BLOCKING : lrs_pkg::PORT_FORWARDING);
+
+  // nothing from before the reset, then a frame queued after it
+  #(15_000.0);
+  if (ring) link_expect_status(32'(1) << (4 + port), 32'(1) << (4 + port),
+                               $sformatf("RegRingStatus after the RMII reset of port %0d", port));
+  marker = link_cpu_data(port);
+  marker_id = lrs_model_pkg::frame_id(marker);
+  env.cpu_send(marker, directed(5'(1 << port), 0), 0);
+  limit = $realtime + 20_000.0;
+  if (ring) #(15_000.0);
+  else
+    while ($realtime < limit && station[port].count(int'(marker_id)) == 0) #(100.0);
+
+  foreach (link_log[port].frames[i]) begin
+    lrs_frame frame = link_log[port].frames[i];
+    longint id = lrs_model_pkg::frame_id(frame.data);
+    if (frame.sfd_time < burst_at) continue;
+    if (link_log[port].ends[i] <= asserted && frame.fcs_ok() && !link_is_ring(frame)) whole++;
+    if (frame.sfd_time <= released) continue;
+    if (link_is_ring(frame) && ring && get_mac(frame.data, 6) == StationAddr) continue;
+    if (!ring && id == marker_id) continue;
+    late++;
+    tb_error($sformatf("port %0d reset %0d cycles after the burst started: %s%s started %0.2f us after the reset ended",
+                       port, delay, link_describe(frame),
+                       (id == burst[0]) ? " (first of the burst)" :
+                       (id == burst[1]) ? " (second of the burst)" :
+                       (id == burst[2]) ? " (third of the burst)" : "",
+                       (frame.sfd_time - released) / 1_000.0));
+  end
+  if (!ring) begin
+    first = link_first_ending_after(port, released);
+    if (first < 0 || lrs_model_pkg::frame_id(link_log[port].frames[first].data) != marker_id)
+      tb_error($sformatf("port %0d reset %0d cycles after the burst started: the frame queued after the reset %s",
+                         port, delay, first < 0 ? "never started" : "was not the first to start"));
+  end
+endtask
+
+// RMII resets of a port fed with back-to-back frames, asserted at instants one frame time wide in
+// steps of a few core cycles, so that some fall while the port holds a frame taken from its queue
+// that has not reached the pins. No frame queued before a reset may start after it, on a local
+// port, and on a client ring port, which comes back held, no data frame at all.
+task automatic test_link_reset_taken();
+  int whole_count[4];
+  int whole, late, late_total;
+  start_test(64 * 8_000);
+  link_start(1, 1);
+  axis_tx.idle_percent = 0;
+  foreach (whole_count[i]) whole_count[i] = 0;
+  for (int p = 0; p < 4; p += 3) begin
+    phy[p].strict_tx = 0;
+    phy[p].pcap.bad_fcs_allowed = 1_000;
+    station[p].bad_fcs_allowed = 1_000;
+  end
+  env.open_all();
+  #(20_000.0);
+
+  // local port 3
+  late_total = 0;
+  for (int k = 0; k < ResetLocalRounds; k++) begin
+    link_reset_once(3, k * ResetStepCycles, 0, whole, late);
+    late_total += late;
+    whole_count[whole > 3 ? 3 : whole]++;
+  end
+  $display("link_reset_taken: port 3, %0d resets, frames sent whole before the reset 0/1/2/3: %0d/%0d/%0d/%0d, %0d frames after a reset",
+           ResetLocalRounds, whole_count[0], whole_count[1], whole_count[2], whole_count[3],
+           late_total);
+
+  // client ring port 0, enabled afresh for every reset so that it forwards again
+  late_total = 0;
+  foreach (whole_count[i]) whole_count[i] = 0;
+  for (int k = 0; k < ResetRingRounds; k++) begin
+    link_enable(0, 2_400);
+    #(2_000.0);
+    link_reset_once(0, k * ResetStepCycles, 1, whole, late);
+    late_total += late;
+    whole_count[whole > 3 ? 3 : whole]++;
+    env.write(RegRingCtrl, 32'h0);
+    #(2_000.0);
+  end
+  $display("link_reset_taken: port 0, %0d resets, frames sent whole before the reset 0/1/2/3: %0d/%0d/%0d/%0d, %0d data frames after a reset",
+           ResetRingRounds, whole_count[0], whole_count[1], whole_count[2], whole_count[3],
+           late_total);
+
+  env.skip_counter[lrs_model_pkg::port_cnt_addr(3, PortCntDiscard)] = 1;
+  env.skip_counter[lrs_model_pkg::mac_cnt_addr(3, lrs_pkg::MAC_CNT_TX_FRAMES)] = 1;
+  env.skip_counter[lrs_model_pkg::mac_cnt_addr(3, lrs_pkg::MAC_CNT_TX_BYTES)] = 1;
+  link_end();
+endtask
+
+// Test frames of another manager into port 1 and directed CPU frames for port 0, while enabled
+bit link_foreign_tests;
+bit link_load;
+real link_load_spacing_us = 5.0;
+
+task automatic link_foreign_manager(int port);
+  logic [15:0] seq = 16'h0100;
+  forever begin
+    if (link_foreign_tests) begin
+      bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, ForeignMac, DefaultEtype,
+                                                     lrs_ring_pkg::RING_TEST, seq++);
+      lrs_model_pkg::add_fcs(data);
+      phy[port].put(lrs_frame::from_bytes(data));
+    end
+    #(40_000.0);
+  end
+endtask
+
+// The load and the test's own frames share s_axis, so each frame waits for the one before
+bit link_axis_busy;
+
+task automatic link_cpu_send(bytes_t data, bit [7:0] tuser, bit optional);
+  while (link_axis_busy) @(posedge clk);
+  link_axis_busy = 1;
+  env.cpu_send(data, tuser, optional);
+  link_axis_busy = 0;
+endtask
+
+task automatic link_cpu_load(int port);
+  forever begin
+    if (link_load) link_cpu_send(link_cpu_data(port), directed(5'(1 << port), 0), 1);
+    #(link_load_spacing_us * 1_000.0);
+  end
+endtask
+
+localparam int UnflagRounds = 8;
+
+// A manager's primary that hears nothing, with its secondary held Blocking by another manager's
+// test frames, comes back Forwarding at once when it hears again, and CPU frames for it arrive
+// every 5 us, faster than it can send them. The frame that ends its deafness is played at
+// instants spread over the 12 us of its flagged continuity frames. The first frame that the port
+// starts after the one in progress at that moment must be an unflagged continuity frame, within
+// 3 us of the end of either (the receive latency, the gap and the preamble), and the data frames
+// must follow it. Without that frame the neighbour would stay silent while the load lasts. A
+// frame that starts up to 2 us after the good frame ends may have been handed over before the
+// port learned of it, so a flagged one there counts as the frame in progress.
+task automatic test_link_unflag_busy();
+  realtime silent_at, flagged_start, restored, base;
+  logic [31:0] data;
+  int first, next, data_at;
+  real lag_us, clear_us, worst_lag_us = 0.0, worst_clear_us = 0.0;
+  start_test(64 * 1_600);
+  link_start(1, 1);
+  axis_tx.idle_percent = 0;
+  phy[0].pcap.bad_fcs_allowed = 1_000;
+  env.open_all();
+  link_foreign_tests = 1;
+  fork
+    link_foreign_manager(1);
+    link_cpu_load(0);
+  join_none
+  #(5_000.0);
+  link_enable(1, 0);
+  #(60_000.0);
+  link_expect_status(32'h0000_01B7, 32'h0000_0005,
+                     "manager RegRingStatus with another manager seen");
+  env.read_expect(RegPortStatus, 32'h0000_0006, "RegPortStatus of the ring ports", 32'h0000_000F);
+  link_load = 1;
+  #(30_000.0);
+
+  for (int k = 0; k < UnflagRounds; k++) begin
+    string when = $sformatf("round %0d", k);
+
+    // port 0 hears nothing, and flags what it sends
+    link_feed[0] = 0;
+    link_wait_status(32'h0000_0080, 32'h0000_0080, 45.0, silent_at);
+    if (silent_at < 0.0) begin
+      tb_error($sformatf("%s: port 0 not silent 45 us after its feed stopped", when));
+      break;
+    end
+    link_wait_start(0, silent_at + 8_000.0, 30.0, flagged_start);
+    if (flagged_start < 0.0) begin
+      tb_error($sformatf("%s: silent port 0 started no frame within 30 us", when));
+      break;
+    end
+
+    // a good frame ends the deafness, placed k * 1.5 us after a flagged frame started
+    #(k * 1_500.0);
+    link_play(0, link_neighbour_frame(0));
+    restored = phy[0].idle_since;
+    link_feed[0] = 1;
+
+    // Four more CPU frames reach the queue just after the port comes back, so that data waits
+    // when the unflagged frame is due. Frames queued before the return are discarded at dequeue.
+    #(500.0);
+    for (int i = 0; i < 4; i++) link_cpu_send(link_cpu_data(0), directed(5'b00001, 0), 1);
+    #(30_000.0);
+
+    link_check_flags(0, silent_at + 2_000.0, restored, 8'h01, $sformatf("%s, deaf", when));
+    foreach (link_log[0].frames[i])
+      if (link_log[0].frames[i].sfd_time > silent_at + 8_000.0 &&
+          link_log[0].frames[i].sfd_time < restored && !link_is_ring(link_log[0].frames[i]))
+        tb_error($sformatf("%s: silent port 0 started a %s", when,
+                           link_describe(link_log[0].frames[i])));
+
+    // the frame in progress, if any, then the unflagged continuity frame
+    first = link_first_ending_after(0, restored);
+    if (first < 0) begin
+      tb_error($sformatf("%s: port 0 sent nothing after it heard again", when));
+      continue;
+    end
+    next = first;
+    base = restored;
+    if (link_log[0].frames[first].sfd_time <= restored + 2_000.0 &&
+        link_own_check(link_log[0].frames[first]) && link_log[0].frames[first].data[15][0]) begin
+      next = first + 1;
+      base = link_log[0].ends[first];
+    end
+    if (next >= link_log[0].frames.size()) begin
+      tb_error($sformatf("%s: port 0 sent nothing after the frame in progress", when));
+      continue;
+    end
+    if (!link_own_check(link_log[0].frames[next]) || link_log[0].frames[next].data[15] != 8'h00)
+      tb_error($sformatf("%s: port 0 heard again %0.2f us before, and the next frame it started was a %s, expected an unflagged continuity frame",
+                         when, (link_log[0].frames[next].sfd_time - restored) / 1_000.0,
+                         link_describe(link_log[0].frames[next])));
+    else begin
+      link_check_layout(0, link_log[0].frames[next], when);
+      lag_us = (link_log[0].frames[next].sfd_time - base) / 1_000.0;
+      clear_us = (link_log[0].ends[next] - restored) / 1_000.0;
+      if (lag_us > worst_lag_us) worst_lag_us = lag_us;
+      if (clear_us > worst_clear_us) worst_clear_us = clear_us;
+    end
+    lag_us = (link_log[0].frames[next].sfd_time - base) / 1_000.0;
+    clear_us = (link_log[0].ends[next] - restored) / 1_000.0;
+    if (lag_us > 3.0)
+      tb_error($sformatf("%s: the frame after the deafness started %0.2f us after %s, expected 3 at most",
+                         when, lag_us, next == first ? "it ended" : "the frame in progress ended"));
+    if (clear_us > 2.0 * LinkFrameUs + 1.0)
+      tb_error($sformatf("%s: the neighbour had an unflagged frame %0.2f us after port 0 heard again",
+                         when, clear_us));
+
+    // The queue was waiting, so a data frame follows at once, or behind one ring-control frame
+    // of the manager's own.
+    data_at = -1;
+    for (int j = next + 1; j <= next + 2 && j < link_log[0].frames.size(); j++) begin
+      if (!link_back_to_back(0, j - 1)) break;
+      if (!link_is_ring(link_log[0].frames[j])) begin
+        data_at = j;
+        break;
+      end
+    end
+    if (data_at < 0)
+      tb_error($sformatf("%s: no data frame followed the unflagged continuity frame at once, so the load did not compete with it",
+                         when));
+    link_check_flags(0, link_log[0].frames[next].sfd_time, $realtime, 8'h00,
+                     $sformatf("%s, heard again", when));
+    link_expect_status(32'h0000_0187, 32'h0000_0005, $sformatf("%s: RegRingStatus after port 0 heard again", when));
+    env.read_expect(RegPortStatus, 32'h0000_0006, $sformatf("%s: RegPortStatus after port 0 heard again", when),
+                    32'h0000_000F);
+  end
+  $display("link_unflag_busy: %0d rounds, unflagged frame at most %0.2f us after the frame in progress, flag clear at the neighbour at most %0.2f us after the good frame",
+           UnflagRounds, worst_lag_us, worst_clear_us);
+
+  link_load = 0;
+  link_foreign_tests = 0;
+  #(20_000.0);
+  link_end();
+endtask
+
+// Urgent ring-control frame from another station, as a client relays it
+function automatic lrs_frame link_urgent_frame(lrs_ring_pkg::ring_type_e kind, logic [15:0] seq);
+  bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, ForeignMac, DefaultEtype, kind, seq);
+  if (kind == lrs_ring_pkg::RING_TEST) data[15] = 8'h02;
+  else data[20] = 8'd1;
+  lrs_model_pkg::add_fcs(data);
+  return lrs_frame::from_bytes(data);
+endfunction
+
+localparam real UrgentHopUs = 13.5;  // one hop with a continuity frame ahead
+localparam int UrgentTestRounds = 60;
+localparam int UrgentReportRounds = 20;
+
+// One data frame for port 0 and one urgent frame into port 1 for relay on port 0, both close to
+// the moment at which the idle port 0 starts its next continuity frame. `offset_us` places the
+// data frame against the continuity frame's expected start and `lead_us` the end of the urgent
+// frame at port 1 after that. The urgent frame waits at most UrgentHopUs from its SFD at port 1
+// to its SFD at port 0. When it had ended at port 1 before the continuity frame ahead of it
+// started at port 0, it reached the queue before that frame's last word could be handed over,
+// and so before the data frame could start, and no data frame may be cut ahead of it.
+task automatic link_urgent_once(lrs_ring_pkg::ring_type_e kind, logic [15:0] seq, real period_us,
+                                real offset_us, real lead_us, bit data_required,
+                                inout real worst_us, inout int ahead, inout int judged);
+  lrs_frame urgent = link_urgent_frame(kind, seq);
+  bytes_t data = link_cpu_data(0);
+  longint data_id = lrs_model_pkg::frame_id(data);
+  realtime anchor, previous, urgent_end, limit;
+  int at = -1;
+  real wait_us;
+  string when = $sformatf("type %0d seq %0d, data %0.2f us, urgent frame %0.2f us after it",
+                          kind, seq, offset_us, lead_us);
+
+  // Port 1 hears a frame now, so that its feed can pause until the urgent frame
+  link_feed[1] = 0;
+  while (!phy[1].idle()) #(20.0);
+  link_play(1, link_neighbour_frame(1));
+
+  // the next frame of the idle port 0, after which it waits a period for the next one
+  previous = $realtime;
+  link_wait_start(0, previous, 30.0, anchor);
+  if (anchor < 0.0) begin
+    tb_error($sformatf("%s: port 0 idle for 30 us", when));
+    return;
+  end
+  previous = anchor;
+  anchor += period_us * 1_000.0;
+
+  fork
+    begin
+      realtime delay = anchor + offset_us * 1_000.0 - $realtime;
+      if (delay > 0.0) #(delay);
+      env.cpu_send(data, directed(5'b00001, 0), !data_required);
+    end
+    begin
+      // a 64-byte frame plays for 288 reference clocks
+      realtime delay = anchor + (offset_us + lead_us) * 1_000.0 - 288.0 * phy[1].period() -
+                       $realtime;
+      if (delay > 0.0) #(delay);
+      phy[1].put(urgent);
+      while (!phy[1].idle()) #(10.0);
+      urgent_end = phy[1].idle_since;
+    end
+  join
+  link_feed[1] = 1;
+
+  // both frames out, the data frame possibly discarded after a flush
+  limit = $realtime + 40_000.0;
+  while ($realtime < limit) begin
+    at = -1;
+    foreach (link_log[0].frames[i])
+      if (link_log[0].frames[i].sfd_time > previous && link_kind(link_log[0].frames[i]) == kind &&
+          get_mac(link_log[0].frames[i].data, 6) == ForeignMac &&
+          get_be(link_log[0].frames[i].data, 16, 2) == 64'(seq))
+        at = i;
+    if (at >= 0 && (!data_required || station[0].count(int'(data_id)) > 0)) break;
+    #(200.0);
+  end
+  if (at < 0) begin
+    tb_error($sformatf("%s: urgent frame not relayed on port 0 within 40 us", when));
+    return;
+  end
+
+  wait_us = (link_log[0].frames[at].sfd_time - urgent.sfd_time) / 1_000.0;
+  begin
+    string line = "";
+    for (int i = 0; i <= at; i++)
+      if (link_log[0].frames[i].sfd_time > previous)
+        line = {line, $sformatf(" | %0.2f %s", (link_log[0].frames[i].sfd_time - anchor) / 1_000.0,
+                                link_describe(link_log[0].frames[i]))};
+    $display("%s: urgent frame ended at port 1 at %0.2f, hop %0.2f us, port 0:%s", when,
+             (urgent_end - anchor) / 1_000.0, wait_us, line);
+  end
+  if (wait_us > worst_us) worst_us = wait_us;
+  if (wait_us > UrgentHopUs)
+    tb_error($sformatf("%s: urgent frame took %0.2f us from port 1 to port 0, more than %0.1f us (%s, then %s ahead of it)",
+                       when, wait_us, UrgentHopUs,
+                       at >= 2 ? link_describe(link_log[0].frames[at-2]) : "nothing",
+                       at >= 1 ? link_describe(link_log[0].frames[at-1]) : "nothing"));
+
+  // a continuity frame just ahead, with or without a cut data frame in between
+  if (at >= 1 && link_own_check(link_log[0].frames[at-1]) && link_back_to_back(0, at - 1)) ahead++;
+  if (at >= 2 && link_own_check(link_log[0].frames[at-2]) &&
+      !link_is_ring(link_log[0].frames[at-1]) && link_back_to_back(0, at - 2) &&
+      link_back_to_back(0, at - 1)) begin
+    lrs_frame check = link_log[0].frames[at-2];
+    ahead++;
+    if (urgent_end <= check.sfd_time) begin
+      judged++;
+      tb_error($sformatf("%s: a %s went out between a continuity frame and the urgent frame, which ended at port 1 %0.2f us before the continuity frame started",
+                         when, link_describe(link_log[0].frames[at-1]),
+                         (check.sfd_time - urgent_end) / 1_000.0));
+    end
+  end else if (at >= 1 && link_own_check(link_log[0].frames[at-1]) && link_back_to_back(0, at - 1) &&
+               urgent_end <= link_log[0].frames[at-1].sfd_time)
+    judged++;
+  if (data_required && station[0].count(int'(data_id)) == 0)
+    tb_error($sformatf("%s: data frame %0d never arrived whole", when, data_id));
+endtask
+
+// A client ring port that has been idle for nearly 10 us gets a data frame and an urgent frame
+// relayed from port 1, at instants swept over 5 us around the start of its next continuity frame.
+// The urgent frames are urgent test frames, which flush nothing, so every data frame must arrive,
+// and then link-down reports, after which the client flushes and the data frame may be dropped.
+task automatic test_link_urgent_wait();
+  realtime starts[4];
+  real period_us, worst_us = 0.0;
+  int ahead = 0, judged = 0;
+  start_test(64 * 4_000);
+  link_start(1, 1);
+  axis_tx.idle_percent = 0;
+  phy[0].pcap.bad_fcs_allowed = 1_000;
+  env.open_all();
+  link_enable(0, 2_400);
+  #(30_000.0);
+
+  // continuity period of the idle port
+  starts[0] = $realtime;
+  for (int i = 1; i < 4; i++) link_wait_start(0, starts[i-1], 30.0, starts[i]);
+  period_us = (starts[3] - starts[1]) / 2_000.0;
+  $display("link_urgent_wait: continuity frames every %0.2f us on the idle port 0", period_us);
+  if (period_us < 9.0 || period_us > 13.0)
+    tb_error($sformatf("continuity frames %0.2f us apart on an idle port", period_us));
+
+  for (int k = 0; k < UrgentTestRounds; k++)
+    link_urgent_once(lrs_ring_pkg::RING_TEST, 16'(k + 1), period_us,
+                     -3.0 + 5.0 * k / (UrgentTestRounds - 1), 0.1 + 0.3 * (k % 4), 1, worst_us,
+                     ahead, judged);
+  for (int k = 0; k < UrgentReportRounds; k++)
+    link_urgent_once(lrs_ring_pkg::RING_LINK_DOWN, 16'(k + 1), period_us,
+                     -3.0 + 5.0 * k / (UrgentReportRounds - 1), 0.1 + 0.3 * (k % 4), 0, worst_us,
+                     ahead, judged);
+  $display("link_urgent_wait: %0d urgent frames, %0d behind a continuity frame, %0d of them queued before it started, longest hop %0.2f us",
+           UrgentTestRounds + UrgentReportRounds, ahead, judged, worst_us);
+  if (ahead == 0) tb_error("no urgent frame waited behind a continuity frame");
+  if (judged == 0) tb_error("no urgent frame reached the queue before a continuity frame ahead of it started");
+  link_end();
+endtask
