@@ -710,8 +710,11 @@ function automatic string link_describe(lrs_frame frame);
   if (link_is_ring(frame))
     return $sformatf("ring-control frame type %0d from %012h", link_kind(frame),
                      get_mac(frame.data, 6));
-  return $sformatf("data frame %0d of %0d bytes%s", lrs_model_pkg::frame_id(frame.data),
-                   frame.size(), frame.aborted() ? " ending with the complemented FCS" : "");
+  if (frame.aborted())
+    return $sformatf("data frame %0d of %0d bytes ending with the complemented FCS",
+                     lrs_model_pkg::frame_id(frame.data), frame.size());
+  return $sformatf("data frame %0d of %0d bytes", lrs_model_pkg::frame_id(frame.data),
+                   frame.size());
 endfunction
 
 // Waits until port `port` starts a frame after `after`. Returns its start, or -1 after limit_us.
@@ -755,6 +758,7 @@ task automatic link_reset_once(int port, int delay, bit ring, output int whole, 
   longint marker_id;
   realtime burst_at, started, asserted, released, limit;
   int first;
+  string which;
   whole = 0;
   late = 0;
 
@@ -803,12 +807,11 @@ task automatic link_reset_once(int port, int delay, bit ring, output int whole, 
     if (link_is_ring(frame) && ring && get_mac(frame.data, 6) == StationAddr) continue;
     if (!ring && id == marker_id) continue;
     late++;
-    tb_error($sformatf("port %0d reset %0d cycles after the burst started: %s%s started %0.2f us after the reset ended",
-                       port, delay, link_describe(frame),
-                       (id == burst[0]) ? " (first of the burst)" :
-                       (id == burst[1]) ? " (second of the burst)" :
-                       (id == burst[2]) ? " (third of the burst)" : "",
-                       (frame.sfd_time - released) / 1_000.0));
+    which = "";
+    foreach (burst[b]) if (id == burst[b]) which = $sformatf(" (frame %0d of the burst)", b + 1);
+    tb_error($sformatf("port %0d reset %0d cycles after the burst started, from %0.3f to %0.3f us: %s%s started %0.2f us after the reset ended",
+                       port, delay, asserted / 1_000.0, released / 1_000.0, link_describe(frame),
+                       which, (frame.sfd_time - released) / 1_000.0));
   end
   if (!ring) begin
     first = link_first_ending_after(port, released);
