@@ -368,3 +368,28 @@ A ring link that stopped carrying frames while both PHY links stayed up was foun
      - high
      - A port that hears nothing flags its continuity frames, and a flagged frame makes the receiving port silent too, so a one-way stop fails both ends.
      - ``link_flagged``, ``ring_silent_one_way``
+   * - L14
+     - A data frame whose first word waited for the MAC while a continuity frame was handed over could not be cut, so an urgent frame that arrived then went out behind the continuity frame and a 4-byte cut frame, about 15.7 µs on that hop. Four such hops take about 62.9 µs, past the 60 µs wait of an urgent round.
+     - medium
+     - The egress withdraws such a frame whole, with no abort, when no word of it has gone, so only the continuity frame is ahead of the urgent frame.
+     - ``link_urgent_wait``
+   * - L15
+     - A frame taken from the queue whose first word waited for the MAC's FIFO when an RMII reset began was sent whole after the reset ended, so a data frame could leave a client ring port that had just come back held.
+     - medium
+     - The MAC takes and drops every frame offered while its RMII side is in reset, as the reset table states.
+     - ``link_reset_taken``
+   * - L16
+     - A port that heard again sent its first unflagged continuity frame only after 10 µs without a frame, so a neighbour it had flagged stayed silent for as long as steady load left no such gap.
+     - low
+     - A port that hears again sends an unflagged continuity frame at once, after the frame being handed over.
+     - ``link_unflag_busy``
+   * - L17
+     - A port flagged silent by its neighbour never recovered once that neighbour's engine stopped, and the specification said both that it came back with the next frame and that only an unflagged continuity frame clears it.
+     - low
+     - The specification states that such a port stays silent until the neighbour's engine runs again. Software disables ports 0 and 1 with the engine (L11).
+     - documentation only
+   * - L18
+     - The specification did not say that runts, oversize frames and overflows stay out of the error run, nor that a manager's silence watch starts at the end of its restart hold.
+     - low
+     - The specification states both as the design does them.
+     - ``link_errors``; the hold case is documentation only
