@@ -12,7 +12,7 @@ Unit testbenches
    * - Testbench
      - What it covers
    * - ``tb_mac``
-     - RMII receive and transmit at ±100 ppm, every error class and its precedence, CRS_DV toggling, padding, sender and underrun aborts, timestamp insertion and accuracy, the exact 96-bit gap, counters and their clear, RMII and core resets in mid-frame, the start threshold after each reset
+     - RMII receive and transmit at ±100 ppm, every error class and its precedence, CRS_DV toggling, padding, sender and underrun aborts, timestamp insertion and accuracy, the exact 96-bit gap, counters and their clear, RMII and core resets in mid-frame, transmit frames offered during an RMII reset and around its release (taken and dropped without a count) and after a core reset (sent once the FIFO is released), the start threshold after each reset
    * - ``tb_fdb``
      - Lookups and learns against a model of the table, full sets, static entries, software commands during traffic, same-set stalls, flush within 16 cycles, learns racing a flush, epoch wrap and the all-dead state, scrub of four dead ways in one write, aging with short periods
    * - ``tb_qm``

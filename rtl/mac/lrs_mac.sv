@@ -238,13 +238,16 @@ module lrs_mac
   token_t tokens_q, tokens_next, token_gray_q, token_gray_rmii;
   logic [TxFreeW-1:0] unused_tx_free;
 
-  // A frame that was open when the RMII side went down is taken and dropped up to its end, also
-  // after the RMII side is back, so no frame tail ever reaches the pins as a frame of its own. A
-  // new frame waits, as it does after a core reset.
-  logic tx_fifo_ready, tx_drop, tx_accept, tx_open_q, tx_open_next, tx_skip_q;
+  // While the RMII side is in reset, every word offered is taken and dropped, and a frame still
+  // open when the reset ends is dropped up to its end. A frame taken from the queue just before the
+  // reset thus never reaches the pins, and no frame tail goes out as a frame of its own. After a
+  // core reset the FIFO is held by its own handshake, and a frame offered then must wait for it,
+  // which is why the drop only starts once the FIFO has been released after the core reset.
+  logic tx_fifo_ready, tx_drop, tx_accept, tx_open_q, tx_open_next, tx_skip_q, tx_up_q, tx_down;
 
   assign tx_end = tx_word_i.last || tx_word_i.abort;
-  assign tx_drop = tx_skip_q || (tx_in_held && tx_open_q);
+  assign tx_down = tx_in_held && tx_up_q;
+  assign tx_drop = tx_skip_q || tx_down;
   assign tx_ready_o = tx_drop || tx_fifo_ready;
   assign tx_accept = tx_valid_i && tx_ready_o;
   assign tx_push = tx_valid_i && !tx_drop && tx_fifo_ready;
@@ -254,9 +257,11 @@ module lrs_mac
     if (!rst_ni) begin
       tx_open_q <= 1'b0;
       tx_skip_q <= 1'b0;
+      tx_up_q   <= 1'b0;
     end else begin
       tx_open_q <= tx_open_next;
-      if (tx_in_held) begin
+      tx_up_q   <= tx_up_q || !tx_in_held;
+      if (tx_down) begin
         tx_skip_q <= tx_open_next;
       end else if (tx_accept && tx_end) begin
         tx_skip_q <= 1'b0;
@@ -495,6 +500,9 @@ module lrs_mac
   `LRS_ASSERT(OneErrorCountPerBadFrame, error_room |=> error_total == $past(error_next), clk_i,
               rst_ni)
   `LRS_ASSERT(NoPushWhileDown, tx_in_held |-> !tx_push, clk_i, rst_ni)
+  `LRS_ASSERT(FrameTakenWhileDownDropped, tx_down && tx_accept && !tx_end |=> tx_drop, clk_i,
+              rst_ni)
+  `LRS_ASSERT(WaitAfterCoreReset, tx_in_held && !tx_up_q |-> !tx_ready_o, clk_i, rst_ni)
   `LRS_ASSERT(DropOneStep, rx_drop |-> $onehot(rx_drop_core ^ rx_drop_seen_q), clk_i, rst_ni)
   `LRS_ASSERT(SkipEndsAtFrameEnd, tx_skip_q && !tx_in_held && tx_accept && tx_end |=> !tx_skip_q,
               clk_i, rst_ni)

@@ -407,6 +407,8 @@ module tb_mac;
   int unsigned tx_ids = 0;
   int unsigned tx_max_gap = 8;
   bit tx_busy = 1'b0;
+  int unsigned tx_handed_id = 0, tx_dropped = 0;
+  bit tx_dropped_ids[int unsigned];
 
   function automatic tx_frame make_tx(int unsigned len);
     tx_frame f;
@@ -417,11 +419,13 @@ module tb_mac;
   endfunction
 
   // Driven on the falling edge, so the DUT samples stable inputs and ready, which only changes
-  // on rising edges, is read where it holds for the next rising edge.
+  // on rising edges, is read where it holds for the next rising edge. A frame whose first word is
+  // taken while rmii_down_o is high belongs to an RMII reset. It must be taken whole without a
+  // wait, is not counted and is never expected at the pins.
   initial begin : tx_driver
     tx_frame f;
     int nwords, gap;
-    bit abandon, ready, stop;
+    bit abandon, ready, stop, down, dropped, waited;
     forever begin
       wait (tx_send_q.size() > 0 && rst_n);
       @(negedge clk);
@@ -429,6 +433,7 @@ module tb_mac;
       tx_busy = 1'b1;
       nwords = (f.abort_word >= 0) ? f.abort_word + 1 : (f.data.size() + 3) / 4;
       abandon = 1'b0;
+      dropped = 1'b0;
       for (int w = 0; w < nwords && !abandon; w++) begin
         tx_word_t word;
         word = '0;
@@ -447,18 +452,31 @@ module tb_mac;
         end
         tx_valid = 1'b1;
         tx_word  = word;
+        waited   = 1'b0;
         forever begin
           ready = tx_ready && rst_n;
+          down  = rmii_down;
           stop  = !rst_n || (rmii_down && w > 0);
           @(negedge clk);
           if (ready || stop) break;
+          waited = 1'b1;
+        end
+        if (dropped && (waited || !ready) && rst_n) begin
+          fail($sformatf("word %0d of tx frame %0d, taken during an RMII reset, waited", w, f.id));
         end
         if (!ready) abandon = 1'b1;
+        else if (w == 0 && down) dropped = 1'b1;
         else if (w == 0) tx_exp_q.push_back(f);
         // the word that completes the start threshold, accepted half a cycle ago
-        if (ready && w == ((nwords < TxStartWords) ? nwords - 1 : TxStartWords - 1)) begin
+        if (ready && !dropped && w == ((nwords < TxStartWords) ? nwords - 1 : TxStartWords - 1))
+        begin
           tx_token_time = $realtime - CorePeriod / 2.0;
         end
+      end
+      if (!abandon) tx_handed_id = f.id;
+      if (!abandon && dropped) begin
+        tx_dropped++;
+        tx_dropped_ids[f.id] = 1'b1;
       end
       tx_valid = 1'b0;
       void'(tx_send_q.pop_front());
@@ -889,6 +907,63 @@ module tb_mac;
     check_counters("after RMII reset");
   endtask
 
+  // RMII resets at a frame boundary. Frame B is offered as soon as the last word of A has been
+  // taken, and the reset comes 0 to 40 core cycles later, so the first word of B is taken before
+  // or during the reset. More frames are offered during the reset and around its release. Every
+  // frame taken during the reset must be dropped without a count, and one offered once
+  // rmii_down_o is low must be sent whole.
+  task automatic rmii_reset_offered();
+    tx_frame a, b, t;
+    int unsigned dropped_before, hold, release_wait, boundary_drops, guard, a_id;
+    boundary_drops = 0;
+    for (int i = 0; i < 8; i++) begin
+      wait_idle();
+      dropped_before = tx_dropped;
+      a = make_tx($urandom_range(60, 300));
+      b = random_tx();
+      tx_send_q.push_back(a);
+      tx_send_q.push_back(b);
+      a_id = a.id;
+      wait (tx_handed_id == a_id);
+      wait_core($urandom_range(0, 40));
+      tx_cut_window = 1'b1;
+      @(posedge rmii_clk);
+      rmii_rst_n <= 1'b0;
+      wait_core(10);
+      tx_exp_q.delete();
+      repeat ($urandom_range(1, 2)) tx_send_q.push_back(make_tx($urandom_range(1, 200)));
+      hold = $urandom_range(10, 60);
+      repeat (hold) @(posedge rmii_clk);
+      guard = 0;
+      while ((tx_send_q.size() > 0 || tx_busy) && guard < 8000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (guard == 8000) fail("frames offered during an RMII reset are not taken");
+      @(posedge rmii_clk);
+      rmii_rst_n <= 1'b1;
+      // offered between the release and the end of the FIFO handshake, or after it
+      release_wait = $urandom_range(0, 12);
+      if (i % 2 == 0) begin
+        repeat (release_wait) @(posedge clk);
+        tx_send_q.push_back(make_tx($urandom_range(1, 200)));
+      end
+      wait (!rmii_down);
+      tx_cut_window = 1'b0;
+      t = make_tx($urandom_range(1, 300));
+      t.tstamp = ($urandom_range(0, 1) == 1);
+      tx_send_q.push_back(t);
+      wait_idle();
+      if (tx_dropped == dropped_before) fail("no frame was taken during an RMII reset");
+      if (tx_last_id != t.id)
+        fail("frame offered after an RMII reset at a frame boundary not sent");
+      check_counters("after an RMII reset at a frame boundary");
+      if (tx_dropped_ids.exists(b.id)) boundary_drops++;
+    end
+    if (boundary_drops == 0)
+      fail("no frame offered at a frame boundary was taken during the reset");
+  endtask
+
   // A frame dropped at its SFD for lack of FIFO room is counted even when an RMII reset follows 0 to
   // 3 core cycles after the drop, before the count has crossed to the core. Frame A fills the FIFO
   // while the core stalls, and frame B is dropped. The core resumes during the reset, so A is cut.
@@ -1108,6 +1183,8 @@ module tb_mac;
 
     phase("RMII reset");
     rmii_reset_test();
+    phase("RMII reset at a transmit frame boundary");
+    rmii_reset_offered();
     phase("RMII reset just after a drop at the SFD");
     drop_then_rmii_reset();
     phase("core reset");
@@ -1126,12 +1203,13 @@ module tb_mac;
 
     if (rx_exp_q.size() != 0) fail($sformatf("%0d receive frames never arrived", rx_exp_q.size()));
     if (tx_exp_q.size() != 0) fail($sformatf("%0d transmit frames never sent", tx_exp_q.size()));
-    if (tx_underruns == 0 || tx_aborted == 0 || rx_cut == 0 || tx_killed != 6) begin
+    if (tx_underruns == 0 || tx_aborted == 0 || rx_cut == 0 || tx_killed != 6 || tx_dropped == 0)
+    begin
       fail("a directed case did not run");
     end
     $display(
-        "tb_mac: rx %0d checked, %0d dropped by resets or at the SFD, %0d cut; tx %0d checked, %0d aborted, %0d underrun, %0d cut",
-        rx_checked, rx_dropped, rx_cut, tx_checked, tx_aborted, tx_underruns, tx_cut);
+        "tb_mac: rx %0d checked, %0d dropped by resets or at the SFD, %0d cut; tx %0d checked, %0d aborted, %0d underrun, %0d cut, %0d taken during RMII resets",
+        rx_checked, rx_dropped, rx_cut, tx_checked, tx_aborted, tx_underruns, tx_cut, tx_dropped);
     $display(
         "tb_mac: timestamp error %0d to %0d core cycles; rx end-of-frame to last word %0.1f to %0.1f ns",
         tstamp_err_min, tstamp_err_max, rx_lat_min, rx_lat_max);
