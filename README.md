@@ -94,7 +94,6 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
 - A ring link outage shorter than the 30 µs silence is not seen at its ends. If it destroys both frames of an urgent round that follows a round lost for another reason (a late frame under load, or a fault elsewhere), the manager opens a ring whose link is already back, and the ring is a loop until the next round returns in both directions, at most 140 µs plus U later. Opening on test-frame loss alone only after a second lost urgent round would close this, at the cost of a slower loss-based opening, and was not done. No test makes this case.
 - Link-down reports that a client sends after its enable and before its first test frame carry test sequence 0, which the manager takes as stale when the ring last closed fewer than 16,384 rounds before and in the older half of the sequence space. With a long interval every copy can fall before that frame (with P = 1,000 µs the ring healed by test-frame loss after about 2,400 µs, worked through by hand, not simulated). Later copies carry the first frame's sequence one less.
-- `link_reset_taken` fails and runs as a known issue. A frame taken from the queue before an RMII reset of its port, and not yet at the pins, is sent whole about 0.9 µs after the reset ends, on a local port and on a held client ring port, where the specification drops it. Resets that start about 2.3 to 2.6 µs after the TX_EN rise of the frame before it hit the case (3 or 4 of the 72 instants on each port).
 - Two continuity frames lost in a row on an idle ring link leave about 31 µs without a frame, at the edge of the 29 to 31 µs silence, so the port may or may not be taken as failed. One lost frame never is, and three always are.
 - With the engine enabled, test frames take about 6.7% of each ring port at P = 100 µs (13% at 50 µs), so a ring port offered 64-byte data at full line rate is oversubscribed and tail-drops. The line-rate test runs with the engine disabled.
 - At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds in an earlier release). The ring stayed closed in both.
