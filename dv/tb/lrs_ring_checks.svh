@@ -65,10 +65,13 @@ class lrs_ring_watch;
   // frame that becomes ready meanwhile waits for it. The gap between two frames at the pins may
   // therefore reach 10 us, one 64-byte frame time and about 2 us of MAC latency.
   localparam realtime IdleLimit = 18_000.0;
-  // A port hears nothing 29 to 31 us after the end of the last frame it received. Its flag is
-  // decided when the frame is handed over, about 2 us before the SFD.
+  // A port hears nothing 29 to 31 us after the end of the last frame it received. The flag is
+  // decided when its word is handed to the MAC. The hand-over runs from shortly before the SFD
+  // to about 2 us after it, and the flag byte (byte 15) is on the pins 1.2 us after the SFD, so
+  // the decision falls between FlagLead before and FlagLag after the SFD.
   localparam realtime HeardLimit = 29_000.0;
   localparam realtime FlagLead = 3_000.0;
+  localparam realtime FlagLag = 1_200.0;
   // a continuity frame may still leave for a hand-over that began before the disable
   localparam realtime DisableGrace = 8_000.0;
 
@@ -433,6 +436,7 @@ class lrs_ring_watch;
     logic [31:0] state_first, status, state_second;
     realtime started = $realtime;
     bit recent = 0;
+    bit primary_silent;
     env[manager].read(RegRingStatus, state_first);
     env[manager].read(RegPortStatus, status);
     env[manager].read(RegRingStatus, state_second);
@@ -443,8 +447,14 @@ class lrs_ring_watch;
     if (recent || state_first[1:0] != state_second[1:0] || state_first[2] != state_second[2]) return;
     if (!(state_first[1:0] inside {RING_CLOSED, RING_ONE_WAY}) && !state_first[2]) return;
     polls_judged++;
-    // A secondary whose link is down is Disabled, which blocks as well.
-    if (status[2*primary+:2] != lrs_pkg::PORT_FORWARDING ||
+    // A secondary whose link is down is Disabled, which blocks as well. A silent primary is
+    // Disabled too. In one-way loss it is only one end of the fault, and while another manager
+    // is seen the ring does not open, so in these two cases the ring may keep its state. Both
+    // status reads must show the port silent.
+    primary_silent = state_first[7+primary] && state_second[7+primary] &&
+                     (state_first[1:0] == RING_ONE_WAY || state_first[2]);
+    if (!(status[2*primary+:2] == lrs_pkg::PORT_FORWARDING ||
+          (primary_silent && status[2*primary+:2] == lrs_pkg::PORT_DISABLED)) ||
         !(status[2*secondary()+:2] inside {lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_DISABLED}))
       error($sformatf("manager reads ring status 0x%08h but port status 0x%08h (primary %0d must forward, secondary block)",
                       state_first, status, primary));
@@ -578,15 +588,16 @@ class lrs_ring_watch;
   endfunction
 
   // Whether a ring port surely heard its neighbour when it decided the flag of a frame sent at
-  // sfd: a good frame reached it within HeardLimit before the decision, and fewer than two bad
-  // frames followed that one up to the SFD. A good frame too close to the SFD is left out.
+  // sfd: a good frame reached it before the earliest decision and within HeardLimit before the
+  // latest one, and fewer than two bad frames followed that one up to the latest decision. A
+  // good frame that may have ended after the decision is left out.
   function bit heard(int sw, int port, realtime sfd);
     int bad = 0;
     for (int i = arrivals[sw][port].size() - 1; i >= 0; i--) begin
       realtime at = arrivals[sw][port][i];
-      if (at > sfd) continue;
+      if (at > sfd + FlagLag) continue;
       if (arrival_bad[sw][port][i]) bad++;
-      else if (at <= sfd - FlagLead) return bad < 2 && at > sfd - FlagLead - HeardLimit;
+      else if (at <= sfd - FlagLead) return bad < 2 && at > sfd + FlagLag - HeardLimit;
     end
     return 0;
   endfunction
@@ -663,7 +674,7 @@ class lrs_ring_watch;
       flagged[rec.sw][rec.port]++;
       if (heard(rec.sw, rec.port, rec.sfd))
         error($sformatf("%s: flagged as hearing nothing, but a good frame reached the port within %.1f us before",
-                        where, (HeardLimit + FlagLead) / 1000.0));
+                        where, (HeardLimit - FlagLag) / 1000.0));
     end
     for (int b = OffsetFlags + 1; b < 60; b++) begin
       byte unsigned expected = (b == 20) ? 8'(rec.port) : 8'h00;

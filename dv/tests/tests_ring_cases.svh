@@ -312,9 +312,27 @@ endfunction
 // that port. An abort by an urgent test frame is sent again at most once, and exactly once when
 // the caller knows that no flush came in between. A frame cut by a test frame with no data frame
 // logged behind it is not judged, because its copy may still be on the wire.
+// A client flushes when a ring port fails, by link or by silence, and repeats its link-down
+// reports R times every S us after that. The last failure of the other ring port before the cut
+// is the later of its last link change and the last time the watcher saw it become Disabled,
+// taken WatchLag earlier because the watcher reads every switch about once a microsecond.
 function automatic bit case_started_after_flush(int sw, int port, realtime start, realtime cut);
-  realtime link_at = case_link_change(sw, 1 - port, cut - 200_000.0);
-  return link_at >= 0.0 && link_at < start;
+  localparam realtime WatchLag = 2_000.0;
+  realtime failed_at = -1.0;
+  logic [1:0] previous = 2'(CaseForwarding);
+  foreach (watch.link_events[sw][1-port][i])
+    if (watch.link_events[sw][1-port][i] <= cut && watch.link_events[sw][1-port][i] > failed_at)
+      failed_at = watch.link_events[sw][1-port][i];
+  foreach (case_changes[i]) begin
+    logic [1:0] now;
+    if (case_changes[i].sw != sw) continue;
+    now = case_changes[i].ports[2*(1-port)+:2];
+    if (now == 2'(CaseDisabled) && previous != 2'(CaseDisabled) && case_changes[i].at <= cut &&
+        case_changes[i].at - WatchLag > failed_at)
+      failed_at = case_changes[i].at - WatchLag;
+    previous = now;
+  end
+  return failed_at >= 0.0 && failed_at < start;
 endfunction
 
 // Whether a data frame was logged on the port after a time, behind frame i
@@ -367,7 +385,8 @@ task automatic case_check_aborts(output int aborts, output int by_test, output i
         end
         // A link-down report of this switch follows the flush at its other ring port's failure.
         // A frame that started after that flush was looked up after it, so it may be sent again.
-        if (next.kind == CaseDown && case_started_after_flush(s, p, frames[i].at, next.at)) begin
+        if (next.kind == CaseDown && next.origin == switch_mac(s) &&
+            case_started_after_flush(s, p, frames[i].at, next.at)) begin
           by_test++;
           if (copies > 1)
             tb_error($sformatf("S%0d port %0d: frame %0d started after the flush, was cut by a link-down report, then sent %0d times",
@@ -1017,10 +1036,11 @@ endtask
 
 // S2's station X streams small frames to S0's station D through S3, whose port 1 towards S0 is
 // held up by four full-size frames, so about 70 of X's frames queue behind them, more than the
-// repeats of the opening change last. Cable 2 then
-// fails with only S2's end noticing, so S3 goes on sending X's old frames to S0's primary until
-// the opening change reaches it. X stops at the cut. S0 must end with no entry for X, because
-// every frame of X that reached it after its flush was old, and X is then learned on port 1.
+// repeats of the opening change last. Once the last full-size frame has left, cable 2 fails
+// with only S2's link going down. S3's end hears nothing and falls silent about 30 us later,
+// but the opening change reaches it first, so S3 goes on sending X's old frames to S0's primary
+// until then. X stops at the cut. S0 must end with no entry for X, because every frame of X
+// that reached it after its flush was old, and X is then learned on port 1.
 task automatic test_ring_relearn();
   mac_t x = station_mac(2, 2);
   mac_t d = station_mac(0, 2);
@@ -1048,7 +1068,24 @@ task automatic test_ring_relearn();
       wait_us(6.8);
     end
   join_none
-  wait_us(680.0);
+  // The urgent rounds that the load brings cut the full-size frames and delay them, so the cut
+  // waits for the fourth one to leave whole.
+  begin
+    realtime limit = $realtime + 1_200_000.0;
+    int whole;
+    do begin
+      wait_us(1.0);
+      whole = 0;
+      foreach (watch.records[i]) begin
+        lrs_wire_record rec = watch.records[i];
+        if (rec.sw == 3 && rec.port == 1 && rec.good && rec.frame.size() == 1518 &&
+            (rec.sa == station_mac(3, 2) || rec.sa == station_mac(3, 3)))
+          whole++;
+      end
+    end while (whole < 4 && $realtime < limit);
+    if (whole < 4) tb_error($sformatf("S3 sent %0d of the four full-size frames whole on port 1", whole));
+  end
+  wait_us(10.0);
 
   case_cut(2, 1000.0, -1.0);
   streaming = 0;
@@ -1072,7 +1109,11 @@ task automatic test_ring_relearn();
   cut = '{0, 0, 1, 0};
   case_settle_model(0, cut);
   ring.sw[3].link_up[0] = 1;
+  ring.set_silent(2, 0, 1);
   case_expect_model_ports("with cable 2 cut");
+  case_status(3, result);
+  if (result[7] !== 1'b1)
+    tb_error($sformatf("S3 RegRingStatus 0x%03h with cable 2 cut, expected port 0 silent", result[8:0]));
   usable = '{1, 1, 0, 1};
   case_settle(1_000.0, "with cable 2 cut");
   case_probe(2, 2, usable, "from X after the opening");
@@ -1080,9 +1121,11 @@ task automatic test_ring_relearn();
   if (result[1:0] != 2'(lrs_pkg::FDB_RES_OK) || entry[2:0] != 3'd1)
     tb_error($sformatf("S0 holds X with result %0d on port %0d, expected port 1", result[1:0],
                        entry[2:0]));
+  // Three hops, on each of which the frame can wait for a continuity frame and be cut by an
+  // urgent test frame of the open ring and sent again
   frame = lrs_frame::build(x, d, 200);
   inject(0, 2, frame);
-  wait_us(80.0);
+  wait_us(150.0);
   if (station[2][0].count(frame.uid) != 1)
     tb_error($sformatf("X received D's frame %0d times", station[2][0].count(frame.uid)));
 
@@ -1093,6 +1136,7 @@ task automatic test_ring_relearn();
   sb.change_end();
   cut = '{0, 0, 0, 0};
   case_settle_model(1, cut);
+  ring.set_silent(2, 0, 0);
   case_expect_model_ports("after the repair");
   usable = '{0, 1, 1, 1};
   case_probe_all(usable, "after the repair");
@@ -2104,12 +2148,14 @@ task automatic test_ring_lost_link_up();
 endtask
 
 // One-way loss on direction 1, then cable 3 breaks with both links staying up, so direction 0
-// stops too and no link-down indication comes. S0 must open when both directions are lost on
-// an urgent round.
+// stops too. Both ends of cable 3 hear nothing and are silent within 31 us: S0's primary is one
+// end, and S3's link-down report is the second. S0 opens on the report, or on an urgent round
+// that loses both directions if that ends first.
 task automatic test_ring_one_way_second_break();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
   realtime stop_at, at;
+  logic [31:0] status;
 
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
   case_watch_start();
@@ -2121,13 +2167,22 @@ task automatic test_ring_one_way_second_break();
   case_cut(3, -1.0, -1.0);
   case_wait_state(0, CaseOpen, 500.0, "after cable 3 broke during one-way loss", at);
   case_cnt_is(0, RCNT_OPENED, 1, "after the second break");
-  case_cnt_is(0, RCNT_DOWN_RECEIVED, 0, "after the second break");
-  case_expect_ports(0, CaseForwarding, CaseForwarding, "after the second break");
+  case_expect_ports(0, CaseDisabled, CaseForwarding, "after the second break");
+  for (int s = 0; s < NumSwitches; s += 3) begin
+    int port = (s == 0) ? 0 : 1;
+    case_status(s, status);
+    if (status[7+port] !== 1'b1)
+      tb_error($sformatf("S%0d RegRingStatus 0x%03h after the second break, expected port %0d silent",
+                         s, status[8:0], port));
+  end
+  // S3's reports reach S0 over S2 and S1 whether or not they came before the opening
+  wait_us(60.0);
+  case_cnt_range(0, RCNT_DOWN_RECEIVED, 1, 3, "after the second break");
+  case_cnt_range(3, RCNT_DOWN_SENT, 1, 3, "after its port 1 fell silent");
   case_wait_until(stop_at);
 
-  // Cable 3 comes back without either end having seen its link go down, so no port is held and
-  // the ring is a loop until the next round closes it. The watcher stops for this.
-  case_watch_stop();
+  // Both ends of cable 3 were silent, so the repair brings S3's port back held and S0's
+  // primary back marked returned, and the ring is no loop meanwhile.
   restore_ring_cable(3);
   case_wait_state(0, CaseClosed, 800.0, "after the faults ended", at);
   wait_us(450.0);

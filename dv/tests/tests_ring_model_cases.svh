@@ -4,7 +4,6 @@
 // and its secondary (port 1) faces S1 over cable 0.
 
 localparam realtime ModelTaggedNs = 1522 * 80.0;  // SFD to last bit of a 1522-byte frame
-localparam realtime ModelFullNs = 1518 * 80.0;
 localparam mac_t ModelGroup = 48'h01_00_5E_00_00_22;  // outside every CPU's multicast filter
 
 // helpers
@@ -229,48 +228,55 @@ task automatic test_ring_model_test_cut();
 endtask
 
 // 2. A multicast from S0's station 2 waits on S1's port 0 towards S0's secondary behind a
-// full-size broadcast when cable 3 is cut at S0's end only. The first opening change is spoiled
+// long broadcast when cable 3 is cut at S0's end only. The first opening change is spoiled
 // on its way into S1, so S1 does not purge, and the multicast reaches S0 again after the window
-// has closed. The specification accepts this one returned copy, so the scoreboard takes one
-// second copy at each of S0's own sinks between the cut and the frame that purges S1, and every
+// has closed. S3's end of cable 3 falls silent about 30 us after the cut, and its link-down
+// report purges S1 about 15 us later. The window closes about 27 us after the cut, so the
+// broadcast ends about 23 us after the cut and the multicast follows the test frame that waited
+// behind it. The specification accepts this one returned copy, so the scoreboard takes one second
+// copy at each of S0's own sinks between the cut and the first frame that purges S1, and every
 // other second copy, at S0 after that or at any other switch, fails the duplicate checks of the
 // stations. S0's CPU filters the group, so the copy shows at its two stations only.
 task automatic test_ring_model_lost_change();
   localparam realtime ReturnMargin = 20_000.0;
+  // long enough to hold the multicast, short enough to pass between two test frames
+  localparam int BigLen = 1250;
   case_sent last;
   lrs_frame big, probe;
-  realtime sent, latency, round_at, cut_at, purge_at, at;
+  realtime sent, latency, round_at, cut_at, purge_at, report_at, at;
   int copies, spoiled, topo_seq, at_source, at_neighbour;
   string own_sinks[$];
 
   case_watch_start();
 
   // latency from injection at S1's station to the SFD on S1's port 0
-  big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1518);
+  big = lrs_frame::build(BroadcastMac, station_mac(1, 2), BigLen);
   sent = $realtime;
   inject(1, 2, big);
   wait_us(300.0);
   latency = model_sfd(1, 0, big.uid, sent) - sent;
   if (latency < 0.0) begin
-    tb_error("S1 sent no copy of the first full-size broadcast on port 0");
+    tb_error("S1 sent no copy of the first long broadcast on port 0");
     return;
   end
   wait_us(150.0);
 
-  // The broadcast ends on S1's port 0 60 us into round r, and the multicast crosses cable 3
-  // 30 us before the round starts. The cut falls 10 us into round r, once its test frame has
-  // crossed cable 3.
+  // The broadcast is ready on S1's port 0 while the test frame of round r - 1 is being sent
+  // there, about 70 us before round r, so it follows that frame at once and no continuity frame
+  // can delay it. It ends about 34 us into round r. The multicast crosses cable 3 30 us before
+  // the round starts, and the cut falls 10 us into round r, once its test frame has crossed
+  // cable 3.
   case_next_round(0, last);
   round_at = last.at + 200_000.0;
-  big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1518);
+  big = lrs_frame::build(BroadcastMac, station_mac(1, 2), BigLen);
   probe = lrs_frame::build(ModelGroup, station_mac(0, 2), 64);
-  case_wait_until(round_at + 60_000.0 - ModelFullNs - latency);
+  case_wait_until(round_at - 70_000.0 - latency);
   inject(1, 2, big);
   case_wait_until(round_at - 40_000.0);
   inject(0, 2, probe);
   case_wait_until(round_at + 10_000.0);
   if (model_sfd(1, 0, big.uid) < 0.0 && phy[1][0].tx_active !== 1'b1)
-    tb_error("the full-size broadcast is not on S1's port 0 at the cut");
+    tb_error("the long broadcast is not on S1's port 0 at the cut");
   sb.change_begin();
   case_spoil(1, 0, CaseChange, 1 << FlagOpen, 1 << FlagOpen, $realtime + 200_000.0, 1);
   cut_at = $realtime;
@@ -298,6 +304,16 @@ task automatic test_ring_model_lost_change();
       break;
     end
   end
+  // S3's link-down report, relayed by S2, purges S1 too
+  report_at = -1.0;
+  foreach (case_log[2][0].frames[i]) begin
+    case_sent entry = case_log[2][0].frames[i];
+    if (entry.ring && entry.good && entry.kind == CaseDown && entry.origin == switch_mac(3) &&
+        entry.at >= cut_at && report_at < 0.0)
+      report_at = rule_arrival(2, 0, entry.at) + 6_000.0;
+  end
+  if (report_at < 0.0) tb_error("S2 relayed no link-down report of S3 towards S1 after the cut");
+  else if (purge_at < 0.0 || report_at < purge_at) purge_at = report_at;
   if (purge_at < 0.0) begin
     tb_error("S0 sent nothing after its spoiled opening change that purges S1");
     sb.return_end(cut_at);

@@ -708,9 +708,14 @@ endtask
 
 // One-way loss on direction 1, then the manager's secondary link goes down while S1's end of
 // cable 0 stays up. That is one end only, so the manager neither opens nor flushes. S1's end
-// going down is the second end, which opens and flushes. The secondary then returns on the open
-// ring and stays Blocking, marked returned, until the ring closes.
+// hears nothing from then on and is silent within 31 us. Its link-down report is the second
+// end, which opens and flushes. The secondary then returns on the open ring and stays Blocking,
+// marked returned, until the ring closes.
 task automatic test_ring_one_way_own_port();
+  // The last good frame from S0 ends at most one continuity spacing and a frame time before
+  // the cut, so S1 is silent 16 to 31 us after it. Its report crosses three hops to S0.
+  localparam real OneEndUs = 15.0;
+  localparam real SecondEndUs = 80.0;
   case_sent round;
   case_sent found[$];
   realtime stop_at, down_at, at;
@@ -732,20 +737,26 @@ task automatic test_ring_one_way_own_port();
   case_wait_until(round.at + 20_000.0);
   down_at = $realtime;
   case_cut(0, 0.0, -1.0);
-  wait_us(40.0);
+  wait_us(OneEndUs);
   case_expect_state(0, CaseOneWay, "with its secondary down");
   rule_expect_fdb(0, station_mac(2, 3), 0, "after its secondary went down in one-way loss");
   rule_frames(0, 0, CaseChange, switch_mac(0), down_at, $realtime, found);
   if (found.size() != 0) tb_error("S0 sent a topology change when one end went down in one-way loss");
   case_cnt_is(0, RCNT_OPENED, 0, "with one end down");
+  case_cnt_is(0, RCNT_DOWN_RECEIVED, 0, "with one end down");
 
-  // S1's end is the second
-  phy[1][0].set_link(0);
-  watch.link_event(1, 0);
-  case_wait_state(0, CaseOpen, 40.0, "once S1's end of cable 0 went down too", at);
+  // S1's silent end is the second
+  case_wait_state(0, CaseOpen, SecondEndUs - OneEndUs, "once S1's end of cable 0 fell silent", at);
   wait_us(5.0);
   rule_expect_fdb(0, station_mac(2, 3), -1, "after the opening");
   case_cnt_is(0, RCNT_OPENED, 1, "after the second end");
+  case_cnt_range(0, RCNT_DOWN_RECEIVED, 1, 3, "after the second end");
+  case_cnt_range(1, RCNT_DOWN_SENT, 1, 3, "after its port 0 fell silent");
+  case_status(1, status);
+  if (status[7] !== 1'b1)
+    tb_error($sformatf("S1 RegRingStatus 0x%03h with its end of cable 0 hearing nothing, expected port 0 silent",
+                       status[8:0]));
+  case_expect_ports(1, CaseDisabled, CaseForwarding, "with its port 0 silent");
   wait_us(30.0);
   fork watch.run_poller(); join_none
   case_wait_until(stop_at);
