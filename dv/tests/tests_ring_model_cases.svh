@@ -351,13 +351,18 @@ task automatic test_ring_model_lost_change();
   model_end_probes();
 endtask
 
-// 3. Cable 3 flaps with S0 disabled after its opening, so S3 holds its port 1. S0 is enabled
-// again 600 us after the disable. Its restart frames must not release the port: only the
+// 3. Cable 3 flaps with S0 disabled after its opening, so S3 holds its port 1. A disabled S0
+// sends nothing, so S3's port 1 and S1's port 0 fall silent 30 us later and S3's port stops
+// being held. S0 is enabled again 600 us after the disable. Its first frames bring S3's port
+// back held, and the flagged continuity frames that still reach S0 after the enable make its
+// own ports silent, so it opens once. Its restart frames must not release S3's port: only the
 // closing change that follows S3's link-up report does.
 task automatic test_ring_model_restart_hold();
   realtime disabled_at, enabled_at, held_at, released_at, at;
   case_sent closing;
   int unsigned opened;
+  int flagged_after;
+  logic [31:0] status;
 
   case_watch_start();
   sb.change_begin();
@@ -370,7 +375,11 @@ task automatic test_ring_model_restart_hold();
   restore_ring_cable(3);
   model_wait_held(3, 1, 50.0, "after cable 3 came back", held_at);
   case_wait_until(disabled_at + 600_000.0);
-  case_expect_ports(3, CaseForwarding, CaseBlocking, "before the enable");
+  case_expect_ports(3, CaseForwarding, CaseDisabled, "before the enable");
+  case_status(3, status);
+  if (status[8] !== 1'b1 || status[RingStatusHeld+1] !== 1'b0)
+    tb_error($sformatf("S3 RegRingStatus 0x%03h before the enable, expected port 1 silent and not held",
+                       status[8:0]));
   case_get_cnt(0, RCNT_OPENED, opened);
   env[0].write(RegRingCtrl, 32'h1);
   enabled_at = $realtime;
@@ -393,7 +402,20 @@ task automatic test_ring_model_restart_hold();
     tb_error("S3's held port forwarded before S0 sent its closing change");
   case_expect_state(0, CaseClosed, "after the release");
   case_expect_ports(0, CaseForwarding, CaseBlocking, "after the release");
-  case_cnt_is(0, RCNT_OPENED, opened, "after the enable");
+
+  // A flagged continuity frame from S1 or S3 that ends after the enable makes an S0 port silent,
+  // and a manager with a port Disabled at its start opens at once
+  flagged_after = 0;
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    if (rec.continuity && rec.good && !rec.lost && rec.flags[0] &&
+        ((rec.sw == 1 && rec.port == 0) || (rec.sw == 3 && rec.port == 1)) &&
+        watch.arrival(rec, 1) > enabled_at)
+      flagged_after++;
+  end
+  case_cnt_is(0, RCNT_OPENED, opened + (flagged_after != 0), "after the enable");
+  $display("ring_model_restart_hold: %0d flagged continuity frames reached S0 after the enable",
+           flagged_after);
   case_settle(1_000.0, "after the release");
   sb.change_end();
   model_end_probes();
