@@ -123,7 +123,7 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_disable_pending``
    * - A client with its engine disabled relays the rounds, sends nothing and reads 0. Enabling it blocks ports 0 and 1 for one cycle, so a frame arriving then is dropped as blocked.
      - ``ring_enable_block``
-   * - In one-way loss the manager's own port going down is one end, which neither opens nor flushes. A secondary that returns on the open ring stays Blocking and shows as returned until the ring closes.
+   * - In one-way loss the manager's own port going down is one end, which neither opens nor flushes. The far end of that link falls silent, and its link-down report is the second end, which opens. A secondary that returns on the open ring stays Blocking and shows as returned until the ring closes.
      - ``ring_one_way_own_port``
    * - Both manager ring ports returning in one cycle, and the primary returning ahead of the secondary
      - ``ring_both_return``
@@ -209,7 +209,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_one_way_second_break``
    * - Two urgent test frames dropped behind late test frames being sent open an intact ring
      - ``ring_model_test_cut``
-   * - A frame queued before a topology change whose first copy was lost comes back to its source. The scoreboard takes one returned copy at each sink of the source switch, between the loss and the frame that purges the neighbour, and every other second copy fails a station's duplicate check.
+   * - A frame queued before a topology change whose first copy was lost comes back to its source. The scoreboard takes one returned copy at each sink of the source switch, between the loss and the first frame that purges the neighbour (a repeat, a test frame that carries the change, or the link-down report from the silent far end of the cut), and every other second copy fails a station's duplicate check.
      - ``ring_model_lost_change``
    * - A test frame sent before a manager restart releases a held port at a client
      - ``ring_model_restart_hold``
