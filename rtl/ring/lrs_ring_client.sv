@@ -150,47 +150,67 @@ module lrs_ring_client
   logic       [7:0] in_flags_q;
   ring_seq_t        in_seq_q;
   ring_seq_t        in_topo_q;
+  ring_seq_t        in_change_seq_q;
+  ring_seq_t        in_seq_less_q;
+  ring_seq_t        rx_change_seq;
+
+  // The sequence compares of a frame are made in the cycle before it acts, against the values
+  // that the client will hold when it does. A frame can follow another in the next cycle, so
+  // those values include what the frame before decides.
+  logic             newer_test_q;
+  logic             newer_topo_q;
+  ports_t           newer_noted_test_q;
+  ports_t           newer_noted_topo_q;
+  ports_t           newer_down_topo_q;
+
+  assign rx_change_seq = (rx_i.kind == RING_TOPO) ? rx_i.seq : rx_i.topo_seq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      in_port_q  <= 1'b0;
-      in_own_q   <= 1'b0;
-      in_kind_q  <= RING_TEST;
-      in_flags_q <= '0;
-      in_seq_q   <= '0;
-      in_topo_q  <= '0;
+      in_valid_q      <= 1'b0;
+      in_port_q       <= 1'b0;
+      in_own_q        <= 1'b0;
+      in_kind_q       <= RING_TEST;
+      in_flags_q      <= '0;
+      in_seq_q        <= '0;
+      in_topo_q       <= '0;
+      in_change_seq_q <= '0;
+      in_seq_less_q   <= '1;
     end else begin
       in_valid_q <= rx_valid_i && enable_i;
       if (rx_valid_i) begin
-        in_port_q  <= rx_port_i;
-        in_own_q   <= rx_own_i;
-        in_kind_q  <= rx_i.kind;
-        in_flags_q <= rx_i.flags;
-        in_seq_q   <= rx_i.seq;
-        in_topo_q  <= rx_i.topo_seq;
+        in_port_q       <= rx_port_i;
+        in_own_q        <= rx_own_i;
+        in_kind_q       <= rx_i.kind;
+        in_flags_q      <= rx_i.flags;
+        in_seq_q        <= rx_i.seq;
+        in_topo_q       <= rx_i.topo_seq;
+        in_change_seq_q <= rx_change_seq;
+        in_seq_less_q   <= rx_i.seq - 1'b1;
       end
     end
   end
 
   // frames from other stations
-  logic      rx_test;
-  logic      rx_topo;
-  logic      rx_down;
-  logic      rx_up;
-  logic      rx_other;
-  logic      rx_closed;
-  logic      test_first;
-  logic      test_later;
-  logic      test_restart;
-  logic      test_newer;
-  logic      test_change;
-  logic      change;
-  logic      change_open;
-  ring_seq_t change_seq;
-  logic      change_newest;
-  ports_t    release_port;
-  ports_t    stop_down;
+  logic   rx_test;
+  logic   rx_topo;
+  logic   rx_down;
+  logic   rx_up;
+  logic   rx_other;
+  logic   rx_closed;
+  logic   test_first;
+  logic   test_later;
+  logic   test_restart;
+  logic   test_take;
+  logic   test_newer;
+  logic   test_change;
+  logic   change;
+  logic   change_open;
+  logic   change_newest;
+  ports_t release_port;
+  ports_t stop_down;
+  ports_t held_kept;
+  ports_t down_kept;
 
   assign rx_test = in_valid_q && !in_own_q && (in_kind_q == RING_TEST);
   assign rx_topo = in_valid_q && !in_own_q && (in_kind_q == RING_TOPO);
@@ -205,24 +225,26 @@ module lrs_ring_client
   assign test_later = rx_test && client_q.test_seen;
   assign rx_closed = (test_later || rx_topo) && !in_flags_q[FlagOpen];
   assign test_restart = rx_test && in_flags_q[FlagRestart];
-  assign test_newer = test_later && seq_newer(in_seq_q, client_q.last_test);
-  assign test_change = test_later && seq_newer(in_topo_q, client_q.last_topo);
+  assign test_take = test_restart || test_first;
+  assign test_newer = test_later && newer_test_q;
+  assign test_change = test_later && newer_topo_q;
   assign change = rx_topo || test_change;
   assign change_open = in_flags_q[FlagOpen];
-  assign change_seq = rx_topo ? in_seq_q : in_topo_q;
-  assign change_newest = change && seq_newer(change_seq, client_q.last_topo);
+  assign change_newest = change && newer_topo_q;
 
   // A test frame marked closed releases whether or not it is a newer change, so a port whose
   // closing change was lost is freed even after the client took that sequence from an open frame.
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
       release_port[p] = client_q.held[p] &&
-          ((rx_closed && seq_newer(change_seq, client_q.noted_topo[p])) ||
+          ((rx_closed && newer_noted_topo_q[p]) ||
            (rx_topo && in_flags_q[FlagRelease] &&
-            (seq_newer(in_topo_q, client_q.noted_test[p]) || client_q.held_age[p] == AgeMax)));
+            (newer_noted_test_q[p] || client_q.held_age[p] == AgeMax)));
       stop_down[p] = change && change_open
           && (client_q.down_left[p] != '0 || client_q.down_pend[p] != '0) &&
-          seq_newer(change_seq, client_q.down_topo[p]);
+          newer_down_topo_q[p];
+      held_kept[p] = client_q.held[p] && !release_port[p];
+      down_kept[p] = (client_q.down_left[p] != '0 || client_q.down_pend[p] != '0) && !stop_down[p];
     end
   end
 
@@ -232,6 +254,76 @@ module lrs_ring_client
 
   assign down_edge = client_q.link & ~link_i;
   assign up_edge   = ~client_q.link & link_i;
+
+  ring_seq_t                    last_test_next;
+  ring_seq_t                    last_topo_next;
+  ring_seq_t [NumRingPorts-1:0] noted_test_next;
+  ring_seq_t [NumRingPorts-1:0] noted_topo_next;
+  ring_seq_t [NumRingPorts-1:0] down_test_next;
+  ring_seq_t [NumRingPorts-1:0] down_topo_next;
+
+  // The sequences of a restarted manager, and those of the first test frame after the enable,
+  // are taken even when older, after any release a restart frame gives. Held ports and reports
+  // still being repeated note the round before the frame's. The round that closes the ring
+  // next may be the frame's own, and a note one less keeps the reports stale after it and lets
+  // a release naming it free the ports. A port whose link changes notes the sequences after the
+  // frame's.
+  always_comb begin
+    last_test_next = client_q.last_test;
+    last_topo_next = client_q.last_topo;
+    if (test_newer) begin
+      last_test_next = in_seq_q;
+    end
+    if (change_newest) begin
+      last_topo_next = in_change_seq_q;
+    end
+    if (test_take) begin
+      last_test_next = in_seq_q;
+      last_topo_next = in_topo_q;
+    end
+
+    for (int p = 0; p < NumRingPorts; p++) begin
+      noted_test_next[p] = client_q.noted_test[p];
+      noted_topo_next[p] = client_q.noted_topo[p];
+      down_test_next[p]  = client_q.down_test[p];
+      down_topo_next[p]  = client_q.down_topo[p];
+      if (test_take && held_kept[p]) begin
+        noted_test_next[p] = in_seq_less_q;
+        noted_topo_next[p] = in_topo_q;
+      end
+      if (test_take && down_kept[p]) begin
+        down_test_next[p] = in_seq_less_q;
+        down_topo_next[p] = in_topo_q;
+      end
+      if (up_edge[p]) begin
+        noted_test_next[p] = last_test_next;
+        noted_topo_next[p] = last_topo_next;
+      end
+      if (down_edge[p]) begin
+        down_test_next[p] = last_test_next;
+        down_topo_next[p] = last_topo_next;
+      end
+    end
+  end
+
+  // early compares
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newer_test_q       <= 1'b0;
+      newer_topo_q       <= 1'b0;
+      newer_noted_test_q <= '0;
+      newer_noted_topo_q <= '0;
+      newer_down_topo_q  <= '0;
+    end else if (rx_valid_i) begin
+      newer_test_q <= seq_newer(rx_i.seq, last_test_next);
+      newer_topo_q <= seq_newer(rx_change_seq, last_topo_next);
+      for (int p = 0; p < NumRingPorts; p++) begin
+        newer_noted_test_q[p] <= seq_newer(rx_i.topo_seq, noted_test_next[p]);
+        newer_noted_topo_q[p] <= seq_newer(rx_change_seq, noted_topo_next[p]);
+        newer_down_topo_q[p]  <= seq_newer(rx_change_seq, down_topo_next[p]);
+      end
+    end
+  end
 
   always_comb begin
     ring_tx_req_t request;
@@ -250,11 +342,13 @@ module lrs_ring_client
     report_lost = 1'b0;
 
     // sequences seen
-    if (test_newer) begin
-      client_d.last_test = in_seq_q;
-    end
+    client_d.last_test = last_test_next;
+    client_d.last_topo = last_topo_next;
+    client_d.noted_test = noted_test_next;
+    client_d.noted_topo = noted_topo_next;
+    client_d.down_test = down_test_next;
+    client_d.down_topo = down_topo_next;
     if (change_newest) begin
-      client_d.last_topo = change_seq;
       client_d.open_seen = change_open;
     end
 
@@ -289,24 +383,9 @@ module lrs_ring_client
       end
     end
 
-    // The sequences of a restarted manager, and those of the first test frame after the enable,
-    // are taken even when older, after any release a restart frame gives. Held ports and reports
-    // still being repeated note the round before the frame's. The round that closes the ring
-    // next may be the frame's own, and a note one less keeps the reports stale after it and lets
-    // a release naming it free the ports.
-    if (test_restart || test_first) begin
-      client_d.last_test = in_seq_q;
-      client_d.last_topo = in_topo_q;
-      for (int p = 0; p < NumRingPorts; p++) begin
-        if (client_d.held[p]) begin
-          client_d.noted_test[p] = in_seq_q - 1'b1;
-          client_d.noted_topo[p] = in_topo_q;
-          client_d.held_age[p]   = '0;
-        end
-        if (client_d.down_left[p] != '0 || client_d.down_pend[p] != '0) begin
-          client_d.down_test[p] = in_seq_q - 1'b1;
-          client_d.down_topo[p] = in_topo_q;
-        end
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (test_take && held_kept[p]) begin
+        client_d.held_age[p] = '0;
       end
     end
     client_d.test_seen = client_q.test_seen || rx_test;
@@ -320,8 +399,6 @@ module lrs_ring_client
         up_clear[p] = 1'b1;
         client_d.down_left[p] = '0;
         client_d.down_pend[p] = pend_t'(link_i[1-p]);
-        client_d.down_test[p] = client_d.last_test;
-        client_d.down_topo[p] = client_d.last_topo;
         down_clear[p] = 1'b1;
         if (link_i[1-p] && cfg_i.repeats > repeat_t'(1)) begin
           client_d.down_left[p] = cfg_i.repeats - 1'b1;
@@ -340,8 +417,6 @@ module lrs_ring_client
     for (int p = 0; p < NumRingPorts; p++) begin
       if (up_edge[p]) begin
         client_d.held[p] = 1'b1;
-        client_d.noted_test[p] = client_d.last_test;
-        client_d.noted_topo[p] = client_d.last_topo;
         client_d.held_age[p] = '0;
         report_lost |= (client_d.up_pend[p] == '1);
         client_d.up_pend[p] = pend_add(client_d.up_pend[p]);
@@ -492,12 +567,33 @@ module lrs_ring_client
     `LRS_ASSERT(UpRepeatTimed, enable_i && client_q.held[p] |-> up_running[p] || up_expire[p],
                 clk_i, rst_ni)
     `LRS_ASSERT(AgeBounded, client_q.held_age[p] <= AgeMax, clk_i, rst_ni)
+    `LRS_ASSERT(
+        EarlyNotedTest,
+        in_valid_q |-> newer_noted_test_q[p] == seq_newer(in_topo_q, client_q.noted_test[p]), clk_i,
+        rst_ni)
+    `LRS_ASSERT(
+        EarlyNotedTopo,
+        in_valid_q |-> newer_noted_topo_q[p] == seq_newer(in_change_seq_q, client_q.noted_topo[p]),
+        clk_i, rst_ni)
+    `LRS_ASSERT(
+        EarlyDownTopo,
+        in_valid_q |-> newer_down_topo_q[p] == seq_newer(in_change_seq_q, client_q.down_topo[p]),
+        clk_i, rst_ni)
     `LRS_ASSERT(ClosedTestReleases,
                 enable_i && test_later && !in_flags_q[FlagOpen] && client_q.held[p] && seq_newer(
                     in_topo_q, client_q.noted_topo[p]
                 ) |=> !client_q.held[p],
                 clk_i, rst_ni)
   end
+  // early compares against the sequences held when the frame acts
+  `LRS_ASSERT(EarlyTest, in_valid_q |-> newer_test_q == seq_newer(in_seq_q, client_q.last_test),
+              clk_i, rst_ni)
+  `LRS_ASSERT(EarlyTopo, in_valid_q |-> newer_topo_q == seq_newer(in_change_seq_q,
+                                                                  client_q.last_topo), clk_i,
+              rst_ni)
+  `LRS_ASSERT(ChangeSeqFollows,
+              in_change_seq_q == ((in_kind_q == RING_TOPO) ? in_seq_q : in_topo_q), clk_i, rst_ni)
+  `LRS_ASSERT(SeqLessFollows, in_seq_less_q == in_seq_q - 1'b1, clk_i, rst_ni)
   `LRS_ASSERT(ChangeFlushesAndOpens,
               enable_i && change |=> flush_o && window_open_o == ports_t'(1 << $past(rx_other)),
               clk_i, rst_ni)
