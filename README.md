@@ -43,7 +43,7 @@ make -j"$(nproc)" lint elab test coverage formal mutants
 
 `lint` runs Verilator `-Wall` and slang on the shipped build. `elab` checks the whole design for latches, combinational loops and undriven or multiply driven nets. `test` runs the unit testbenches and every top-level test of [dv/tests/tests.list](dv/tests/tests.list) in both simulators, and decodes every PHY capture with tshark. Every Verilator build carries line, branch and cover-point coverage, and `coverage` merges the files of those same runs and fails below 90% of lines or branches in total or in any unit folder, or on a cover point of the test plan that was not hit ([dv/coverage/README.rst](dv/coverage/README.rst)). `formal` proves the properties listed in [dv/formal/README.rst](dv/formal/README.rst) with SymbiYosys. `mutants` applies the one-line faults of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv) to copies of the RTL and runs each against its test, and proves the equivalent survivors. `.ci/run` installs tshark, zlib and scapy before it calls the test command. scapy 2.8.0 comes from PyPI and is used only by `dv/scripts/make_cases.py`, which generated the directed frames in `dv/tests/cases/`.
 
-Outside CI, `make synth` synthesizes and times the full design, `make pnr` places and routes the whole switch with its 15 SRAM macros from [syn/pnr/config.mk](syn/pnr/config.mk) and [syn/lrs_switch.sdc](syn/lrs_switch.sdc) and runs the PDK's DRC on one window of the die (`make pnr-drc` and `make pnr-lvs` run the whole-die DRC and LVS), `make signoff-pnr` proves the routed netlist equal to the RTL and runs four top-level tests and the reset check from X on it (`make signoff` does the same on the synthesized netlist), and `make model` runs the Murphi model of the ring protocol. The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst).
+Outside CI, `make synth` synthesizes and times the full design, `make pnr` places and routes the whole switch with its 15 SRAM macros from [syn/pnr/config.mk](syn/pnr/config.mk) and [syn/lrs_switch.sdc](syn/lrs_switch.sdc) and runs the PDK's DRC on one window of the die (`make pnr-drc` and `make pnr-lvs` run the whole-die DRC and LVS), `make signoff-pnr` proves the routed netlist equal to the RTL and runs four top-level tests and the reset check from X on it (`make signoff` does the same on the synthesized netlist), and `make model` runs the Murphi model of the ring protocol at its checked sizes (`make model-known` runs a larger size that has not finished). The simulator, synthesis, layout and equivalence tools, with their versions and commands, are described in [tools/](tools/README.rst).
 
 ## Results
 
@@ -57,10 +57,11 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Line and branch coverage of the RTL over every Verilator run of `make test` | 99.4% of lines (3,250 of 3,269) and 98.3% of branches (1,263 of 1,285), every unit folder 91.2% or more, 40 of 40 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
 | Formal properties | 45 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
-| Ring protocol model, three stations, one link event, one fault and a data frame | 244,652 states, no error | no error | `make model` |
-| Ring protocol model, three stations, one silent or one-way link fault that lasts and a data frame | 880,361 states, no error | no error | `make model` |
-| Ring protocol model, three stations, one silent or one-way link fault and its repair (invariants and deadlocks only) | 3,332,893 states, no error | no error | `make model` |
-| Ring protocol model, three stations, two link events and a manager restart | 1,430,051 states, no error | no error | `make model` |
+| Ring protocol model, three stations, one link event, one fault and a data frame | 244,652 states, no error, 54 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one silent or one-way link fault that lasts and a data frame | 880,361 states, no error, 105 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one silent or one-way link fault and its repair (invariants and deadlocks only) | 3,332,893 states, no error, 231 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, two link events and a manager restart | 1,430,051 states, no error, 264 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one silent or one-way link fault, its repair and a data frame (invariants and deadlocks only) | stopped after 75 minutes, 58.9 million states searched without an error and 14.4 million still queued, no verdict | no error, at most 5 minutes | `make model-known` |
 | Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +0.92 ns and +5.72 ns, clock crossings +7.74 ns or more against their one-period bound | ≥ 0 | `make synth` |
 | Cells (registers), standard-cell and macro area | 104,587 (21,405), 1.82 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
 | Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 68.7% used (cells and macros), standard cells 2.28 mm² after layout | | `make pnr` |
@@ -89,7 +90,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - Three max-capacitance violations remain after routing (two buffers at 0.37 pF and `u_fdb.g_way[2].u_ram.rdata_q[55]` at 0.30 pF, against 0.30 pF). A capacitance margin of 20% in repair cleared them in two earlier layouts (one without the bounded crossings, one without the last change of the ring manager), but not in the final one.
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
-- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, one silent link fault with the data frame or with its repair, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, outages shorter than the silence check and a silent fault together with a link event). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring. Of its deliberate faults, 12 are caught (among them the ring without the silence check, which loops after a silent link is repaired) and 14 ran for 120 s on one thread, on an earlier version of the model, without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. The repair together with the data frame (`make model-known`) has not been run to its end, and before the continuity flag was modelled it gave a duplicate, which model/README.rst describes. The repair size checks no settling, because its liveness pass was too slow. With two threads and two sizes at a time the four checks take 29 s to 287 s, but `ring_repair` with the generation and compilation of its checker takes 318 s, past the five minutes the model is meant to take. It runs outside CI with `make model`, which needs the Debian package rumur.
+- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, one silent link fault with the data frame or with its repair, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, outages shorter than the silence check and a silent fault together with a link event). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring. Of its deliberate faults, 12 are caught (among them the ring without the silence check, which loops after a silent link is repaired) and 14 ran for 120 s on one thread, on an earlier version of the model, without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. The repair sizes check no settling, because their liveness pass was too slow. With two threads and one size at a time, each size of `make model` takes 54 s to 264 s with the generation and compilation of its checker, and the four take 11 minutes. The repair together with the data frame (`make model-known`) runs past five minutes, so it is not a checked size. On two threads it was stopped after 75 minutes with 58.9 million states searched without an error and 14.4 million still queued, so it has no verdict. Before the continuity flag was modelled it gave a duplicate, which model/README.rst describes, and whether that case is gone with the flag is not shown. The model runs outside CI with `make model`, which needs the Debian package rumur.
 - Beyond its checked sizes the model finds two cases that the specification does not settle. A one-way fault from the manager's primary and one lost urgent test frame from its secondary in the same round reach the shared threshold, and the manager opens while the other direction still circulates, which is a loop until the fault is found. One-way loss ends on a round that came back both ways although a manager ring port went down meanwhile, which leaves the manager closed with that port down. The manager's RTL ends one-way loss on the same condition. Neither case was simulated.
 - When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
 - A ring link outage shorter than the 30 µs silence is not seen at its ends. If it destroys both frames of an urgent round that follows a round lost for another reason (a late frame under load, or a fault elsewhere), the manager opens a ring whose link is already back, and the ring is a loop until the next round returns in both directions, at most 140 µs plus U later. Opening on test-frame loss alone only after a second lost urgent round would close this, at the cost of a slower loss-based opening, and was not done. No test makes this case.
