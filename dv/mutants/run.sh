@@ -21,22 +21,18 @@ run_row() {
   mkdir -p "$copy"
   cp -r rtl dv tools model syn Makefile "$copy"/
 
-  # Edits above the drawn line move it, so the line is found again as the same occurrence of the
-  # drawn text that it was in the file when its row was committed.
+  # Edits since the draw move the line, so it is followed from the file as it was when its row
+  # was committed (dv/mutants/locate.py).
   drawn_at=$(git log --format=%H -S "$id"$'\t'"$file"$'\t'"$line"$'\t' --reverse -- "$table" | head -n 1)
   git show "$drawn_at:$file" > "$copy/drawn.sv" 2>/dev/null || : > "$copy/drawn.sv"
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" "$copy/drawn.sv" <<'PY'
+  if ! PYTHONPATH=dv/mutants python3 - "$copy/$file" "$line" "$old" "$new" "$copy/drawn.sv" <<'PY'
 import sys
+from locate import locate
 path, number, old, new, drawn = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
 lines = open(path).read().split("\n")
-before = open(drawn).read().split("\n")
-if number > len(before) or before[number - 1].strip() != old:
+k = locate(open(drawn).read().split("\n"), lines, number, old)
+if k is None:
     sys.exit(1)
-occurrence = sum(1 for k in range(number - 1) if before[k].strip() == old)
-hits = [k for k in range(len(lines)) if lines[k].strip() == old]
-if len(hits) <= occurrence:
-    sys.exit(1)
-k = hits[occurrence]
 indent = lines[k][: len(lines[k]) - len(lines[k].lstrip())]
 lines[k] = indent + new
 open(path, "w").write("\n".join(lines))

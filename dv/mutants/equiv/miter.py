@@ -10,6 +10,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+sys.path.insert(0, str(ROOT / "dv/mutants"))
+from locate import locate  # noqa: E402
 RAM_CUT = Path(__file__).resolve().parent / "lrs_ram_cut.sv"
 
 
@@ -28,8 +30,8 @@ def table_row(mutant):
     fail(f"{mutant} is not in {TABLE}")
 
 
-# Same rule as dv/mutants/run.sh: the line is found again as the same occurrence of the drawn text
-# that it was in the file when the row was committed.
+# Same rule as dv/mutants/run.sh: the drawn line is followed from the file as it was when the
+# row was committed.
 def apply_mutant(path, mutant, rel, number, old, new):
     key = "\t".join([mutant, rel, str(number)]) + "\t"
     commits = subprocess.run(["git", "log", "--format=%H", "-S", key, "--reverse", "--", str(TABLE)],
@@ -38,14 +40,10 @@ def apply_mutant(path, mutant, rel, number, old, new):
         fail(f"{mutant}: no commit adds its row")
     drawn = subprocess.run(["git", "show", f"{commits[0]}:{rel}"], cwd=ROOT, capture_output=True,
                            text=True).stdout.split("\n")
-    if number > len(drawn) or drawn[number - 1].strip() != old:
-        fail(f"{rel}:{number} did not hold the drawn text when its row was committed")
-    occurrence = sum(1 for k in range(number - 1) if drawn[k].strip() == old)
     lines = path.read_text().split("\n")
-    hits = [k for k in range(len(lines)) if lines[k].strip() == old]
-    if len(hits) <= occurrence:
-        fail(f"{path} no longer holds the drawn text")
-    k = hits[occurrence]
+    k = locate(drawn, lines, number, old)
+    if k is None:
+        fail(f"{path} no longer holds the drawn text of {rel}:{number}")
     indent = lines[k][: len(lines[k]) - len(lines[k].lstrip())]
     lines[k] = indent + new
     path.write_text("\n".join(lines))
