@@ -113,13 +113,13 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_report_repeats``
    * - A test frame carrying a newer opening acts as the opening change at a client: it flushes, shows the ring open, stops the link-down reports and is not counted as a received change
      - ``ring_test_stops_reports``
-   * - Miss counts stop at 15, the test-loss cause is set once and again only after a return has cleared the counts (P = 50 µs, N = 2)
+   * - Miss counts stop at 15, the test-loss cause is set once and again only after a return has cleared the counts (P = 50 µs, N = 2). The cable carries nothing with its links up, so both of its ends are silent, the manager has received their reports when it opens, and the cause is checked once a count has reached N.
      - ``ring_miss_saturate``
-   * - A manager disabled for 600 µs and enabled again while the clients hold a newer change sequence: the restart flag, the clients taking the restarted sequences without changing their open state, every link-down report stale until round 1 has returned, and a later cut healed with the restarted sequences (E6)
+   * - A manager disabled for 5 µs, once its last round has returned, and enabled again while the clients hold a newer change sequence: the restart flag, the clients taking the restarted sequences without changing their open state, no client port silent or held and no report sent over an outage shorter than the silence count, and a later cut healed with the restarted sequences (E6)
      - ``ring_restart``
    * - Every link-down report is stale from the enable of a manager until a round has returned in both directions, and that round then counts as the one that last closed the ring
      - ``ring_restart_stale``
-   * - A client disabled while its link-up report cannot enter a full ring-control queue: a copy that the generator took is counted and sent, one that it did not take is neither, and no later copy follows. After the disable the ports follow ``RegPortState``, the status, sequence, miss and round-trip registers read their reset values, ``RegRingCnt`` keeps its counts and an open drop window closes at once.
+   * - A client disabled while its link-up report cannot enter a full ring-control queue: a copy that the generator took is counted and sent, one that it did not take is neither, and no later copy follows. After the disable the ports follow ``RegPortState``, the status, sequence, miss and round-trip registers read their reset values, ``RegRingCnt`` keeps its counts and an open drop window closes at once. The manager is off meanwhile, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent. When it is enabled again, every client port that was held or silent is released and the ring closes.
      - ``ring_disable_pending``
    * - A client with its engine disabled relays the rounds, sends nothing and reads 0. Enabling it blocks ports 0 and 1 for one cycle, so a frame arriving then is dropped as blocked.
      - ``ring_enable_block``

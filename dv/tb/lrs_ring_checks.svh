@@ -302,6 +302,14 @@ class lrs_ring_watch;
     block_from = at;
   endfunction
 
+  // A manager whose engine is off takes its ring ports from RegPortState, so the port blocked
+  // there is judged as the secondary until the engine starts again.
+  function void engine_stopped(realtime at, int blocked_port);
+    primary = 1 - blocked_port;
+    blocking = 1;
+    block_from = at;
+  endfunction
+
   // A client flushes when a ring port becomes Disabled. A port that fails finds its link down or
   // its cable broken here, and one that returns flushes nothing. A port that had heard nothing
   // for 31 us was already silent, so its flush came then and not with the link.

@@ -3,6 +3,7 @@
 localparam mac_t RuleStranger = 48'h02_00_00_00_01_09;
 
 bit rule_streaming;
+bit rule_feeding;
 
 // set-up
 
@@ -19,6 +20,16 @@ endtask
 task automatic rule_stream(int sw, int port, real gap_us);
   fork
     while (rule_streaming) begin
+      inject(sw, port, lrs_frame::build(BroadcastMac, station_mac(sw, port), 64));
+      wait_us(gap_us);
+    end
+  join_none
+endtask
+
+// The same broadcasts while rule_feeding is set, for a second stream beside rule_stream
+task automatic rule_feed(int sw, int port, real gap_us);
+  fork
+    while (rule_feeding) begin
       inject(sw, port, lrs_frame::build(BroadcastMac, station_mac(sw, port), 64));
       wait_us(gap_us);
     end
@@ -472,8 +483,33 @@ task automatic test_ring_report_repeats();
 endtask
 
 // Rounds start while cable 2 carries nothing and its links stay up, with P = 50 us and N = 2.
-// The miss counts stop at 15. The test-loss cause is set once when a count reaches N, not again
+// Both ends of the cable find their ports silent within 30 us and report them, so the ring opens
+// on the reports, usually before any count has reached N, and every later round is lost. The
+// miss counts stop at 15. The test-loss cause is set once when a count reaches N, not again
 // while the counts stay at N or more, and again after a return has cleared them.
+task automatic rule_wait_miss(int sw, int threshold, realtime timeout_ns, string when);
+  logic [31:0] miss;
+  realtime limit = $realtime + timeout_ns;
+  do begin
+    case_read(sw, RegRingMiss, miss);
+    if (miss[3:0] >= threshold || miss[7:4] >= threshold || miss[11:8] >= threshold) return;
+    wait_us(1.0);
+  end while ($realtime < limit);
+  tb_error($sformatf("S%0d miss counts 0x%03h %0.0f us %s, none at %0d", sw, miss[11:0],
+                     timeout_ns / 1000.0, when, threshold));
+endtask
+
+task automatic rule_expect_silent_cable(int k, string when);
+  logic [31:0] status;
+  case_status(k, status);
+  if (!status[8])
+    tb_error($sformatf("S%0d port 1 is not silent %s (RegRingStatus 0x%03h)", k, when, status[8:0]));
+  case_status((k + 1) % NumSwitches, status);
+  if (!status[7])
+    tb_error($sformatf("S%0d port 0 is not silent %s (RegRingStatus 0x%03h)", (k + 1) % NumSwitches,
+                       when, status[8:0]));
+endtask
+
 task automatic test_ring_miss_saturate();
   case_sent round;
   realtime cut_at, full_at, at;
@@ -491,8 +527,11 @@ task automatic test_ring_miss_saturate();
   cut_at = $realtime;
   case_cut(2, -1.0, -1.0);
   case_wait_state(0, CaseOpen, 400.0, "with cable 2 carrying nothing", at);
-  rule_expect_irq(0, IrqTestLoss, 1, "at the opening");
   rule_expect_irq(0, IrqRingState, 1, "at the opening");
+  case_cnt_range(0, RCNT_DOWN_RECEIVED, 1, 1000, "at the opening");
+  rule_wait_miss(0, 2, 200_000.0, "after the opening");
+  rule_expect_silent_cable(2, "once a count reached N");
+  rule_expect_irq(0, IrqTestLoss, 1, "once a count reached N");
   case_irq_clear(0);
   case_get_cnt(0, RCNT_TEST_RETURNED, returned_before);
 
@@ -537,7 +576,10 @@ task automatic test_ring_miss_saturate();
   case_wait_until(round.at + 20_000.0);
   case_cut(2, -1.0, -1.0);
   case_wait_state(0, CaseOpen, 400.0, "after cable 2 failed again", at);
-  rule_expect_irq(0, IrqTestLoss, 1, "at the second opening");
+  rule_expect_irq(0, IrqRingState, 1, "at the second opening");
+  rule_wait_miss(0, 2, 200_000.0, "after the second opening");
+  rule_expect_silent_cable(2, "once a count reached N again");
+  rule_expect_irq(0, IrqTestLoss, 1, "once a count reached N again");
   restore_ring_cable(2);
   case_wait_state(0, CaseClosed, 300.0, "after the second repair", at);
   wait_us(100.0);
@@ -548,14 +590,18 @@ task automatic test_ring_miss_saturate();
   rule_end_probes();
 endtask
 
-// The manager is disabled for 600 us and enabled again while the clients hold a newer change
-// sequence, taken from an opening change of another station. Its first test frames carry the
-// restart flag, the clients take its sequences without changing their open state, and a later
-// cut and repair releases the held ports with the restarted sequences.
+// The manager is disabled and enabled again while the clients hold a newer change sequence,
+// taken from an opening change of another station. Its first test frames carry the restart flag,
+// the clients take its sequences without changing their open state, and a later cut and repair
+// releases the held ports with the restarted sequences. The manager stays off for 5 us, once its
+// last round has returned, because its neighbours would find their ports silent after 30 us
+// without a frame. No frame of the manager is then left on the ring, and neither neighbour
+// notices the restart.
 task automatic test_ring_restart();
-  case_sent first, second;
+  case_sent previous, first, second;
   realtime enabled_at, at;
   int test_seq, topo_seq;
+  int unsigned reports;
   logic [31:0] last, min, max, status;
 
   rule_enable(100, 3, 3, 124, 16);
@@ -572,8 +618,11 @@ task automatic test_ring_restart();
   end
 
   // restart
+  for (int s = 1; s < NumSwitches; s++) case_clear_cnt(s);
+  case_next_round(0, previous);
+  case_wait_until(previous.at + 50_000.0);
   env[0].write(RegRingCtrl, 32'h0);
-  wait_us(600.0);
+  wait_us(5.0);
   env[0].write(RegRingCtrl, 32'h1);
   enabled_at = $realtime;
   for (int d = 0; d < 2; d++) begin
@@ -601,6 +650,18 @@ task automatic test_ring_restart();
     tb_error("round 2, after round 1 returned in both directions, still carries the restart flag");
   wait_us(50.0);
   sb.change_end();
+
+  // an outage shorter than the silence count is not seen at its ends
+  for (int s = 1; s < NumSwitches; s++) begin
+    case_expect_status(s, 8'h00, 8'h30, "after the restart");
+    case_status(s, status);
+    if (status[8:7] != 0)
+      tb_error($sformatf("S%0d shows ring ports silent (0x%0h) after the restart", s, status[8:7]));
+    case_get_cnt(s, RCNT_DOWN_SENT, reports);
+    if (reports != 0) tb_error($sformatf("S%0d sent %0d link-down reports over the restart", s, reports));
+    case_get_cnt(s, RCNT_UP_SENT, reports);
+    if (reports != 0) tb_error($sformatf("S%0d sent %0d link-up reports over the restart", s, reports));
+  end
 
   // a cut and a repair with the restarted sequences
   sb.change_begin();
@@ -1016,7 +1077,12 @@ endtask
 // count read just before the disable, and no later copy may follow. After the disable the ports
 // follow RegPortState, the status registers read 0 and RegRingCnt keeps its counts. S1 is then
 // enabled again with W = 300 us, a change opens the window of its port 1, and a disable 40 us
-// later closes it at once.
+// later closes it at once. A disabled manager sends no continuity frames, and a ring port that
+// hears nothing for 30 us is silent and Disabled, so while the manager is off its port 1 forwards
+// and a station behind it sends a broadcast every 10 us. That keeps S1's port 0 up for the copies,
+// and S2's port 0 held while S1 is disabled. S3's port 1, which faces the blocked port 0, goes
+// silent, so the manager may find its primary silent when it is enabled again and open until S3
+// hears it.
 task automatic test_ring_disable_pending();
   localparam int Spacing = 124;
   localparam int Window = 300;
@@ -1029,8 +1095,12 @@ task automatic test_ring_disable_pending();
   rule_enable(100, 3, 3, Spacing, 16);
   wait_us(100.0);
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
-  env[0].write(RegRingCtrl, 32'h0);
+  env[0].write(RegPortState, 32'h0000_02A9);
   sb.change_begin();
+  rule_feeding = 1;
+  rule_feed(0, 2, 10.0);
+  env[0].write(RegRingCtrl, 32'h0);
+  watch.engine_stopped($realtime, 0);
   cut_ring_cable(1, 0.0);
   wait_us(20.0);
   restore_ring_cable(1);
@@ -1110,6 +1180,7 @@ task automatic test_ring_disable_pending();
   disabled_at = $realtime;
   wait_us(100.0);
   rule_streaming = 0;
+  rule_feeding = 0;
   wait_ring_quiet(20_000.0);
   case_get_cnt(1, RCNT_WINDOW_DROP, drops);
   if (drops == 0) tb_error("S1 dropped nothing in the window opened before the disable");
@@ -1127,19 +1198,24 @@ task automatic test_ring_disable_pending();
 
   // back to a running ring
   env[1].write(RegRingWindow, 16);
+  env[0].write(RegPortState, 32'h0000_02A6);
   env[1].write(RegRingCtrl, 32'h1);
   env[0].write(RegRingCtrl, 32'h1);
-  case_wait_state(0, CaseClosed, 20.0, "after the manager was enabled again", at);
-  for (int c = 1; c < 3; c++) begin
+  watch.engine_started($realtime, env[0].model.primary_port());
+  for (int c = 1; c < NumSwitches; c++) begin
     realtime limit = $realtime + 600_000.0;
     do begin
       case_read(c, RegRingStatus, value);
-      if (value[5:4] == 0) break;
+      if (value[8:4] == 0) break;
       wait_us(5.0);
     end while ($realtime < limit);
-    if (value[5:4] != 0) tb_error($sformatf("S%0d still holds a port after the manager came back", c));
+    if (value[8:4] != 0)
+      tb_error($sformatf("S%0d still holds a port or finds one silent after the manager came back (RegRingStatus 0x%03h)",
+                         c, value[8:0]));
   end
+  case_wait_state(0, CaseClosed, 600.0, "after the manager was enabled again", at);
   case_settle(1_000.0, "after the manager came back");
+  case_expect_status(0, 8'h01, 8'h3F, "at the end");
   sb.change_end();
   rule_end_probes();
 endtask
