@@ -12,6 +12,8 @@ class lrs_wire_record;
   bit       lost;   // its cable direction was broken at the SFD
   bit       cut;    // cut on the wire by a cable cut
   bit       corrupted;  // bits flipped by the cable
+  bit       inverted;   // FCS complemented by the cable, so received as a sender's abort
+  lrs_frame copy;       // the far PHY's copy, which a test may still spoil after the SFD
   bit       good;
   bit       aborted;
   bit       ring;   // ring-control frame
@@ -195,8 +197,10 @@ class lrs_ring_watch;
     rec.lost = cable[k].broken[direction] || !phy[far_sw][far_port].link;
     // the cable has just queued its copy, with any bit flips, at the far PHY
     for (int i = 0; i < phy[far_sw][far_port].pending.size(); i++)
-      if (phy[far_sw][far_port].pending[i].feed == frame)
-        rec.corrupted = phy[far_sw][far_port].pending[i].corrupted;
+      if (phy[far_sw][far_port].pending[i].feed == frame) begin
+        rec.copy = phy[far_sw][far_port].pending[i];
+        rec.corrupted = rec.copy.corrupted;
+      end
     inflight[sw][port].push_back(rec);
   endfunction
 
@@ -221,6 +225,10 @@ class lrs_ring_watch;
       rec.sfd = frame.sfd_time;
     end
     rec.stop = $realtime;
+    if (rec.copy != null) begin
+      rec.corrupted |= rec.copy.corrupted;
+      rec.inverted = rec.copy.fcs_inverted;
+    end
     decode(rec);
     if (port < 2 && !rec.lost) note_arrival(rec);
     if (!rec.ring) last_data_at = rec.stop;
@@ -519,7 +527,7 @@ class lrs_ring_watch;
         lrs_model_pkg::rx_class_e cls;
         fault = lrs_model_pkg::NoFault;
         fault.bad_fcs = !rec.good || rec.corrupted;
-        fault.abort_fcs = rec.aborted;
+        fault.abort_fcs = rec.aborted || rec.inverted;
         fault.trailing_bits = 2 * rec.frame.tail_dibits.size();
         cls = lrs_model_pkg::rx_classify(rec.frame.size(), rec.frame.is_tagged(), fault);
         if (cls == lrs_model_pkg::RX_GOOD) begin
@@ -574,9 +582,10 @@ class lrs_ring_watch;
     realtime ends = arrival(rec, 1);
     far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
     if (ends > last_arrival[far_sw][far_port]) last_arrival[far_sw][far_port] = ends;
-    // Frames aborted by their sender are neither good nor errors. One cut on the cable is taken
-    // as an error, which can only make a flag look allowed.
-    if (rec.aborted) return;
+    // Frames aborted by their sender are neither good nor errors, and so are those whose FCS the
+    // cable complemented. One cut on the cable is taken as an error, which can only make a flag
+    // look allowed.
+    if (rec.aborted || rec.inverted) return;
     arrivals[far_sw][far_port].push_back(ends);
     arrival_bad[far_sw][far_port].push_back(!rec.good || rec.corrupted || rec.cut);
     if (arrivals[far_sw][far_port].size() > 16) begin

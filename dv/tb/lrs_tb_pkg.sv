@@ -173,6 +173,7 @@ package lrs_tb_pkg;
     realtime     not_before;
     byte unsigned flips[int];
     bit          corrupted;
+    bit          fcs_inverted;
     bit          cut;
 
     function lrs_frame copy();

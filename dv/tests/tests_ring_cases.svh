@@ -410,8 +410,10 @@ endtask
 // Spoils ring-control frames of one kind on their way into port of switch sw, until the time
 // given. The flip lands in the zero bytes after the fields, which have not been played yet when
 // the type byte has arrived, so the switch drops the frame for its FCS.
+// With invert set the cable complements the FCS instead of flipping a bit, so the receiver takes
+// the frame as a sender's abort, which counts neither as good nor as an error toward silence.
 task automatic case_spoil(int sw, int port, int kind, int flags_mask, int flags_value,
-                          realtime stop_at, int limit = 1000);
+                          realtime stop_at, int limit = 1000, bit invert = 0);
   // The PHY is taken outside the fork, because Verilator shares a join_none block's local that
   // an event control reads between the calls made from one call site.
   lrs_rmii_phy target = phy[sw][port];
@@ -421,13 +423,20 @@ task automatic case_spoil(int sw, int port, int kind, int flags_mask, int flags_
         lrs_frame current;
         @(posedge target.vif.ref_clk);
         current = target.current;
-        if (current == null || current.feed == null || current.flips.exists(40)) continue;
+        if (current == null || current.feed == null || current.flips.exists(40) ||
+            current.fcs_inverted)
+          continue;
         if (current.feed.data.size() < 24) continue;
         if (get_mac(current.feed.data, 0) != DefaultGroup) continue;
         if ((current.feed.data[14] & 8'h0F) != kind) continue;
         if ((current.feed.data[15] & flags_mask) != flags_value) continue;
-        current.flips[40] = 8'h08;
-        current.corrupted = 1;
+        if (invert) begin
+          for (int i = 60; i < 64; i++) current.flips[i] = 8'hFF;
+          current.fcs_inverted = 1;
+        end else begin
+          current.flips[40] = 8'h08;
+          current.corrupted = 1;
+        end
         case_spoiled[sw][port]++;
         case_spoiled_kind[kind]++;
       end
@@ -438,15 +447,16 @@ endtask
 // A port whose received frames were spoiled on the cable counts each of them as an FCS error.
 // The counters from the pins see the frames as sent, so this port's receive counters are left
 // out of the end-of-test comparison.
-task automatic case_check_spoiled(int sw, int port, int spoiled);
+task automatic case_check_spoiled(int sw, int port, int spoiled, bit inverted = 0);
   int unsigned counted;
-  case_mac_cnt(sw, port, lrs_pkg::MAC_CNT_FCS, counted);
-  case_own_counter(sw, lrs_model_pkg::mac_cnt_addr(port, lrs_pkg::MAC_CNT_FCS));
+  int counter = inverted ? lrs_pkg::MAC_CNT_ABORTED : lrs_pkg::MAC_CNT_FCS;
+  case_mac_cnt(sw, port, counter, counted);
+  case_own_counter(sw, lrs_model_pkg::mac_cnt_addr(port, counter));
   case_own_counter(sw, lrs_model_pkg::mac_cnt_addr(port, lrs_pkg::MAC_CNT_RX_FRAMES));
   case_own_counter(sw, lrs_model_pkg::mac_cnt_addr(port, lrs_pkg::MAC_CNT_RX_BYTES));
   if (counted != spoiled)
-    tb_error($sformatf("S%0d port %0d counts %0d FCS errors, %0d frames were spoiled on its cable",
-                       sw, port, counted, spoiled));
+    tb_error($sformatf("S%0d port %0d counts %0d %s, %0d frames were spoiled on its cable", sw,
+                       port, counted, inverted ? "aborted frames" : "FCS errors", spoiled));
 endtask
 
 // Cuts cable k with a link delay per side, where a negative delay leaves that side up, and tells

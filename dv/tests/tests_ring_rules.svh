@@ -182,12 +182,14 @@ function automatic int rule_check_relays(realtime since);
 endfunction
 
 // Copies of one repeated frame: count and spacing at the pins
+// A copy can wait for a continuity frame being sent, at most one 64-byte frame time with its
+// gap (6.72 us), so the copy before it may leave that much late.
 task automatic rule_check_repeats(case_sent copies[$], int count, int spacing_us, string what);
   if (count >= 0 && copies.size() != count)
     tb_error($sformatf("%s: %0d copies, expected %0d", what, copies.size(), count));
   for (int i = 1; i < copies.size(); i++) begin
     real gap = (copies[i].at - copies[i-1].at) / 1000.0;
-    if (gap < spacing_us - 2.0 || gap > spacing_us + 8.0)
+    if (gap < spacing_us - 2.0 - 6.72 || gap > spacing_us + 8.0)
       tb_error($sformatf("%s: copy %0d left %0.2f us after the one before, expected %0d us", what,
                          i, gap, spacing_us));
   end
@@ -328,7 +330,9 @@ endtask
 
 // Cable 1 fails with R = 4 and S = 131 us. Every opening change and test frame is spoiled on its
 // way into S1, so S1's link-down reports go out R times every S, while S2's stop after the first,
-// because the opening change reaches it. The opening and the closing change go out on both
+// because the opening change reaches it. The spoil complements the FCS, so S1 drops each frame as
+// a sender's abort. Two frames in a row with an FCS error would make S1's port 0 silent whenever
+// a test frame and a change left S0 back to back. The opening and the closing change go out on both
 // manager ports, and the link-up reports of the returning ports on both ring ports of their
 // switch. The reports carry the sequences seen at the failure or noted at the return.
 task automatic test_ring_report_repeats();
@@ -365,8 +369,8 @@ task automatic test_ring_report_repeats();
   sb.change_begin();
   cut_at = $realtime;
   repair_at = cut_at + 1000.0 * (Repeats * Spacing + 80);
-  case_spoil(1, 0, CaseTest, 0, 0, repair_at + 2_000.0);
-  case_spoil(1, 0, CaseChange, 8'h01, 8'h01, repair_at + 2_000.0);
+  case_spoil(1, 0, CaseTest, 0, 0, repair_at + 2_000.0, 1000, 1);
+  case_spoil(1, 0, CaseChange, 8'h01, 8'h01, repair_at + 2_000.0, 1000, 1);
   cut_ring_cable(1, 0.0);
   case_wait_state(0, CaseOpen, 100.0, "after cable 1 failed", open_at);
   rule_expect_irq(0, IrqRingState, 1, "after the opening");
@@ -477,7 +481,7 @@ task automatic test_ring_report_repeats();
 
   $display("ring_report_repeats: %0d ring-control frames laid out, %0d relays compared",
            rule_check_layout(0.0), rule_check_relays(0.0));
-  case_check_spoiled(1, 0, case_spoiled[1][0]);
+  case_check_spoiled(1, 0, case_spoiled[1][0], 1);
   case_expect_status(0, 8'h01, 8'h3F, "at the end");
   rule_end_probes();
 endtask
