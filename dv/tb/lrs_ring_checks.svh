@@ -227,7 +227,7 @@ class lrs_ring_watch;
     rec.stop = $realtime;
     if (rec.copy != null) begin
       rec.corrupted |= rec.copy.corrupted;
-      rec.inverted = rec.copy.fcs_inverted;
+      rec.inverted = rec.copy.abort_on_cable;
     end
     decode(rec);
     if (port < 2 && !rec.lost) note_arrival(rec);

@@ -173,7 +173,7 @@ package lrs_tb_pkg;
     realtime     not_before;
     byte unsigned flips[int];
     bit          corrupted;
-    bit          fcs_inverted;
+    bit          abort_on_cable;
     bit          cut;
 
     function lrs_frame copy();

@@ -424,7 +424,7 @@ task automatic case_spoil(int sw, int port, int kind, int flags_mask, int flags_
         @(posedge target.vif.ref_clk);
         current = target.current;
         if (current == null || current.feed == null || current.flips.exists(40) ||
-            current.fcs_inverted)
+            current.abort_on_cable)
           continue;
         if (current.feed.data.size() < 24) continue;
         if (get_mac(current.feed.data, 0) != DefaultGroup) continue;
@@ -432,7 +432,7 @@ task automatic case_spoil(int sw, int port, int kind, int flags_mask, int flags_
         if ((current.feed.data[15] & flags_mask) != flags_value) continue;
         if (invert) begin
           for (int i = 60; i < 64; i++) current.flips[i] = 8'hFF;
-          current.fcs_inverted = 1;
+          current.abort_on_cable = 1;
         end else begin
           current.flips[40] = 8'h08;
           current.corrupted = 1;
