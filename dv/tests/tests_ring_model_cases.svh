@@ -87,10 +87,14 @@ endtask
 // those ports. The urgent frames must cut them, so S2 receives two cut frames, S3 and S1 count
 // a discard each, round k + 1 returns in both directions and the ring stays closed. The data
 // frames are timed from the latency measured with a first pair, and each attempt moves the
-// instant a little until both cuts are seen.
+// instant until both cuts are seen. An idle ring port sends a continuity frame every 12 us, and a
+// frame that finds one being sent waits for it, up to a 64-byte frame time. That moves the data
+// frames' ends and round k + 1's urgent frames by up to about 7 us from attempt to attempt, so
+// the instants cover 15 us.
 task automatic test_ring_model_test_cut();
-  localparam int Attempts = 4;
-  realtime offsets[Attempts] = '{3_000.0, 1_500.0, 4_500.0, 2_200.0};
+  localparam int Attempts = 10;
+  realtime offsets[Attempts] = '{3_000.0, 9_000.0, 1_500.0, 6_000.0, 12_000.0, 4_500.0, -1_500.0,
+                                 7_500.0, 10_500.0, 0.0};
   int sides[2][2] = '{'{3, 0}, '{1, 1}};  // switch and port of each late frame
   realtime latency[2];
   bit reached = 0;
@@ -512,7 +516,7 @@ function automatic bit model_case_test(string name);
 endfunction
 
 task automatic run_model_case_test(string name);
-  case_begin(3_600);
+  case_begin(name == "ring_model_test_cut" ? 6_400 : 3_600);
   learn_ring();
   if (name != "ring_model_restart_reports") case_enable(100);
   case (name)
