@@ -133,9 +133,9 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_cpu_window``
    * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs)
      - ``ring_second_return``
-   * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs).
+   * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs). The manager is off, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent, and S2's copies are judged by their arrival at S1, because they can wait behind continuity frames.
      - ``ring_queued_copies``
-   * - A client disabled while its generator holds a place for a link-up copy: the disable ends a few cycles after the take, found by polling ``RegRingCnt``, and a relayed report reaches port 0's queue about 20 cycles after the take, before the copy. The hold is dropped, so the report is sent, and the copy is counted once, refused on port 0 as a tail drop and sent on port 1 only. While it looks for the take with the engine enabled, the same run shows that a report reaching the queue just after a take is dropped at the held place and one just before it is sent ahead of the copy (S = 124 µs).
+   * - A client disabled while its generator holds a place for a link-up copy: the disable ends a few cycles after the take, found by polling ``RegRingCnt``, and a relayed report reaches port 0's queue about 20 cycles after the take, before the copy. The hold is dropped, so the report is sent, and the copy is counted once, refused on port 0 as a tail drop and sent on port 1 only. While it looks for the take with the engine enabled, the same run shows that a report reaching the queue just after a take is dropped at the held place and one just before it is sent ahead of the copy (S = 124 µs). S0 and S2 are off, and stations behind them send a broadcast every 10 µs so that S1's ring ports are not silent. S2's broadcasts pause for 20 µs before each report, so that the report reaches S1 on a free line.
      - ``ring_disable_hold``
    * - Link continuity on cable 2 (S2 port 1 to S3 port 0) with both links up: the cable carries no frames, damages every frame, or carries nothing from S2 to S3 only. Both ends show silent and are Disabled: an end that hears nothing 29 to 31 µs after the last frame or at the second damaged frame, and in the one-way case the end that still hears frames at the first continuity frame flagged by its neighbour. The manager opens on the ends' reports and sends its change R = 3 times, or fewer when the closing change replaces the last copies. The cable works again 150 µs after the opening with its links still up, and a 64-byte broadcast from every station at that moment reaches every other station once. Each silent end comes back held, the manager closes once, and the held ends are released (P = 100 µs, N = 3, S = 124 µs, W = 16 µs).
      - ``ring_silent_repair``, ``ring_silent_errors``, ``ring_silent_one_way``
@@ -207,7 +207,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_lost_link_up``
    * - One-way loss never ends after a second break
      - ``ring_one_way_second_break``
-   * - Two urgent test frames dropped behind late test frames being sent open an intact ring
+   * - Two urgent test frames dropped behind late test frames being sent open an intact ring. Continuity frames move the data frames' ends and the urgent frames by up to a 64-byte frame time, so ten attempts cover 15 µs of instants.
      - ``ring_model_test_cut``
    * - A frame queued before a topology change whose first copy was lost comes back to its source. The scoreboard takes one returned copy at each sink of the source switch, between the loss and the frame that purges the neighbour, and every other second copy fails a station's duplicate check.
      - ``ring_model_lost_change``

@@ -452,6 +452,10 @@ endtask
 // handed over when the next copy fell due. A report that reaches the queue after the take meets
 // the place held for the copy and is refused as a tail drop, which the attempt checks and then
 // leaves uncounted. Two attempts must count.
+//
+// A disabled manager sends no continuity frames, and a ring port that hears nothing for 30 us is
+// silent and Disabled. While the manager is off, its port 1 therefore forwards and its port 0
+// blocks, and a station behind it sends a broadcast every 10 us, which keeps S1's port 0 up.
 task automatic test_ring_queued_copies();
   localparam int Spacing = 124;
   localparam int Attempts = 6;
@@ -467,9 +471,13 @@ task automatic test_ring_queued_copies();
 
   rule_enable(100, 3, 3, Spacing, 16);
   wait_us(100.0);
-  env[0].write(RegRingCtrl, 32'h0);
-  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
+  env[0].write(RegPortState, 32'h0000_02A9);
   sb.change_begin();
+  rule_feeding = 1;
+  rule_feed(0, 2, 10.0);
+  env[0].write(RegRingCtrl, 32'h0);
+  watch.engine_stopped($realtime, 0);
+  for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
   cut_ring_cable(1, 0.0);
   wait_us(20.0);
   restore_ring_cable(1);
@@ -534,8 +542,8 @@ task automatic test_ring_queued_copies();
     tb_error($sformatf("S1 took two link-up copies %0d ticks apart, expected S - 1 to S", ticks));
 
   for (int attempt = 0; attempt < Attempts && reached < Needed; attempt++) begin
-    case_sent stranger_sent, copies[$], later[$];
-    realtime take_at, big_at, stranger_end, window_end;
+    case_sent stranger_sent, copies[$], later[$], relays[$];
+    realtime take_at, big_at, stranger_end, window_end, counts_at;
     int unsigned sent_before, sent_after, drops_before, drops_after;
     int neighbour_drops;
     string times = "";
@@ -553,6 +561,7 @@ task automatic test_ring_queued_copies();
     stranger = case_spoof(1, 1, CaseUp, 8'h00, 501 + attempt, 0, RuleStranger);
     case_wait_until(take_at - 2_000.0);
     case_get_cnt(1, RCNT_UP_SENT, sent_before);
+    counts_at = $realtime;
     case_port_cnt(1, 0, PortCntTailDrop, drops_before);
     window_end = take_at + period + 20_000.0;
     case_wait_until(window_end);
@@ -572,15 +581,24 @@ task automatic test_ring_queued_copies();
 
     // S2 repeats its own link-up report, which S1 relays into the same place, so the tail drops
     // expected on port 0 are S2's copies that did not get through, plus the report if refused.
+    // A copy counts when S1 decided on it between the two counter reads. S2's copies can wait
+    // behind its continuity frames, so each is placed by its own arrival at S1 and not by its
+    // due time, and it got through when S1 relayed a copy of S2 after it and before the next.
     case_wait_until(take_at + 2.0 * period + 20_000.0);
     rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, $realtime, later);
     foreach (later[i]) times = {times, $sformatf(" %0.2f", (later[i].at - take_at) / 1000.0)};
-    rule_frames(2, 0, CaseUp, switch_mac(2), take_at - 20_000.0, take_at + period + 5_000.0,
-                found);
-    neighbour_drops = found.size();
-    rule_frames(1, 0, CaseUp, switch_mac(2), take_at - 2_000.0, take_at + period + 60_000.0,
-                found);
-    neighbour_drops -= found.size();
+    rule_frames(2, 0, CaseUp, switch_mac(2), take_at - 200_000.0, $realtime, found);
+    rule_frames(1, 0, CaseUp, switch_mac(2), take_at - 200_000.0, $realtime, relays);
+    neighbour_drops = 0;
+    foreach (found[i]) begin
+      realtime decided = rule_arrival(2, 0, found[i].at) + ReachFrameNs;
+      realtime next = (i + 1 < found.size()) ? rule_arrival(2, 0, found[i+1].at) + ReachFrameNs :
+                                               $realtime;
+      bit relayed = 0;
+      if (decided < counts_at || decided > window_end) continue;
+      foreach (relays[j]) if (relays[j].at > decided && relays[j].at < next) relayed = 1;
+      if (!relayed) neighbour_drops++;
+    end
     if (drops_after - drops_before != neighbour_drops + (stranger_sent == null))
       tb_error($sformatf("attempt %0d: %0d tail drops on port 0, expected %0d for S2's copies and %0d for the relayed report",
                          attempt, drops_after - drops_before, neighbour_drops,
@@ -626,11 +644,30 @@ task automatic test_ring_queued_copies();
     tb_error($sformatf("%0d of %0d attempts had a link-up copy wait past the next one's due time, expected %0d",
                        reached, Attempts, Needed));
 
+  // S3's port 1, which faced the blocked port, is silent, so the manager may find its primary
+  // silent at the enable and open until S3 hears it.
+  rule_feeding = 0;
+  env[0].write(RegPortState, 32'h0000_02A6);
   env[0].write(RegRingCtrl, 32'h1);
-  model_expect_released(1, 600.0, "after the manager came back");
-  case_settle(1_000.0, "after the manager came back");
+  watch.engine_started($realtime, env[0].model.primary_port());
+  rule_manager_back(600.0, "after the manager came back");
   sb.change_end();
   rule_end_probes();
+endtask
+
+// Plays a report of another station into S1's port 1 at a time, with S2's broadcasts held back
+// from 20 us before it, so that the port's line is free then. A spoof that still finds the line
+// busy would start late, which fails the test.
+task automatic reach_quiet_spoof(realtime at, int seq);
+  case_wait_until(at - 20_000.0);
+  rule_feed_paused = 1;
+  case_wait_until(at);
+  if (phy[1][1].playing || phy[1][1].pending.size() > 0)
+    tb_error($sformatf("S1's port 1 was still receiving at %0.2f us, when a report was due",
+                       at / 1000.0));
+  void'(case_spoof(1, 1, CaseUp, 8'h00, seq, 0, RuleStranger));
+  wait_us(1.0);
+  rule_feed_paused = 0;
 endtask
 
 // A client disabled while its generator holds a place for a link-up copy. S0 and S2 are disabled,
@@ -642,6 +679,11 @@ endtask
 // the take, before the copy can reach the queues 30 to 45 cycles after it. The disable drops the
 // hold, so the report takes the free place on port 0, and the copy, counted as sent, is refused
 // there as a relayed frame would be and leaves on port 1 only. No copy follows.
+//
+// Disabled switches send no continuity frames, and a ring port that hears nothing for 30 us is
+// silent and Disabled. While the manager is off, its port 1 therefore forwards and its port 0
+// blocks, and a station behind it and one behind S2 each send a broadcast every 10 us, which
+// keeps both of S1's ring ports and S3's port 0 up.
 task automatic test_ring_disable_hold();
   localparam int Spacing = 124;
   localparam int Steps = 6;
@@ -659,10 +701,15 @@ task automatic test_ring_disable_hold();
 
   rule_enable(100, 3, 3, Spacing, 16);
   wait_us(100.0);
+  env[0].write(RegPortState, 32'h0000_02A9);
+  sb.change_begin();
+  rule_feeding = 1;
+  rule_feed(0, 2, 10.0);
+  rule_feed(2, 2, 10.0);
   env[0].write(RegRingCtrl, 32'h0);
+  watch.engine_stopped($realtime, 0);
   env[2].write(RegRingCtrl, 32'h0);
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
-  sb.change_begin();
   cut_ring_cable(1, 0.0);
   wait_us(20.0);
   restore_ring_cable(1);
@@ -679,9 +726,8 @@ task automatic test_ring_disable_hold();
     return;
   end
   sent = found[found.size() - 1].at + 15_000.0;
-  if (sent < $realtime) sent += Spacing * 1000.0;
-  case_wait_until(sent);
-  void'(case_spoof(1, 1, CaseUp, 8'h00, seq, 0, RuleStranger));
+  while (sent < $realtime + 25_000.0) sent += Spacing * 1000.0;
+  reach_quiet_spoof(sent, seq);
   wait_us(20.0);
   rule_frames(1, 0, CaseUp, RuleStranger, sent, $realtime, found);
   if (found.size() != 1) begin
@@ -728,9 +774,8 @@ task automatic test_ring_disable_hold();
     case_sent copies[$];
     offset = (early + late) / 2.0;
     seq++;
-    while (take_at + offset - relay_latency + 800.0 < $realtime + 2_000.0) take_at += period;
-    case_wait_until(take_at + offset - relay_latency + 800.0);
-    void'(case_spoof(1, 1, CaseUp, 8'h00, seq, 0, RuleStranger));
+    while (take_at + offset - relay_latency + 800.0 < $realtime + 25_000.0) take_at += period;
+    reach_quiet_spoof(take_at + offset - relay_latency + 800.0, seq);
     case_wait_until(take_at + 20_000.0);
     ahead = case_relayed(1, 0, CaseUp, RuleStranger, seq) == 1;
     rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, $realtime, copies);
@@ -750,12 +795,11 @@ task automatic test_ring_disable_hold();
   offset = (early + late) / 2.0 + ReportLead * cycle;
 
   // the disable
-  while (take_at + offset - relay_latency + 800.0 < $realtime + 2_000.0) take_at += period;
+  while (take_at + offset - relay_latency + 800.0 < $realtime + 25_000.0) take_at += period;
   seq++;
   case_get_cnt(1, RCNT_UP_SENT, sent_before);
   case_port_cnt(1, 0, PortCntTailDrop, drops_before);
-  case_wait_until(take_at + offset - relay_latency + 800.0);
-  void'(case_spoof(1, 1, CaseUp, 8'h00, seq, 0, RuleStranger));
+  reach_quiet_spoof(take_at + offset - relay_latency + 800.0, seq);
   case_wait_until(take_at + DisableLead * cycle - write_time);
   env[1].write(RegRingCtrl, 32'h0);
   at = $realtime;
@@ -784,12 +828,15 @@ task automatic test_ring_disable_hold();
                          found.size()));
   end
 
-  // back to a running ring
+  // Back to a running ring. S3's port 1, which faced the blocked port, is silent, so the
+  // manager may find its primary silent at the enable and open until S3 hears it.
+  rule_feeding = 0;
+  env[0].write(RegPortState, 32'h0000_02A6);
   env[2].write(RegRingCtrl, 32'h1);
   env[1].write(RegRingCtrl, 32'h1);
   env[0].write(RegRingCtrl, 32'h1);
-  case_wait_state(0, CaseClosed, 20.0, "after the manager was enabled again", at);
-  case_settle(1_000.0, "after the manager came back");
+  watch.engine_started($realtime, env[0].model.primary_port());
+  rule_manager_back(600.0, "after the manager came back");
   sb.change_end();
   rule_end_probes();
 endtask
@@ -803,8 +850,8 @@ endfunction
 
 task automatic run_reach_test(string name);
   case (name)
-    "ring_queued_copies": case_begin(4_600);
-    "ring_disable_hold": case_begin(3_600);
+    "ring_queued_copies": case_begin(6_000);
+    "ring_disable_hold": case_begin(4_600);
     "ring_cpu_window": case_begin(2_300);
     default: case_begin(2_000);
   endcase

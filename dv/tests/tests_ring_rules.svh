@@ -4,6 +4,7 @@ localparam mac_t RuleStranger = 48'h02_00_00_00_01_09;
 
 bit rule_streaming;
 bit rule_feeding;
+bit rule_feed_paused;
 
 // set-up
 
@@ -26,14 +27,36 @@ task automatic rule_stream(int sw, int port, real gap_us);
   join_none
 endtask
 
-// The same broadcasts while rule_feeding is set, for a second stream beside rule_stream
+// The same broadcasts while rule_feeding is set, for a second stream beside rule_stream, and
+// none while rule_feed_paused is set
 task automatic rule_feed(int sw, int port, real gap_us);
   fork
     while (rule_feeding) begin
-      inject(sw, port, lrs_frame::build(BroadcastMac, station_mac(sw, port), 64));
+      if (!rule_feed_paused) inject(sw, port, lrs_frame::build(BroadcastMac, station_mac(sw, port), 64));
       wait_us(gap_us);
     end
   join_none
+endtask
+
+// After a disabled manager is enabled again: every client port that faced it silent or was held
+// comes back and is released, the ring closes and the changes are over
+task automatic rule_manager_back(real timeout_us, string when);
+  logic [31:0] value;
+  realtime at;
+  for (int c = 1; c < NumSwitches; c++) begin
+    realtime limit = $realtime + timeout_us * 1000.0;
+    do begin
+      case_read(c, RegRingStatus, value);
+      if (value[8:4] == 0) break;
+      wait_us(5.0);
+    end while ($realtime < limit);
+    if (value[8:4] != 0)
+      tb_error($sformatf("S%0d still holds a port or finds one silent %s (RegRingStatus 0x%03h)",
+                         c, when, value[8:0]));
+  end
+  case_wait_state(0, CaseClosed, timeout_us, when, at);
+  case_settle(1_000.0, when);
+  for (int s = 0; s < NumSwitches; s++) case_expect_status(s, 8'h01, 8'h3F, when);
 endtask
 
 // FDB entry of an address: the port it is on, or -1 when it is not found
@@ -1206,20 +1229,7 @@ task automatic test_ring_disable_pending();
   env[1].write(RegRingCtrl, 32'h1);
   env[0].write(RegRingCtrl, 32'h1);
   watch.engine_started($realtime, env[0].model.primary_port());
-  for (int c = 1; c < NumSwitches; c++) begin
-    realtime limit = $realtime + 600_000.0;
-    do begin
-      case_read(c, RegRingStatus, value);
-      if (value[8:4] == 0) break;
-      wait_us(5.0);
-    end while ($realtime < limit);
-    if (value[8:4] != 0)
-      tb_error($sformatf("S%0d still holds a port or finds one silent after the manager came back (RegRingStatus 0x%03h)",
-                         c, value[8:0]));
-  end
-  case_wait_state(0, CaseClosed, 600.0, "after the manager was enabled again", at);
-  case_settle(1_000.0, "after the manager came back");
-  case_expect_status(0, 8'h01, 8'h3F, "at the end");
+  rule_manager_back(600.0, "after the manager came back");
   sb.change_end();
   rule_end_probes();
 endtask
