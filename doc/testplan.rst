@@ -56,7 +56,7 @@ Top-level tests
 Ring tests
 ----------
 
-The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` sets a hold of its own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end.
+The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` sets a hold of its own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs and fewer than two damaged frames have followed it. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end.
 
 A test never passes without the check it names. Every wait with a limit (for a state, a counter, a frame at the pins, the ring going quiet before aborts are judged, or delivery to the scoreboard) fails the run with a message when the limit passes, and a wait that a case is timed from ends the run there. The layout and relay checks and the window checks fail when they find no frame to judge. Expected sequence numbers come from the frames at the pins and the protocol rules (for example, an opening and a closing each step the change sequence once), and ``RegRingSeq`` is compared with them rather than taken as the expected value.
 
@@ -113,13 +113,13 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_report_repeats``
    * - A test frame carrying a newer opening acts as the opening change at a client: it flushes, shows the ring open, stops the link-down reports and is not counted as a received change
      - ``ring_test_stops_reports``
-   * - Miss counts stop at 15, the test-loss cause is set once and again only after a return has cleared the counts (P = 50 µs, N = 2)
+   * - Miss counts stop at 15, the test-loss cause is set once and again only after a return has cleared the counts (P = 50 µs, N = 2). The cable carries nothing with its links up, so both of its ends are silent, the manager has received their reports when it opens, and the cause is checked once a count has reached N.
      - ``ring_miss_saturate``
-   * - A manager disabled for 600 µs and enabled again while the clients hold a newer change sequence: the restart flag, the clients taking the restarted sequences without changing their open state, every link-down report stale until round 1 has returned, and a later cut healed with the restarted sequences (E6)
+   * - A manager disabled for 5 µs, once its last round has returned, and enabled again while the clients hold a newer change sequence: the restart flag, the clients taking the restarted sequences without changing their open state, no client port silent or held and no report sent over an outage shorter than the silence count, and a later cut healed with the restarted sequences (E6)
      - ``ring_restart``
    * - Every link-down report is stale from the enable of a manager until a round has returned in both directions, and that round then counts as the one that last closed the ring
      - ``ring_restart_stale``
-   * - A client disabled while its link-up report cannot enter a full ring-control queue: a copy that the generator took is counted and sent, one that it did not take is neither, and no later copy follows. After the disable the ports follow ``RegPortState``, the status, sequence, miss and round-trip registers read their reset values, ``RegRingCnt`` keeps its counts and an open drop window closes at once.
+   * - A client disabled while its link-up report cannot enter a full ring-control queue: a copy that the generator took is counted and sent, one that it did not take is neither, and no later copy follows. After the disable the ports follow ``RegPortState``, the status, sequence, miss and round-trip registers read their reset values, ``RegRingCnt`` keeps its counts and an open drop window closes at once. The manager is off meanwhile, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent. When it is enabled again, every client port that was held or silent is released and the ring closes.
      - ``ring_disable_pending``
    * - A client with its engine disabled relays the rounds, sends nothing and reads 0. Enabling it blocks ports 0 and 1 for one cycle, so a frame arriving then is dropped as blocked.
      - ``ring_enable_block``
@@ -133,9 +133,9 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_cpu_window``
    * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs)
      - ``ring_second_return``
-   * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs).
+   * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs). The manager is off, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent, and S2's copies are judged by their arrival at S1, because they can wait behind continuity frames.
      - ``ring_queued_copies``
-   * - A client disabled while its generator holds a place for a link-up copy: the disable ends a few cycles after the take, found by polling ``RegRingCnt``, and a relayed report reaches port 0's queue about 20 cycles after the take, before the copy. The hold is dropped, so the report is sent, and the copy is counted once, refused on port 0 as a tail drop and sent on port 1 only. While it looks for the take with the engine enabled, the same run shows that a report reaching the queue just after a take is dropped at the held place and one just before it is sent ahead of the copy (S = 124 µs).
+   * - A client disabled while its generator holds a place for a link-up copy: the disable ends a few cycles after the take, found by polling ``RegRingCnt``, and a relayed report reaches port 0's queue about 20 cycles after the take, before the copy. The hold is dropped, so the report is sent, and the copy is counted once, refused on port 0 as a tail drop and sent on port 1 only. While it looks for the take with the engine enabled, the same run shows that a report reaching the queue just after a take is dropped at the held place and one just before it is sent ahead of the copy (S = 124 µs). S0 and S2 are off, and stations behind them send a broadcast every 10 µs so that S1's ring ports are not silent. S2's broadcasts pause for 20 µs before each report, so that the report reaches S1 on a free line.
      - ``ring_disable_hold``
    * - Link continuity on cable 2 (S2 port 1 to S3 port 0) with both links up: the cable carries no frames, damages every frame, or carries nothing from S2 to S3 only. Both ends show silent and are Disabled: an end that hears nothing 29 to 31 µs after the last frame or at the second damaged frame, and in the one-way case the end that still hears frames at the first continuity frame flagged by its neighbour. The manager opens on the ends' reports and sends its change R = 3 times, or fewer when the closing change replaces the last copies. The cable works again 150 µs after the opening with its links still up, and a 64-byte broadcast from every station at that moment reaches every other station once. Each silent end comes back held, the manager closes once, and the held ends are released (P = 100 µs, N = 3, S = 124 µs, W = 16 µs).
      - ``ring_silent_repair``, ``ring_silent_errors``, ``ring_silent_one_way``
@@ -213,7 +213,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_lost_link_up``
    * - One-way loss never ends after a second break
      - ``ring_one_way_second_break``
-   * - Two urgent test frames dropped behind late test frames being sent open an intact ring
+   * - Two urgent test frames dropped behind late test frames being sent open an intact ring. Continuity frames move the data frames' ends and the urgent frames by up to a 64-byte frame time, so ten attempts cover 15 µs of instants.
      - ``ring_model_test_cut``
    * - A frame queued before a topology change whose first copy was lost comes back to its source. The scoreboard takes one returned copy at each sink of the source switch, between the loss and the first frame that purges the neighbour (a repeat, a test frame that carries the change, or the link-down report from the silent far end of the cut), and every other second copy fails a station's duplicate check.
      - ``ring_model_lost_change``
