@@ -421,17 +421,59 @@ task automatic test_ring_model_restart_hold();
   model_end_probes();
 endtask
 
-// 4. S = 500 us. S0 is disabled and cable 2 flaps, so S2 and S3 hold their ports and repeat
-// link-down reports that carry the sequences seen before the restart. S0 is enabled again
-// 600 us after the disable, just before the second copies, which arrive before any round has
-// returned. The third copies follow the return, and the clients send them with the restart
-// frame's sequences, the test sequence one less. All four copies are stale and the ring stays
-// closed. The link-up reports then close it with a change that releases the held ports.
+// 4. S = 500 us. S0 is disabled and cable 2 flaps 5 us later, before S0's neighbours find it
+// silent, so S2 and S3 hold their ports and repeat link-down reports that carry the sequences
+// seen before the restart. A disabled S0 sends nothing, so S3's port 1 and S1's port 0 fall
+// silent about 30 us after the disable, and S3 and S1 repeat reports of that failure as well.
+// S0 is enabled again 400 us after the disable with a restart hold of 500 us. The continuity
+// frames of the held manager bring both neighbours back held, and it starts with quiet ports
+// just before the second copies of the cable 2 reports, which reach it before its first round
+// has returned. The third copies follow the return, and the clients send them with the restart
+// frame's sequences, the test sequence one less. Every report that S0 receives after its start
+// is stale and the ring stays closed. The link-up reports then close it with a change that
+// releases the held ports.
+localparam int ModelHoldUs = 500;
+localparam realtime ModelEnableNs = 400_000.0;  // from the disable
+
+typedef struct {
+  int    origin;
+  int    failed;   // port in byte 20
+  int    sent_on;  // origin's ring port that sends it
+  int    last_sw;  // the switch whose port hands it to S0
+  int    last_port;
+  string name;
+} model_report_t;
+
+// Good link-down reports of one failure that sw sent on port since a time
+function automatic void model_reports(int sw, int port, model_report_t report, realtime since,
+                                      ref case_sent found[$]);
+  found.delete();
+  foreach (case_log[sw][port].frames[i]) begin
+    case_sent entry = case_log[sw][port].frames[i];
+    if (case_match(entry, CaseDown, report.origin, since, 0, 0) && entry.good &&
+        entry.data.size() > 20 && entry.data[20] == 8'(report.failed))
+      found.push_back(entry);
+  end
+endfunction
+
+// End of a frame at the far switch, when the receiving engine can act on it
+function automatic realtime model_frame_end(int sw, int port, case_sent entry);
+  return rule_arrival(sw, port, entry.at) + (entry.data.size() + 12) * 80.0;
+endfunction
+
 task automatic test_ring_model_restart_reports();
-  realtime disabled_at, cut_at, enabled_at, first_report, at;
-  case_sent report, restart_frame;
-  int unsigned received_before, stale_before, opened_before;
+  model_report_t reports[4] = '{
+    '{origin: 3, failed: 0, sent_on: 1, last_sw: 3, last_port: 1, name: "S3's report of cable 2"},
+    '{origin: 2, failed: 1, sent_on: 0, last_sw: 1, last_port: 0, name: "S2's report of cable 2"},
+    '{origin: 3, failed: 1, sent_on: 0, last_sw: 1, last_port: 0, name: "S3's report of its silent port 1"},
+    '{origin: 1, failed: 0, sent_on: 1, last_sw: 3, last_port: 1, name: "S1's report of its silent port 0"}
+  };
+  realtime disabled_at, cut_at, enabled_at, started_at, back_at, at;
+  case_sent restart_frame, first_round[2];
+  int unsigned at_enable[NumRingCnt], in_hold[NumRingCnt];
   int unsigned received_after, stale_after, opened_after;
+  int expected_reports, early_old;
+  logic [31:0] status;
 
   enable_ring_engine(100, 3, 3, 500, 16);
   wait_ring_state(0, CaseClosed, 20_000.0);
@@ -441,103 +483,178 @@ task automatic test_ring_model_restart_reports();
 
   env[0].write(RegRingCtrl, 32'h0);
   disabled_at = $realtime;
-  wait_us(110.0);
+  env[0].write(RegRingHold, ModelHoldUs);
+  case_wait_until(disabled_at + 5_000.0);
   cut_at = $realtime;
   case_cut(2, 0.0, 0.0);
   wait_us(10.0);
   restore_ring_cable(2);
-  report = null;
-  while (report == null && $realtime < cut_at + 50_000.0) begin
-    wait_us(1.0);
-    report = case_first(3, 1, CaseDown, 3, cut_at);
-  end
-  if (report == null) begin
-    tb_error("S3 sent no link-down report for cable 2");
-    return;
-  end
-  first_report = report.at;
 
-  case_wait_until(first_report + 494_000.0);
-  if ($realtime - disabled_at < 600_000.0) case_wait_until(disabled_at + 600_000.0);
-  case_get_cnt(0, RCNT_DOWN_RECEIVED, received_before);
-  case_get_cnt(0, RCNT_STALE_REPORT, stale_before);
-  case_get_cnt(0, RCNT_OPENED, opened_before);
+  // both clients report cable 2 while S0's neighbours still hear it
+  wait_us(60.0);
+  for (int r = 0; r < 2; r++) begin
+    case_sent found[$];
+    model_reports(reports[r].origin, reports[r].sent_on, reports[r], cut_at, found);
+    if (found.size() == 0) begin
+      tb_error($sformatf("%s was not sent after the cut", reports[r].name));
+      return;
+    end
+  end
+
+  // S0's neighbours are silent while it is disabled
+  case_wait_until(disabled_at + ModelEnableNs - 5_000.0);
+  case_status(3, status);
+  if (status[StatusSilent+1] !== 1'b1)
+    tb_error($sformatf("S3 RegRingStatus 0x%03h before the enable, expected port 1 silent",
+                       status[8:0]));
+  case_status(1, status);
+  if (status[StatusSilent] !== 1'b1)
+    tb_error($sformatf("S1 RegRingStatus 0x%03h before the enable, expected port 0 silent",
+                       status[8:0]));
+
+  case_wait_until(disabled_at + ModelEnableNs);
+  case_counts(0, at_enable);
   env[0].write(RegRingCtrl, 32'h1);
   enabled_at = $realtime;
 
-  case_wait_until(first_report + 1_060_000.0);
+  // The held manager sends only continuity frames and counts nothing. Its frames bring both
+  // neighbours back, held.
+  case_wait_until(disabled_at + (ModelHoldUs - 3) * 1000.0);
+  case_status(0, status);
+  if (status[8:0] !== 9'h040)
+    tb_error($sformatf("S0 RegRingStatus 0x%03h %0.0f us after the disable, expected the hold (0x040)",
+                       status[8:0], ($realtime - disabled_at) / 1000.0));
+  case_counts(0, in_hold);
+  for (int k = 0; k < NumRingCnt; k++) begin
+    ring_cnt_e counter = ring_cnt_e'(k);
+    if (in_hold[k] != at_enable[k])
+      tb_error($sformatf("S0 ring counter %s went from %0d to %0d during the hold",
+                         counter.name(), at_enable[k], in_hold[k]));
+  end
+  for (int p = 0; p < 2; p++)
+    if (case_first(0, p, CaseTest, -1, enabled_at) != null ||
+        case_first(0, p, CaseChange, -1, enabled_at) != null)
+      tb_error($sformatf("S0 sent a test frame or topology change on port %0d during the hold", p));
+  case_status(3, status);
+  if (status[StatusSilent+:2] !== 2'b00 || status[RingStatusHeld+:RingStatusHeldW] !== 2'b11)
+    tb_error($sformatf("S3 RegRingStatus 0x%03h at the end of the hold, expected both ports held and none silent",
+                       status[8:0]));
+  case_status(1, status);
+  if (status[StatusSilent+:2] !== 2'b00 || status[RingStatusHeld+:RingStatusHeldW] !== 2'b01)
+    tb_error($sformatf("S1 RegRingStatus 0x%03h at the end of the hold, expected port 0 held and none silent",
+                       status[8:0]));
+  case_status(2, status);
+  if (status[StatusSilent+:2] !== 2'b00 || status[RingStatusHeld+:RingStatusHeldW] !== 2'b10)
+    tb_error($sformatf("S2 RegRingStatus 0x%03h at the end of the hold, expected port 1 held and none silent",
+                       status[8:0]));
+
+  // the start, between 499 and 500 us after the disable
+  started_at = -1.0;
+  while (started_at < 0.0 && $realtime < disabled_at + (ModelHoldUs + 5) * 1000.0) begin
+    case_status(0, status);
+    if (!status[6]) started_at = $realtime;
+    else wait_us(0.2);
+  end
+  if (started_at < 0.0) begin
+    tb_error("S0 was still held 505 us after the disable");
+    return;
+  end
+  if (started_at < disabled_at + (ModelHoldUs - 1) * 1000.0 ||
+      started_at > disabled_at + (ModelHoldUs + 1.5) * 1000.0)
+    tb_error($sformatf("S0 started %0.2f us after the disable, expected a hold of %0d us",
+                       (started_at - disabled_at) / 1000.0, ModelHoldUs));
+
+  case_wait_until(disabled_at + 1_200_000.0);
   case_get_cnt(0, RCNT_DOWN_RECEIVED, received_after);
   case_get_cnt(0, RCNT_STALE_REPORT, stale_after);
   case_get_cnt(0, RCNT_OPENED, opened_after);
-  $display("ring_model_restart_reports: first report at %0.2f us, enabled at %0.2f us, %0d reports received and %0d stale since",
-           first_report / 1000.0, enabled_at / 1000.0, received_after - received_before,
-           stale_after - stale_before);
-  if (received_after - received_before != 4)
-    tb_error($sformatf("S0 received %0d link-down reports after the enable, expected the second and third copies of S2 and S3",
-                       received_after - received_before));
-  if (stale_after - stale_before != received_after - received_before)
+
+  // round 1 back both ways
+  first_round[0] = case_first(1, 0, CaseTest, 0, started_at);
+  first_round[1] = case_first(3, 1, CaseTest, 0, started_at);
+  back_at = -1.0;
+  if (first_round[0] == null || first_round[1] == null) begin
+    tb_error("the first round after the start is missing at the pins");
+  end else begin
+    back_at = model_frame_end(1, 0, first_round[0]);
+    if (model_frame_end(3, 1, first_round[1]) > back_at)
+      back_at = model_frame_end(3, 1, first_round[1]);
+  end
+
+  // Every report that reaches S0 after its start counts as received and as stale. One that was
+  // written before the restart and arrives before round 1 is back is the case of the model.
+  expected_reports = 0;
+  early_old = 0;
+  foreach (reports[r]) begin
+    case_sent written[$], handed[$];
+    int late = 0;
+    model_reports(reports[r].origin, reports[r].sent_on, reports[r], cut_at, written);
+    model_reports(reports[r].last_sw, reports[r].last_port, reports[r], cut_at, handed);
+    foreach (handed[i]) begin
+      realtime end_at = model_frame_end(reports[r].last_sw, reports[r].last_port, handed[i]);
+      bit old = written.size() != 0 && handed[i].seq == written[0].seq &&
+                handed[i].topo == written[0].topo;
+      if (end_at > started_at - 2_000.0 && end_at < started_at + 2_000.0)
+        tb_error($sformatf("%s ends at S0 at %0.2f us, too close to the start at %0.2f us to be judged",
+                           reports[r].name, end_at / 1000.0, started_at / 1000.0));
+      if (end_at < started_at) continue;
+      expected_reports++;
+      late++;
+      $display("ring_model_restart_reports: %s with sequences %0d and %0d reaches S0 at %0.2f us%s",
+               reports[r].name, handed[i].seq, handed[i].topo, end_at / 1000.0,
+               old ? ", written before the restart" : "");
+      if (old && back_at >= 0.0 && end_at < back_at) early_old++;
+    end
+    // the two cable 2 reports reach S0 with their second and third copies
+    if (r < 2 && late != 2)
+      tb_error($sformatf("%0d copies of %s reached S0 after its start, expected the second and third",
+                         late, reports[r].name));
+  end
+  $display("ring_model_restart_reports: disabled at %0.2f us, cut at %0.2f us, enabled at %0.2f us, started at %0.2f us, round 1 back both ways at %0.2f us, %0d reports received and %0d stale since",
+           disabled_at / 1000.0, cut_at / 1000.0, enabled_at / 1000.0, started_at / 1000.0,
+           back_at / 1000.0, received_after - at_enable[RCNT_DOWN_RECEIVED],
+           stale_after - at_enable[RCNT_STALE_REPORT]);
+  if (received_after - at_enable[RCNT_DOWN_RECEIVED] != expected_reports)
+    tb_error($sformatf("S0 received %0d link-down reports after the enable, %0d reached it after its start at the pins",
+                       received_after - at_enable[RCNT_DOWN_RECEIVED], expected_reports));
+  if (stale_after - at_enable[RCNT_STALE_REPORT] != received_after - at_enable[RCNT_DOWN_RECEIVED])
     tb_error($sformatf("S0 took %0d of %0d link-down reports after the enable as stale",
-                       stale_after - stale_before, received_after - received_before));
-  if (opened_after != opened_before) tb_error("S0 opened on a report written before its restart");
+                       stale_after - at_enable[RCNT_STALE_REPORT],
+                       received_after - at_enable[RCNT_DOWN_RECEIVED]));
+  if (early_old == 0)
+    tb_error("no report written before the restart reached S0 between its start and the return of round 1, so the case was not reached");
+  if (opened_after != at_enable[RCNT_OPENED]) tb_error("S0 opened the ring after its restart");
   case_expect_state(0, CaseClosed, "after the third copies");
   case_expect_ports(0, CaseForwarding, CaseBlocking, "after the third copies");
-
-  // The second copies must reach S0 before round 1 is back both ways, or the restart rule is
-  // not what made them stale.
-  begin
-    case_sent round_back[2], second[2];
-    realtime back_at, report_at;
-    round_back[0] = case_first(1, 0, CaseTest, 0, enabled_at);
-    round_back[1] = case_first(3, 1, CaseTest, 0, enabled_at);
-    second[0] = case_first(1, 0, CaseDown, 2, enabled_at);
-    second[1] = case_first(3, 1, CaseDown, 3, enabled_at);
-    if (round_back[0] == null || round_back[1] == null || second[0] == null || second[1] == null) begin
-      tb_error("the first round or the second reports after the enable are missing at the pins");
-    end else begin
-      back_at = rule_arrival(1, 0, round_back[0].at);
-      if (rule_arrival(3, 1, round_back[1].at) > back_at) back_at = rule_arrival(3, 1, round_back[1].at);
-      report_at = rule_arrival(1, 0, second[0].at);
-      if (rule_arrival(3, 1, second[1].at) < report_at) report_at = rule_arrival(3, 1, second[1].at);
-      $display("ring_model_restart_reports: first second copy reaches S0 at %0.2f us, round %0d back both ways at %0.2f us",
-               report_at / 1000.0, round_back[0].seq, back_at / 1000.0);
-      if (report_at >= back_at)
-        tb_error("no second report reached S0 before its first round was back, so the case was not reached");
-    end
-  end
 
   // third copies carry the last restart frame's sequences, the test sequence one less
   restart_frame = null;
   foreach (case_log[0][0].frames[i]) begin
     case_sent entry = case_log[0][0].frames[i];
-    if (entry.ring && entry.kind == CaseTest && entry.at >= enabled_at &&
-        entry.at < first_report + 900_000.0 && entry.flags[FlagRestart])
+    if (entry.ring && entry.kind == CaseTest && entry.at >= started_at &&
+        entry.at < disabled_at + 900_000.0 && entry.flags[FlagRestart])
       restart_frame = entry;
   end
   if (restart_frame == null) tb_error("S0 sent no test frame with the restart flag");
-  for (int x = 0; x < 2; x++) begin
-    int sw = 2 + x;
-    int port = x;  // the port away from cable 2
-    case_sent copy = null;
-    foreach (case_log[sw][port].frames[i]) begin
-      case_sent entry = case_log[sw][port].frames[i];
-      if (case_match(entry, CaseDown, sw, first_report + 900_000.0, 0, 0) && copy == null)
-        copy = entry;
-    end
-    if (copy == null) begin
-      tb_error($sformatf("S%0d sent no third link-down report", sw));
+  foreach (reports[r]) begin
+    case_sent third[$];
+    model_reports(reports[r].origin, reports[r].sent_on, reports[r], disabled_at + 900_000.0, third);
+    if (third.size() == 0) begin
+      tb_error($sformatf("no third copy of %s", reports[r].name));
       continue;
     end
     if (restart_frame != null &&
-        (copy.seq != ((restart_frame.seq - 1) & 16'hFFFF) || copy.topo != restart_frame.topo))
-      tb_error($sformatf("S%0d's third report carries sequences %0d and %0d, expected %0d and %0d",
-                         sw, copy.seq, copy.topo, (restart_frame.seq - 1) & 16'hFFFF,
-                         restart_frame.topo));
+        (third[0].seq != ((restart_frame.seq - 1) & 16'hFFFF) || third[0].topo != restart_frame.topo))
+      tb_error($sformatf("the third copy of %s carries sequences %0d and %0d, expected %0d and %0d",
+                         reports[r].name, third[0].seq, third[0].topo,
+                         (restart_frame.seq - 1) & 16'hFFFF, restart_frame.topo));
   end
 
+  model_expect_released(1, 600.0, "after the link-up reports");
   model_expect_released(2, 600.0, "after the link-up reports");
   model_expect_released(3, 600.0, "after the link-up reports");
   case_settle(1_500.0, "after the release");
-  case_cnt_is(0, RCNT_OPENED, opened_before, "at the end");
+  case_cnt_is(0, RCNT_OPENED, at_enable[RCNT_OPENED], "at the end");
   sb.change_end();
   model_end_probes();
 endtask
