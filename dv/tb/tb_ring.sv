@@ -259,10 +259,17 @@ module tb_ring;
     core_reset_end[sw] = $realtime;
   endtask
 
+  // An RMII reset cuts the frame being sent at the pins, so the frame that TX_EN ends during the
+  // reset may stop mid-byte, inside its preamble or with a bad FCS. The transmit checks of the
+  // port are relaxed for the reset only and apply again to every frame started after it.
   task automatic reset_rmii(int sw, int port, int ref_cycles = 20);
+    bit strict = phy[sw][port].strict_tx;
+    if (phy[sw][port].tx_active && phy[sw][port].sfd_seen) phy[sw][port].pcap.bad_fcs_allowed++;
+    phy[sw][port].strict_tx = 0;
     rmii_rst_n[sw][port] = 1'b0;
     repeat (ref_cycles) @(posedge phy[sw][port].vif.ref_clk);
     rmii_rst_n[sw][port] = 1'b1;
+    phy[sw][port].strict_tx = strict;
   endtask
 
   // waiting
