@@ -1409,7 +1409,12 @@ task automatic test_ring_late_test();
   case_cnt_is(0, RCNT_CLOSED, 1, "at the end");
   cable[0].delay = 50.0;
   cable[3].delay = 50.0;
+  // Frames sent since the change queue at the far PHY behind those still on the 60 us cable, and
+  // the continuity frames keep that backlog long, so the probes wait until it has been played.
   wait_us(70.0);
+  foreach (cable[k])
+    if (k == 0 || k == 3)
+      for (int d = 0; d < 2; d++) cable[k].side[d].wait_idle();
   cut = '{0, 0, 0, 0};
   case_settle_model(1, cut);
   case_expect_model_ports("at the end");
