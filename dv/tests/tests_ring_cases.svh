@@ -744,9 +744,11 @@ task automatic test_ring_single_loss();
   case_counts(0, earlier);
   counted_at = $realtime;
 
-  // the next frame S0 sends on its secondary is the next round's direction 1
+  // Continuity frames go between the rounds, so the next round's direction 1 is picked out by
+  // its type. The frame of this round has ended at the pins once it is logged, so it is left alone.
   case_next_round(1, last);
-  cable[0].flip_bit(0, 0, 8 * 40 + 3);
+  wait_us(1.0);
+  case_spoil(1, 0, CaseTest, 0, 0, $realtime + 200_000.0, case_spoiled[1][0] + 1);
   wait_us(370.0);
 
   lost = case_test_frame(0, 1, last.seq + 1);
