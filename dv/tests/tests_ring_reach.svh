@@ -340,8 +340,8 @@ task automatic test_ring_cpu_window();
 endtask
 
 // A return during the urgent round of an earlier return asks for another urgent round. Both
-// manager ring ports go down at S0's end of their cables, so the ring opens and the clients see
-// nothing. The secondary comes back, and the first round after it is urgent. The primary comes
+// manager ring ports go down at S0's end of their cables, so the ring opens and the clients'
+// ends of those cables fall silent. The secondary comes back, and the first round after it is urgent. The primary comes
 // back just after that round has left, before its one frame (direction 1) is back, so the round
 // loses nothing. With P = 50 us the rounds then start 60, 110 and 160 us after it, and the first
 // one that the 140 us spacing allows must be urgent again, for the primary's return.
@@ -362,6 +362,10 @@ task automatic test_ring_second_return();
   case_get_cnt(0, RCNT_TEST_LOST, lost_before);
   case_get_cnt(0, RCNT_TEST_RETURNED, returned_before);
 
+  // S3's port 1 heard nothing from the primary and stays silent until the primary's first
+  // continuity frame has reached it, up to 19 us after the primary's link returns, and a frame
+  // that it relays meanwhile is discarded. Cable 1 holds the urgent frame back past that.
+  cable[1].delay = 15_000.0;
   restore_ring_cable(0);
   back_at = $realtime;
   first_urgent = null;
@@ -387,6 +391,7 @@ task automatic test_ring_second_return();
   if (lost_after != lost_before || returned_after != returned_before + 1)
     tb_error($sformatf("the urgent round lost %0d and returned %0d frames, expected its one frame back, so the case was not reached",
                        lost_after - lost_before, returned_after - returned_before));
+  cable[1].delay = 50.0;
   $display("ring_second_return: secondary back at %0.2f us, urgent round %0d at %0.2f us, primary back %0.2f us after it",
            back_at / 1000.0, first_urgent.seq, first_urgent.at / 1000.0,
            (second_at - first_urgent.at) / 1000.0);
