@@ -31,6 +31,34 @@ function automatic int reach_manager_data(realtime from, realtime to);
   return count;
 endfunction
 
+// Latest SFD of round 1 on a manager port after a start: 3 us, or just after a continuity frame
+// that the port began by then, because a frame ready during its hand-over waits for it
+function automatic realtime reach_first_limit(int port, realtime started);
+  realtime limit = started + 3_000.0;
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    if (rec.continuity && rec.sw == 0 && rec.port == port && rec.sfd <= started + 3_000.0 &&
+        rec.stop + 2_000.0 > limit)
+      limit = rec.stop + 2_000.0;
+  end
+  return limit;
+endfunction
+
+// Flagged continuity frames from S0's neighbours that ended at S0 after a start. The neighbours
+// fall silent while S0 sends nothing for 30 us, and a flagged frame that ends after the start
+// (not during a hold, which ignores it) makes an S0 port silent, so S0 opens at once.
+function automatic int reach_flagged_after(realtime started);
+  int count = 0;
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    if (rec.continuity && rec.good && !rec.lost && rec.flags[0] &&
+        ((rec.sw == 1 && rec.port == 0) || (rec.sw == 3 && rec.port == 1)) &&
+        watch.arrival(rec, 1) > started)
+      count++;
+  end
+  return count;
+endfunction
+
 // Waits until the manager has counted count more returns
 task automatic reach_wait_returns(int unsigned count, string when);
   int unsigned now;
@@ -75,9 +103,14 @@ task automatic reach_hold_wait(realtime anchor, realtime enabled_at, string what
     if (status != 32'h40)
       tb_error($sformatf("%s: RegRingStatus 0x%08h while the enable waits, expected 0x40", what,
                          status));
-    if (checks % 4 == 0) begin
+    // The engine may start between the two reads, so the ports are judged only when the hold
+    // is still on after them. The second read would space the last polls too far apart to bound
+    // the start, so the ports are read only in the coarse polls.
+    if (checks % 4 == 0 && $realtime < early - 6_000.0) begin
       env[0].read(RegPortStatus, ports);
-      if (ports[1:0] != 2'(CaseBlocking) || ports[3:2] != 2'(CaseBlocking))
+      env[0].read(RegRingStatus, value);
+      if (value[RingStatusHold] &&
+          (ports[1:0] != 2'(CaseBlocking) || ports[3:2] != 2'(CaseBlocking)))
         tb_error($sformatf("%s: ring ports %s and %s while the enable waits, expected both Blocking",
                            what, case_state_name(ports[1:0]), case_state_name(ports[3:2])));
     end
@@ -122,7 +155,7 @@ task automatic reach_hold_wait(realtime anchor, realtime enabled_at, string what
 
   // nothing from the manager while it waited, then round 1 with the restart flag
   ring.sw[0].ring_engine_start();
-  wait_us(10.0);
+  wait_us(20.0);
   if (reach_manager_frames(enabled_at, last_set) != 0)
     tb_error($sformatf("%s: the manager sent %0d ring-control frames while its enable waited", what,
                        reach_manager_frames(enabled_at, last_set)));
@@ -132,10 +165,10 @@ task automatic reach_hold_wait(realtime anchor, realtime enabled_at, string what
   for (int p = 0; p < 2; p++) begin
     first[p] = case_first(0, p, CaseTest, 0, enabled_at);
     if (first[p] == null) begin
-      tb_error($sformatf("%s: no test frame on the manager's port %0d within 10 us of the start", what, p));
+      tb_error($sformatf("%s: no test frame on the manager's port %0d within 20 us of the start", what, p));
       continue;
     end
-    if (first[p].at < last_set || first[p].at > first_clear + 3_000.0)
+    if (first[p].at < last_set || first[p].at > reach_first_limit(p, first_clear))
       tb_error($sformatf("%s: first test frame on port %0d at %0.3f us after the anchor, the engine started between %0.3f and %0.3f us",
                          what, p, (first[p].at - anchor) / 1000.0, (last_set - anchor) / 1000.0,
                          (first_clear - anchor) / 1000.0));
@@ -160,7 +193,8 @@ task automatic reach_enable(output realtime enabled_at);
   ring.sw[0].ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_BLOCKING);
 endtask
 
-// Starts that an enable must make at once: status closed at the next read and round 1 within 3 us
+// Starts that an enable must make at once: status closed at the next read and round 1 within 3 us,
+// or just after a continuity frame
 task automatic reach_prompt_start(realtime enabled_at, string what);
   logic [31:0] status;
   case_sent first;
@@ -169,10 +203,10 @@ task automatic reach_prompt_start(realtime enabled_at, string what);
     tb_error($sformatf("%s: RegRingStatus 0x%02h at the first read, expected closed", what,
                        status[7:0]));
   ring.sw[0].ring_engine_start();
-  wait_us(10.0);
+  wait_us(20.0);
   first = case_first(0, 0, CaseTest, 0, enabled_at);
-  if (first == null || first.at > enabled_at + 3_000.0 || first.seq != 1)
-    tb_error($sformatf("%s: no round 1 within 3 us", what));
+  if (first == null || first.at > reach_first_limit(0, enabled_at) || first.seq != 1)
+    tb_error($sformatf("%s: no round 1 within 3 us or just after a continuity frame", what));
 endtask
 
 // Restart hold of 150 us on every switch from the start, P = 50 us. The manager is enabled a few
@@ -180,11 +214,15 @@ endtask
 // reset. It is then disabled on the closed ring and enabled again 20 us later, and held until
 // 150 us after the disable. An enable that is cleared during its hold restarts the count, so a
 // third enable is held until 150 us after that clear. A 0 written to RegRingHold during a hold
-// starts the manager at once, and so does an enable made once the hold has passed.
+// starts the manager at once, and so does an enable made once the hold has passed. A disabled
+// manager sends no continuity frames, so its neighbours' ports fall silent, report and come back
+// held. S0 opens once at a prompt start that a flagged continuity frame reaches after the start,
+// and the ring must close again and release the held ports.
 task automatic test_ring_restart_hold();
   realtime enabled_at, disabled_at, at;
   logic [31:0] status, value;
   int unsigned opened;
+  int expected_openings = 0;
 
   case_watch_start();
   enable_ring_engine(50, 3, 3, 124, 16, HoldUs);
@@ -198,6 +236,13 @@ task automatic test_ring_restart_hold();
   case_wait_state(0, CaseClosed, 20.0, "after the first start", at);
   reach_wait_returns(2, "after the first start");
   case_expect_ports(0, CaseForwarding, CaseBlocking, "after the first start");
+
+  // From the first disable on, the manager's neighbours may fall silent, flush and report, so
+  // frames may be lost, and whether S2's probes reach S0's blocked ports depends on it, which the
+  // model does not follow.
+  sb.change_begin();
+  for (int p = 0; p < 2; p++)
+    case_own_counter(0, lrs_model_pkg::port_cnt_addr(p, PortCntBlocked));
 
   // disabled on the closed ring, enabled again before the hold has passed
   reach_disable(disabled_at);
@@ -236,6 +281,10 @@ task automatic test_ring_restart_hold();
     tb_error("the manager sent ring-control frames during the hold that RegRingHold 0 ended");
   env[0].write(RegRingHold, HoldUs);
   reach_wait_returns(2, "after the fourth start");
+  if (reach_flagged_after(enabled_at) != 0) begin
+    expected_openings++;
+    case_wait_state(0, CaseClosed, 400.0, "after the fourth start", at);
+  end
 
   // an enable after the hold has passed starts at once
   reach_disable(disabled_at);
@@ -243,10 +292,19 @@ task automatic test_ring_restart_hold();
   reach_enable(enabled_at);
   reach_prompt_start(enabled_at, "enable after the hold had passed");
   reach_wait_returns(2, "after the fifth start");
+  if (reach_flagged_after(enabled_at) != 0) begin
+    expected_openings++;
+    case_wait_state(0, CaseClosed, 400.0, "after the fifth start", at);
+  end
+  case_settle(1_000.0, "after the fifth start");
+  sb.change_end();
 
   case_expect_state(0, CaseClosed, "at the end");
   case_get_cnt(0, RCNT_OPENED, opened);
-  if (opened != 0) tb_error($sformatf("S0 opened %0d times over five starts on a closed ring", opened));
+  $display("ring_restart_hold: %0d of the two prompt starts met a flagged continuity frame", expected_openings);
+  if (opened != expected_openings)
+    tb_error($sformatf("S0 opened %0d times over five starts on a closed ring, expected %0d", opened,
+                       expected_openings));
   for (int s = 1; s < NumSwitches; s++) case_expect_status(s, 8'h01, 8'h33, "at the end");
   rule_end_probes();
 endtask
