@@ -1247,8 +1247,12 @@ endtask
 
 // After the manager is enabled again, every link-down report is stale until a round has returned
 // in both directions, whatever its sequence, and that round is then the one that last closed the
-// ring. Reports of another station are played into S0's primary at once after the enable and
-// again after round 1 has returned, with a sequence older than round 1.
+// ring. Reports of another station are played into S0's primary at once after the start and
+// again after round 1 has returned, with a sequence older than round 1. A disabled manager sends
+// no continuity frames, so its neighbours' ports fall silent and flag theirs, and one that
+// reached a running S0 would open the ring. The enable is therefore held for 40 us, in which
+// those ports hear S0 again and the flagged frames that reach it are ignored, and a 0 written to
+// RegRingHold starts it.
 task automatic test_ring_restart_stale();
   realtime enabled_at;
   int unsigned stale, received, opened, returned, returned_before;
@@ -1262,7 +1266,11 @@ task automatic test_ring_restart_stale();
   case_get_cnt(0, RCNT_OPENED, opened);
   case_get_cnt(0, RCNT_TEST_RETURNED, returned_before);
   sb.change_begin();
+  env[0].write(RegRingHold, 2_400);
   env[0].write(RegRingCtrl, 32'h1);
+  wait_us(40.0);
+  case_expect_status(0, 8'h40, 8'hFF, "during the hold");
+  env[0].write(RegRingHold, 0);
   enabled_at = $realtime;
   void'(case_spoof(0, 0, CaseDown, 8'h00, 16'h7000, 0, RuleStranger));
   wait_us(15.0);
