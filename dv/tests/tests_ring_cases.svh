@@ -2109,7 +2109,10 @@ endtask
 
 // Cable 1 flaps for 6 us on a closed ring. Every link-down report and the first link-up reports
 // are spoiled before S0, so S0 never opens and only the repeated link-up reports tell it. Their
-// urgent round closes the ring with a new change, which releases the held ports.
+// urgent round closes the ring with a new change, which releases the held ports. The reports of
+// S1 and S2 reach S0 back to back, and two frames in a row with an FCS error would make an S0
+// port silent and open the ring, so the spoil complements the FCS and S0 drops each report as a
+// sender's abort.
 task automatic test_ring_lost_link_up();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
@@ -2124,12 +2127,12 @@ task automatic test_ring_lost_link_up();
   last_round = case_last(0, 0, CaseTest, 0);
 
   // one call per spoiler
-  case_spoil(0, 0, CaseDown, 0, 0, $realtime + 500_000.0);
-  case_spoil(0, 1, CaseDown, 0, 0, $realtime + 500_000.0);
+  case_spoil(0, 0, CaseDown, 0, 0, $realtime + 500_000.0, 1000, 1);
+  case_spoil(0, 1, CaseDown, 0, 0, $realtime + 500_000.0, 1000, 1);
   case_flap(1, 6_000.0, 500.0);
   up_at = $realtime;
-  case_spoil(0, 0, CaseUp, 0, 0, $realtime + 60_000.0);
-  case_spoil(0, 1, CaseUp, 0, 0, $realtime + 60_000.0);
+  case_spoil(0, 0, CaseUp, 0, 0, $realtime + 60_000.0, 1000, 1);
+  case_spoil(0, 1, CaseUp, 0, 0, $realtime + 60_000.0, 1000, 1);
   case_wait_port(1, 1, CaseForwarding, 700.0, "after the flap", at);
   case_wait_port(2, 0, CaseForwarding, 200.0, "after the flap", at);
   wait_us(450.0);
@@ -2154,7 +2157,7 @@ task automatic test_ring_lost_link_up();
       tb_error($sformatf("change sequences S0 %0d, S1 %0d, S2 %0d after the release, expected %0d",
                          topo[0], topo[1], topo[2], expected));
   end
-  for (int p = 0; p < 2; p++) case_check_spoiled(0, p, case_spoiled[0][p]);
+  for (int p = 0; p < 2; p++) case_check_spoiled(0, p, case_spoiled[0][p], 1);
   case_expect_status(0, 8'h01, 8'h3F, "at the end");
   for (int s = 1; s < NumSwitches; s++) case_expect_status(s, 8'h00, 8'h30, "at the end");
   cut = '{0, 0, 0, 0};
