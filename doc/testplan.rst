@@ -117,7 +117,7 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_miss_saturate``
    * - A manager disabled for 5 µs, once its last round has returned, and enabled again while the clients hold a newer change sequence: the restart flag, the clients taking the restarted sequences without changing their open state, no client port silent or held and no report sent over an outage shorter than the silence count, and a later cut healed with the restarted sequences (E6)
      - ``ring_restart``
-   * - Every link-down report is stale from the enable of a manager until a round has returned in both directions, and that round then counts as the one that last closed the ring
+   * - Every link-down report is stale from the start of a manager until a round has returned in both directions, and that round then counts as the one that last closed the ring. The manager is off for 600 µs, so its neighbours' ports fall silent, and its enable is held for 40 µs until they hear it again, so that no flagged continuity frame reaches it after the start
      - ``ring_restart_stale``
    * - A client disabled while its link-up report cannot enter a full ring-control queue: a copy that the generator took is counted and sent, one that it did not take is neither, and no later copy follows. After the disable the ports follow ``RegPortState``, the status, sequence, miss and round-trip registers read their reset values, ``RegRingCnt`` keeps its counts and an open drop window closes at once. The manager is off meanwhile, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent. When it is enabled again, every client port that was held or silent is released and the ring closes.
      - ``ring_disable_pending``
@@ -127,11 +127,11 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_one_way_own_port``
    * - Both manager ring ports returning in one cycle, and the primary returning ahead of the secondary
      - ``ring_both_return``
-   * - Restart hold of 150 µs (P = 50 µs). A manager enabled just after the core reset, one enabled 20 µs after a disable, and one whose enable was cleared during its hold and written again, each start between H - 1 and H µs after the end of the reset or the last disable, within 8 core cycles. While held, ``RegRingStatus`` reads 0x40, ``RegRingSeq`` and ``RegRingMiss`` read 0, both ring ports block broadcasts from either side, and the manager sends and counts nothing. A 0 written to ``RegRingHold`` during a hold, and an enable after the hold has passed, start it at once. Round 1 carries the restart flag each time.
+   * - Restart hold of 150 µs (P = 50 µs). A manager enabled just after the core reset, one enabled 20 µs after a disable, and one whose enable was cleared during its hold and written again, each start between H - 1 and H µs after the end of the reset or the last disable, within 8 core cycles. While held, ``RegRingStatus`` reads 0x40, ``RegRingSeq`` and ``RegRingMiss`` read 0, both ring ports block broadcasts from either side, and the manager sends and counts nothing. A 0 written to ``RegRingHold`` during a hold, and an enable after the hold has passed, start it at once. Round 1 carries the restart flag each time and leaves within 3 µs of the start, or right after a continuity frame that the port had begun by then. While the manager is off, its neighbours' ports may fall silent, report and come back held, so frames may be lost from the first disable on. A prompt start that a flagged continuity frame reaches after the start opens the ring once, and the ring must close again and release the held ports.
      - ``ring_restart_hold``
    * - Frames from the CPU never hold a drop window: a client's CPU sends a directed full-size frame to a ring port every 100 µs, around a change relayed there, and the window closes W µs after the relay while CPU frames are still leaving (P = 1 ms, W = 100 µs)
      - ``ring_cpu_window``
-   * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs)
+   * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs). Cable 1 delays the round's frame by 15 µs, so that S3's port toward the primary, silent while the primary was down, has heard the primary again when the frame reaches it
      - ``ring_second_return``
    * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs). The manager is off, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent, and S2's copies are judged by their arrival at S1, because they can wait behind continuity frames.
      - ``ring_queued_copies``
@@ -209,7 +209,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_test_carries_change``
    * - A topology change whose relay was dropped opens no drop window
      - ``ring_window_without_relay``
-   * - A held port is never released after its link-up report is lost
+   * - A held port is never released after its link-up report is lost. The reports are spoiled into the manager as aborts, because two in a row with an FCS error would make its port silent
      - ``ring_lost_link_up``
    * - One-way loss never ends after a second break
      - ``ring_one_way_second_break``
