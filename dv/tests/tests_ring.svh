@@ -516,8 +516,9 @@ function automatic lrs_wire_record report_at_manager(int k, realtime from, realt
   return first;
 endfunction
 
-// The manager's opening after a cable cut between two clients, found by test frames alone. The
-// link indication of both ends drops 1.1 ms after the cut, so only lost test frames show it. Full-size
+// The manager's opening after a cable cut between two clients. The link indication of both ends
+// drops 1.1 ms after the cut, so the cut shows first as the silence of both ends, which then
+// report it, or as lost test frames, whichever the manager learns of first. Full-size
 // frames fill every ring link that carries data. The cut falls at several instants across one
 // test interval, on cables 1 and 2 in turn. The figure runs from the cut to the SFD at the
 // manager's pins of its first topology change marked open. That frame is urgent and is written
