@@ -49,9 +49,9 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 176.0 µs (176.0 and 176.1 over both seeds in the simulator) | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
-| Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 33.7 µs (33.6 and 33.7 over both seeds in the simulator) | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
-| Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.64 core cycles worst (0.84 worst over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
+| Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 48.2 µs (47.3 to 48.3 over both seeds in both simulators), found by the silence at both ends of the cut link | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
+| Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 36.1 µs (34.7 to 36.1 over both seeds in both simulators) | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
+| Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.96 core cycles worst (0.71 to 0.96 over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
 | Line and branch coverage of the RTL over every Verilator run of `make test` | 99.4% of lines (3,250 of 3,269) and 98.3% of branches (1,263 of 1,285), every unit folder 91.2% or more, 40 of 40 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
@@ -62,32 +62,31 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Ring protocol model, three stations, one silent or one-way link fault and its repair (invariants and deadlocks only) | 3,332,893 states, no error, 231 s | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, two link events and a manager restart | 1,430,051 states, no error, 264 s | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one silent or one-way link fault, its repair and a data frame (invariants and deadlocks only) | stopped after 75 minutes, 58.9 million states searched without an error and 14.4 million still queued, no verdict | no error, at most 5 minutes | `make model-known` |
-| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +0.92 ns and +5.72 ns, clock crossings +7.74 ns or more against their one-period bound | ≥ 0 | `make synth` |
-| Cells (registers), standard-cell and macro area | 104,587 (21,405), 1.82 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
-| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 68.7% used (cells and macros), standard cells 2.28 mm² after layout | | `make pnr` |
-| Routed nets, router DRC violations | 142,641 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
-| Worst setup slack after routing, slow corner (1.08 V) | core +4.12 ns, RMII +6.36 ns | ≥ 0 | `make pnr` |
-| Worst setup slack after routing, fast corner (1.32 V) | core +8.16 ns, RMII +6.17 ns | ≥ 0 | `make pnr` |
-| Worst hold slack after routing, slow and fast corner | core +0.42 and +0.24 ns, RMII +0.74 and +0.31 ns | ≥ 0 | `make pnr` |
-| Clock crossings after routing, setup against the one-period bound and hold, slow and fast corner | setup +8.07 and +12.55 ns, hold +0.83 and +0.37 ns | ≥ 0 | `make pnr` |
-| SRAM read paths, slow corner | 6.3 ns (512 deep) to 9.5 ns (8192 × 32) clock to data, +5.3 ns or more to the read register | ≥ 0 | `make pnr` |
-| Max slew, capacitance and fanout violations | 0, 3, 0 | 0 | `make pnr` |
-| Power at the flow's default activity, slow and fast corner | 116 mW and 183 mW | | `make pnr` |
+| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +1.19 ns and +5.72 ns, clock crossings +8.11 ns or more against their one-period bound | ≥ 0 | `make synth` |
+| Cells (registers), standard-cell and macro area | 105,601 (21,565), 1.84 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
+| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 68.9% used (cells and macros), standard cells 2.29 mm² after layout | | `make pnr` |
+| Routed nets, router DRC violations | 143,011 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
+| Worst setup slack after routing, slow corner (1.08 V) | core +3.62 ns, RMII +6.37 ns | ≥ 0 | `make pnr` |
+| Worst setup slack after routing, fast corner (1.32 V) | core +7.93 ns, RMII +6.22 ns | ≥ 0 | `make pnr` |
+| Worst hold slack after routing, slow and fast corner | core +0.56 and +0.27 ns, RMII +0.81 and +0.34 ns | ≥ 0 | `make pnr` |
+| Clock crossings after routing, setup against the one-period bound and hold, slow and fast corner | setup +9.38 and +13.06 ns, hold +0.82 and +0.37 ns | ≥ 0 | `make pnr` |
+| SRAM read paths, slow corner | 6.3 ns (512 deep) to 9.4 ns (8192 × 32) clock to data, +5.1 ns or more to the read register | ≥ 0 | `make pnr` |
+| Max slew, capacitance and fanout violations | 0, 0, 0 | 0 | `make pnr` |
+| Power at the flow's default activity, slow and fast corner | 78.8 mW and 123.0 mW | | `make pnr` |
 | PDK DRC of one window of 600 × 600 µm, rule tables without density | 0 violations, 8 markers inside the PDK's SRAM cell waived (see known issues) | 0 | `make pnr` |
 | PDK DRC and LVS of the whole die | no result (see known issues) | 0 | `make pnr-drc`, `make pnr-lvs` |
 | Routed and synthesized netlists against the RTL | equal (exit 0), 86 outputs and the pins of 15 macros compared | exit 0 | `make equiv-pnr`, `make equiv` |
 | Gate-level runs of `smoke`, `learn_forward`, `core_reset` and `random_single`, routed and synthesized netlist | pass | pass | `make gls-pnr`, `make gls` |
 | Netlist started from X, every control output known after reset, routed and synthesized netlist | pass | pass | `make gls-reset-pnr`, `make gls-reset` |
 
-The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 8dc0cab, with all 140 Verilator runs merged. The cut-to-opening figure is lower than the 232.7 µs of the previous release, measured by the same test, because the test sampled other cut instants, not because the design detects a cut sooner. Each cut is timed from the first test frame of the manager that the test finds after its poll, and a round's frame on the primary can leave up to about 50 µs after the round starts, behind a topology-change repeat and a full-size frame, so a shift of a few microseconds decides which frame a cut is timed from. A bisect put the shift at the restart hold (commit de107be). The previous figure came from a cut 27 µs into an urgent round, which this run no longer samples, and the same test gives 154.7 µs in Verilator, so the worst case over all cut instants has not been measured. From the test-round rules a cut early in an urgent round should give about 230 µs, under the 320 µs target, which no run has shown.
+The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit CICOMMIT, with all CIVLRUNS Verilator runs merged. In `ring_cut_timing` the PHYs keep their links up for 1.1 ms after the cut, and every cut is found by the two ends of the cut link, which hear nothing for 30 µs, become silent and report it, so the opening follows the first of those reports. The figure therefore does not measure an opening on test-frame loss alone, which from the test-round rules comes about 150 to 260 µs after the loss begins and which a cut no longer causes.
 
-The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on the RTL and constraints of commit 8dc0cab. The flow took 7 min 20 s on 4 cores and the DRC of the window 42 minutes in one process on the loaded machine. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,794 to 148,819 frames/s and 8,127 frames/s per port and no drops.
+The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on the RTL and constraints of commit 3569cf6, whose RTL, constraints and layout settings are those of this release. The flow took 4 min 41 s on 4 cores and the DRC of the window 7 min 45 s in one process, on a machine that test runs shared. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,793 to 148,818 frames/s and 8,127 frames/s per port and no drops.
 
 ## Known issues
 
 - The clean-clone run of `.ci/run` took 71 minutes on commit 8dc0cab on an 8-core machine that a layout's DRC and other simulations shared, and 41 minutes on the earlier commit f76a556 with the machine to itself, past the half-hour aim either way (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 377 CPU-minutes in the last run and 315 in the previous one, about three quarters of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Longest-first scheduling and Verilator models built at -O1 were estimated to take about three minutes off, which the shared run could not show. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
 - The PDK's DRC of the whole die and its LVS do not finish on this machine, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. In earlier runs the whole-die rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes, and the density rules and LVS were still running after 1.5 hours. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process and were not run again. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,823 in the final run).
-- Three max-capacitance violations remain after routing (two buffers at 0.37 pF and `u_fdb.g_way[2].u_ram.rdata_q[55]` at 0.30 pF, against 0.30 pF). A capacitance margin of 20% in repair cleared them in two earlier layouts (one without the bounded crossings, one without the last change of the ring manager), but not in the final one.
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
 - The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, one silent link fault with the data frame or with its repair, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, outages shorter than the silence check and a silent fault together with a link event). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring. Of its deliberate faults, 12 are caught (among them the ring without the silence check, which loops after a silent link is repaired) and 14 ran for 120 s on one thread, on an earlier version of the model, without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. The repair sizes check no settling, because their liveness pass was too slow. With two threads and one size at a time, each size of `make model` takes 54 s to 264 s with the generation and compilation of its checker, and the four take 11 minutes. The repair together with the data frame (`make model-known`) runs past five minutes, so it is not a checked size. On two threads it was stopped after 75 minutes with 58.9 million states searched without an error and 14.4 million still queued, so it has no verdict. Before the continuity flag was modelled it gave a duplicate, which model/README.rst describes, and whether that case is gone with the flag is not shown. The model runs outside CI with `make model`, which needs the Debian package rumur.
@@ -102,6 +101,8 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The specification now states what the engine does with a topology change offered to the generator before a newer decision (it is still sent), a test frame not taken by its round's end (dropped, or sent uncounted once offered) and the fields of a delayed test frame (those of the moment it is offered). The unit testbench's model accepts either outcome in each of these, so no test checks them. The model also ends a round exactly at its tick where the engine may end it a tick later, so a test frame taken in between is counted differently.
 - A manager's pending topology-change copies and a client's pending reports wait in counts that saturate at three, and a copy beyond that is dropped, which the specification allows only after the generator has held its frame for three repeat spacings. Assertions check that bound. Link flaps add to a client's count without the timer's spacing, so a fast burst of flaps could drop a report sooner and fire the check. No test makes such a burst, and no test reaches the manager's drop at all.
 - `ring_false_open` and `ring_false_open_fast` fail on any tail drop at a ring port, which under their load can only be a ring-control frame refused by its place. In runs of both simulators on the tree before the generator's hold, 3 to 21 test frames were replaced at clients and none was refused. The egress unit testbench reaches the refusal. The margin behind the claim that a replacement is never refused in the switch is not measured. `ring_queued_copies` places its relayed report from take times it measures in the same run, with margins of a few cycles to 0.8 µs, and `ring_disable_hold` has a single disable attempt about one cycle after a polled take. No top-level test covers a held place whose port becomes Disabled.
+- Link continuity changed what several ring tests can reach, and they were adapted to it. `ring_restart` now disables the manager for 5 µs, because an outage past 30 µs makes its neighbours silent, so the restart flag's sequences after a longer outage are checked by no top-level test (such outages occur only at the ends of `ring_disable_pending`, `ring_disable_hold` and `ring_queued_copies`, which check release and closing). `ring_model_test_cut` searches 10 instants over 15 µs for its cut window and `ring_model_restart_reports` reaches its case with 9 to 26 µs of margin, so a timing shift may make them report that the case was not reached. `ring_restart_hold` no longer compares S0's blocked counters with the reference model, which does not track the neighbours' silence. A port in RMII reset has the harness's strict transmit checks off, because the reset cuts its frame at the pins.
+- The egress unit testbench holds the link unit's hold input low, so the withdrawal of a data frame waiting behind a continuity frame is reached only by top-level tests (`link_urgent_wait`). The drop of a frame offered to a MAC whose RMII side is in reset is reached by the MAC unit testbench and `link_reset_taken` only.
 - A port whose RMII reference clock stops while its reset stays high keeps the frame in its transmit path, and its cells, until the clock returns. This follows from the design and was not simulated.
 - Verilator builds the top-level harnesses' test code without optimisation (`dv/tb/vl_testbench.mk`), because every test task is inlined into one coroutine that the C++ compiler otherwise takes many minutes to optimise. The `tb_ring` build still takes about four minutes on an idle machine.
 - Mutant M32 (reset value of the MAC's Gray time sample) and M20 are waived with their reasons in `dv/mutants/resolved.tsv`.
