@@ -121,7 +121,7 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_restart_stale``
    * - A client disabled while its link-up report cannot enter a full ring-control queue: a copy that the generator took is counted and sent, one that it did not take is neither, and no later copy follows. After the disable the ports follow ``RegPortState``, the status, sequence, miss and round-trip registers read their reset values, ``RegRingCnt`` keeps its counts and an open drop window closes at once. The manager is off meanwhile, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent. When it is enabled again, every client port that was held or silent is released and the ring closes.
      - ``ring_disable_pending``
-   * - A client with its engine disabled relays the rounds, sends nothing and reads 0. Enabling it blocks ports 0 and 1 for one cycle, so a frame arriving then is dropped as blocked.
+   * - A client with its engine disabled relays the rounds, sends nothing of its own and no continuity frames, and reads 0. Enabling it blocks ports 0 and 1 for one cycle, so a full-size frame arriving then is dropped and counted once as blocked, and is not delivered at that switch, while the ring stays closed. While the client is off, a station behind it sends a broadcast every 10 µs so that its neighbours' ports are not silent, and no ring port of any switch is Disabled, reports a link down or opens the ring. After the enable its own continuity frames take over.
      - ``ring_enable_block``
    * - In one-way loss the manager's own port going down is one end, which neither opens nor flushes. The far end of that link falls silent, and its link-down report is the second end, which opens. A secondary that returns on the open ring stays Blocking and shows as returned until the ring closes.
      - ``ring_one_way_own_port``

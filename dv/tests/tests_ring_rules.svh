@@ -727,20 +727,32 @@ endtask
 // S1's engine is disabled while the others run: it relays the rounds, sends nothing of its own
 // and reads 0. Its engine is then enabled while a full-size broadcast from S2 is arriving on its
 // port 1. The enable blocks ports 0 and 1 for one cycle, so S1 drops the broadcast as blocked.
+// A disabled engine sends no continuity frames, and a ring port that hears nothing for 30 us is
+// silent, so while S1 is off a station behind it sends a broadcast every 10 us. That keeps S0's
+// port 1 and S2's port 0 heard, and no ring port may be Disabled at any time. The broadcasts stop
+// at the enable, from when S1's own continuity frames keep its neighbours hearing it.
 task automatic test_ring_enable_block();
   lrs_frame big;
   lrs_rmii_phy target = phy[1][1];
-  realtime limit, enabled_at, arriving_at;
-  int unsigned returned_before, returned, lost, blocked;
+  realtime limit, enabled_at, arriving_at, watched_at;
+  int unsigned returned_before, returned, lost, blocked, reports;
+  int continuity_before[2];
   logic [31:0] status;
 
   rule_enable(100, 3, 3, 124, 16);
+  rule_feeding = 1;
+  rule_feed(1, 2, 10.0);
   env[1].write(RegRingCtrl, 32'h0);
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
   env[1].write(lrs_model_pkg::port_cnt_addr(1, PortCntBlocked), 0);
   case_watch_start();
+  watched_at = $realtime;
   case_get_cnt(0, RCNT_TEST_RETURNED, returned_before);
-  wait_us(300.0);
+
+  // a continuity frame may still leave for a hand-over that began before the disable
+  wait_us(2.0);
+  for (int p = 0; p < 2; p++) continuity_before[p] = case_log[1][p].continuity;
+  wait_us(298.0);
 
   // disabled: relays, sends nothing, reads 0
   case_get_cnt(0, RCNT_TEST_RETURNED, returned);
@@ -750,11 +762,21 @@ task automatic test_ring_enable_block();
                        returned - returned_before, lost));
   case_status(1, status);
   if (status != 0) tb_error($sformatf("S1 RegRingStatus 0x%08h with its engine disabled", status));
-  for (int p = 0; p < 2; p++)
+  for (int p = 0; p < 2; p++) begin
     if (case_count(1, p, CaseTest, 1) + case_count(1, p, CaseChange, 1) +
         case_count(1, p, CaseDown, 1) + case_count(1, p, CaseUp, 1) != 0)
       tb_error($sformatf("S1 sent a ring-control frame of its own on port %0d with its engine disabled", p));
+    if (case_log[1][p].continuity != continuity_before[p])
+      tb_error($sformatf("S1 sent %0d continuity frames on port %0d with its engine disabled",
+                         case_log[1][p].continuity - continuity_before[p], p));
+  end
   case_expect_ports(1, CaseForwarding, CaseForwarding, "with its engine disabled");
+  case_status(0, status);
+  if (status[8] != 0) tb_error("S0 finds its port 1 silent while S1's station feeds it");
+  case_status(2, status);
+  if (status[7] != 0 || status[4] != 0)
+    tb_error($sformatf("S2 finds its port 0 silent or holds it while S1's station feeds it (RegRingStatus 0x%03h)",
+                       status[8:0]));
 
   // the enable in the middle of a frame
   sb.change_begin();
@@ -765,6 +787,7 @@ task automatic test_ring_enable_block();
            target.current.feed.data.size() > 200) && $realtime < limit)
     wait_us(1.0);
   if ($realtime >= limit) begin
+    rule_feeding = 0;
     tb_error("the full-size broadcast never reached S1's port 1");
     return;
   end
@@ -772,6 +795,8 @@ task automatic test_ring_enable_block();
   wait_us(30.0);
   env[1].write(RegRingCtrl, 32'h1);
   enabled_at = $realtime;
+  rule_feeding = 0;
+  for (int p = 0; p < 2; p++) continuity_before[p] = case_log[1][p].continuity;
 
   // the far copies cross three more hops and may be cut by an urgent test frame on the way
   wait_us(550.0);
@@ -787,7 +812,22 @@ task automatic test_ring_enable_block();
   if (station[0][0].count(big.uid) != 1 || station[3][1].count(big.uid) != 1)
     tb_error("the broadcast did not reach S3 and S0 the other way");
   case_expect_status(1, 8'h01, 8'h3F, "after the enable");
+  case_status(1, status);
+  if (status[8:7] != 0) tb_error($sformatf("S1 finds ring ports silent (0x%0h) after the enable", status[8:7]));
   case_expect_ports(1, CaseForwarding, CaseForwarding, "after the enable");
+  for (int p = 0; p < 2; p++)
+    if (case_log[1][p].continuity == continuity_before[p])
+      tb_error($sformatf("S1 sent no continuity frame on port %0d in 550 us after the enable", p));
+
+  // no ring port fell silent, so nothing was reported and the ring never opened
+  for (int s = 0; s < NumSwitches; s++) begin
+    for (int p = 0; p < 2; p++)
+      if (case_seen(s, p, CaseDisabled, watched_at) >= 0.0)
+        tb_error($sformatf("S%0d port %0d was Disabled at %0.2f us", s, p,
+                           case_seen(s, p, CaseDisabled, watched_at) / 1000.0));
+    case_get_cnt(s, RCNT_DOWN_SENT, reports);
+    if (reports != 0) tb_error($sformatf("S%0d sent %0d link-down reports", s, reports));
+  end
   case_cnt_is(0, RCNT_OPENED, 0, "at the end");
   $display("ring_enable_block: S1 enabled %0.2f us into the broadcast's arrival",
            (enabled_at - arriving_at) / 1000.0);
