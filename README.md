@@ -54,9 +54,9 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.96 core cycles worst (0.71 to 0.96 over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
-| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.4% of lines (3,250 of 3,269) and 98.3% of branches (1,263 of 1,285), every unit folder 91.2% or more, 40 of 40 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
+| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.4% of lines (3,421 of 3,440) and 98.4% of branches (1,326 of 1,348), every unit folder 91.3% or more, 40 of 40 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
-| Formal properties | 45 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
+| Formal properties | 46 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
 | Ring protocol model, three stations, one link event, one fault and a data frame | 244,652 states, no error, 54 s | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one silent or one-way link fault that lasts and a data frame | 880,361 states, no error, 105 s | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one silent or one-way link fault and its repair (invariants and deadlocks only) | 3,332,893 states, no error, 231 s | no error, at most 5 minutes | `make model` |
@@ -74,19 +74,19 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Max slew, capacitance and fanout violations | 0, 0, 0 | 0 | `make pnr` |
 | Power at the flow's default activity, slow and fast corner | 78.8 mW and 123.0 mW | | `make pnr` |
 | PDK DRC of one window of 600 × 600 µm, rule tables without density | 0 violations, 8 markers inside the PDK's SRAM cell waived (see known issues) | 0 | `make pnr` |
-| PDK DRC and LVS of the whole die | no result (see known issues) | 0 | `make pnr-drc`, `make pnr-lvs` |
+| PDK DRC and LVS of the whole die | no result: DRC stopped after 25 minutes at 7.1 GB in its rule tables, LVS without a verdict after 97 minutes (see known issues) | 0 | `make pnr-drc`, `make pnr-lvs` |
 | Routed and synthesized netlists against the RTL | equal (exit 0), 86 outputs and the pins of 15 macros compared | exit 0 | `make equiv-pnr`, `make equiv` |
 | Gate-level runs of `smoke`, `learn_forward`, `core_reset` and `random_single`, routed and synthesized netlist | pass | pass | `make gls-pnr`, `make gls` |
 | Netlist started from X, every control output known after reset, routed and synthesized netlist | pass | pass | `make gls-reset-pnr`, `make gls-reset` |
 
-The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit CICOMMIT, with all CIVLRUNS Verilator runs merged. In `ring_cut_timing` the PHYs keep their links up for 1.1 ms after the cut, and every cut is found by the two ends of the cut link, which hear nothing for 30 µs, become silent and report it, so the opening follows the first of those reports. The figure therefore does not measure an opening on test-frame loss alone, which from the test-round rules comes about 150 to 260 µs after the loss begins and which a cut no longer causes.
+The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 604766c, with all 161 Verilator runs merged. In `ring_cut_timing` the PHYs keep their links up for 1.1 ms after the cut, and every cut is found by the two ends of the cut link, which hear nothing for 30 µs, become silent and report it, so the opening follows the first of those reports. The figure therefore does not measure an opening on test-frame loss alone, which from the test-round rules comes about 150 to 260 µs after the loss begins and which a cut no longer causes.
 
 The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on the RTL and constraints of commit 3569cf6, whose RTL, constraints and layout settings are those of this release. The flow took 4 min 41 s on 4 cores and the DRC of the window 7 min 45 s in one process, on a machine that test runs shared. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,793 to 148,818 frames/s and 8,127 frames/s per port and no drops.
 
 ## Known issues
 
-- The clean-clone run of `.ci/run` took 71 minutes on commit 8dc0cab on an 8-core machine that a layout's DRC and other simulations shared, and 41 minutes on the earlier commit f76a556 with the machine to itself, past the half-hour aim either way (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 377 CPU-minutes in the last run and 315 in the previous one, about three quarters of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Longest-first scheduling and Verilator models built at -O1 were estimated to take about three minutes off, which the shared run could not show. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
-- The PDK's DRC of the whole die and its LVS do not finish on this machine, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. In earlier runs the whole-die rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes, and the density rules and LVS were still running after 1.5 hours. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process and were not run again. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,823 in the final run).
+- The clean-clone run of `.ci/run` on commit 604766c took 35 minutes on an 8-core machine that a whole-die LVS run shared, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 231 CPU-minutes, most of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
+- The PDK's DRC of the whole die and its LVS do not finish on this machine, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. On this release's layout, beside the test runs, the DRC's rule tables were stopped after 25 minutes at 7.1 GB before the density rules started, and the LVS had no verdict after 97 minutes at up to 4.6 GB. On the layout of the RTL before the last changes the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on this machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,739 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
 - The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, one silent link fault with the data frame or with its repair, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, outages shorter than the silence check and a silent fault together with a link event). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring. Of its deliberate faults, 12 are caught (among them the ring without the silence check, which loops after a silent link is repaired) and 14 ran for 120 s on one thread, on an earlier version of the model, without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. The repair sizes check no settling, because their liveness pass was too slow. With two threads and one size at a time, each size of `make model` takes 54 s to 264 s with the generation and compilation of its checker, and the four take 11 minutes. The repair together with the data frame (`make model-known`) runs past five minutes, so it is not a checked size. On two threads it was stopped after 75 minutes with 58.9 million states searched without an error and 14.4 million still queued, so it has no verdict. Before the continuity flag was modelled it gave a duplicate, which model/README.rst describes, and whether that case is gone with the flag is not shown. The model runs outside CI with `make model`, which needs the Debian package rumur.
