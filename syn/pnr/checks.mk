@@ -25,6 +25,10 @@ drc_options_density = --density_only --density_thr=$(PNR_DRC_THREADS)
 # crash, the memory cap, a table that raised an exception) fails the target, and then no
 # result.txt is written. The markers of both runs are then counted against the waivers, and
 # one that no waiver names fails the target.
+# A worker thread of KLayout that runs out of memory only logs an ERROR line, and the deck
+# goes on to the next rule with the markers of that rule lost, so such a line fails the run.
+klayout_errors = grep '^ERROR: ' $(1)
+
 pnr-drc:
 	@test -f $(PNR_GDS) || { echo "pnr-drc: no layout $(PNR_GDS)"; exit 1; }
 	@rm -rf $(PNR_DIR)/drc
@@ -39,11 +43,14 @@ pnr-drc:
 	      --run_dir=$(abspath $(PNR_DIR)/drc)/$$part > $$log 2>&1; status=$$?; \
 	    echo "drc $$part $$(( $$(date +%s) - start )) s, exit $$status"; \
 	    if grep -q 'generated an exception' $$log; then verdict=exception; \
+	    elif $(call klayout_errors,$$log) > /dev/null; then verdict=error; \
 	    elif [ $$status -eq 0 ] && grep -q 'DRC Check Passed' $$log; then verdict=passed; \
 	    elif [ $$status -eq 1 ] && grep -q 'DRC Check Failed' $$log; then verdict=failed; \
 	    else verdict=none; fi; \
 	    if [ $$verdict = exception ]; then \
 	      grep 'generated an exception' $$log; echo "pnr-drc: FAIL (a rule table of the $$part run stopped)"; failed=1; \
+	    elif [ $$verdict = error ]; then \
+	      $(call klayout_errors,$$log); echo "pnr-drc: FAIL (the $$part run logged an error and may have lost markers)"; failed=1; \
 	    elif [ $$verdict = none ]; then \
 	      tail -n 20 $$log; echo "pnr-drc: FAIL ($$part run ended with exit $$status and no verdict)"; failed=1; \
 	    elif ! ls $(PNR_DIR)/drc/$$part/*.lyrdb > /dev/null 2>&1; then \
@@ -79,6 +86,7 @@ pnr-lvs:
 	  if grep -q "Netlists don't match" $$log; then \
 	    echo "pnr-lvs: FAIL (netlists do not match)"; exit 1; fi; \
 	  if [ $$status -ne 0 ]; then tail -n 20 $$log; echo "pnr-lvs: FAIL (exit $$status)"; exit 1; fi; \
+	  if $(call klayout_errors,$$log); then echo "pnr-lvs: FAIL (error in the log)"; exit 1; fi; \
 	  if ! grep -q 'Netlists match' $$log; then \
 	    tail -n 20 $$log; echo "pnr-lvs: FAIL (no verdict in the log)"; exit 1; fi; \
 	  echo "pnr-lvs: PASS"
@@ -108,5 +116,7 @@ pnr-drc-window:
 	  echo "drc window $$(( $$(date +%s) - start )) s, exit $$status"
 	@grep -q -E 'DRC Check (Passed|Failed)' $(pnr_window)/drc.log \
 	  || { tail -n 20 $(pnr_window)/drc.log; echo "pnr-drc-window: FAIL (no DRC verdict)"; exit 1; }
+	@! $(call klayout_errors,$(pnr_window)/drc.log) \
+	  || { echo "pnr-drc-window: FAIL (error in the DRC log, markers may be lost)"; exit 1; }
 	@python3 syn/pnr/drc_window.py count --window $(PNR_DRC_WINDOW) --border $(PNR_DRC_BORDER) \
 	  --folder $(pnr_window) --waivers $(PNR_DRC_WAIVERS) --output $(pnr_window)/result.txt
