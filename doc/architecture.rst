@@ -145,7 +145,7 @@ Budgets
    * - Ring-control cells
      - two receptions, two queues of two (a frame being sent keeps its place) and one generated frame need 7 of the 8 reserved cells. A replaced frame keeps its cell for the few cycles until its release, and at most one replacement per place is expected within that time
    * - Urgent frame per hop
-     - the MAC transmit FIFO, a complemented FCS and the gap after a cut data frame, at most one ring-control frame already being sent, 6.7 µs store-and-forward of 64 bytes and the switch's latency, about 11 µs
+     - the MAC transmit FIFO, a complemented FCS and the gap after a cut data frame, at most one ring-control or continuity frame already being sent, 6.7 µs store-and-forward of 64 bytes and the switch's latency, about 11 µs (13.5 µs behind a continuity frame)
    * - Cable cut found by test loss
      - P = 100 µs, N = 3: one lost normal round, then an urgent round that ends 60 µs after it starts, so about 260 µs after the cut, then unblock and flush in the same cycle
    * - Link-down report
