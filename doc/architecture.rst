@@ -146,8 +146,8 @@ Budgets
      - two receptions, two queues of two (a frame being sent keeps its place) and one generated frame need 7 of the 8 reserved cells. A replaced frame keeps its cell for the few cycles until its release, and at most one replacement per place is expected within that time
    * - Urgent frame per hop
      - the MAC transmit FIFO, a complemented FCS and the gap after a cut data frame, at most one ring-control or continuity frame already being sent, 6.7 µs store-and-forward of 64 bytes and the switch's latency, about 11 µs (13.5 µs behind a continuity frame)
-   * - Cable cut found by test loss
-     - P = 100 µs, N = 3: one lost normal round, then an urgent round that ends 60 µs after it starts, so about 260 µs after the cut, then unblock and flush in the same cycle
+   * - Cable cut
+     - found by its two ends within about 30 µs, whose link-down reports open the ring. When every report is lost, P = 100 µs: one lost normal round, then the urgent round's locate flag brings reports from the ends, so about 200 µs plus their trip after the cut, then unblock and flush in the same cycle
    * - Link-down report
      - about 11 µs per hop for the report and the topology change marked open, so a four-switch ring heals in well under 100 µs
 

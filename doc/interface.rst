@@ -617,7 +617,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegRingStatus``
      - RO
      - 0
-     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 one-way loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held, [6] restart hold, [8:7] ring port 0 and 1 silent
+     - [1:0] ring state (0 disabled, 1 closed, 2 open, 3 loss), [2] another manager seen, [3] one-way loss, [5:4] ring port 0 and 1 held, [6] restart hold, [8:7] ring port 0 and 1 silent
    * - 0x318
      - ``RegRingSeq``
      - RO
@@ -637,7 +637,7 @@ A value of 3 in a ``RegPortState`` field reads back as written and acts as Disab
      - ``RegRingCnt`` k
      - RC
      - 0
-     - Ring counter k, in this order: test frames sent, test frames returned, test frames lost, late test frames, ring opened, ring closed, topology changes sent, topology changes received, link-down reports sent, link-down reports received, link-up reports sent, link-up reports received, stale link-down reports, test frames of another manager, data frames dropped in a drop window, one-way loss found
+     - Ring counter k, in this order: test frames sent, test frames returned, test frames lost, late test frames, ring opened, ring closed, topology changes sent, topology changes received, link-down reports sent, link-down reports received, link-up reports sent, link-up reports received, stale link-down reports, test frames of another manager, data frames dropped in a drop window, loss state entered
    * - 0x380
      - ``RegRingHold``
      - RW
@@ -684,19 +684,19 @@ A ring port is Disabled while its link is down, its RMII domain is in reset, or 
      - Forwarding, except after a return (see below)
    * - Manager
      - secondary
-     - Blocking while the ring state is closed or one-way loss, or while another manager is seen. Forwarding while the ring is open, except after a return
+     - Blocking while the ring state is closed or loss, or while another manager is seen. Forwarding while the ring is open, except after a return
    * - Client
      - either
      - Blocking while held, otherwise Forwarding
 
-A manager ring port that leaves Disabled comes up Blocking and is marked returned. The mark of a returned primary clears, and the port follows the table again, as soon as the secondary port is Blocking. The mark of a returned secondary clears once the ring state blocks it anyway (closed or one-way loss, or another manager seen), so a secondary that returns on an open ring stays Blocking until the ring closes. Either mark also clears when an urgent round that started after the return ends with neither of its frames back. The first round that the 140 µs spacing below allows after a return is urgent.
+A manager ring port that leaves Disabled comes up Blocking and is marked returned. The mark of a returned primary clears, and the port follows the table again, as soon as the secondary port is Blocking. The mark of a returned secondary clears once the ring state blocks it anyway (closed or loss, or another manager seen), so a secondary that returns on an open ring stays Blocking until the ring closes. Either mark also clears when an urgent round that started after the return ends with neither of its frames back while a ring port is known to be Disabled (see Opening and closing). The first round that the 140 µs spacing below allows after a return is urgent, and it carries the locate flag.
 
-A ring port shows Blocking in its first cycle after leaving Disabled, and the state these rules give from the next cycle. A secondary that is Disabled does not count as Blocking. When both manager ring ports leave Disabled in the same cycle, the secondary comes up Blocking, so the primary's mark clears at once. From the next cycle the primary is Forwarding and the secondary Blocking, and ``RegRingStatus`` shows at most the secondary as returned. Ports that return in different cycles end the same way. A primary that returns first stays Blocking and marked until the secondary comes up, when its mark clears, or until an urgent round that started after its return ends with neither frame back. A primary that returns while the secondary is up and Blocking is Forwarding from the cycle after it comes up. A return made after the urgent round of an earlier return has started asks for another urgent round.
+A ring port shows Blocking in its first cycle after leaving Disabled, and the state these rules give from the next cycle. A secondary that is Disabled does not count as Blocking. When both manager ring ports leave Disabled in the same cycle, the secondary comes up Blocking, so the primary's mark clears at once. From the next cycle the primary is Forwarding and the secondary Blocking, and ``RegRingStatus`` shows at most the secondary as returned. Ports that return in different cycles end the same way. A primary that returns first stays Blocking and marked until the secondary comes up, when its mark clears, or until an urgent round that started after its return ends with neither frame back while the secondary, or another ring port, is known to be Disabled. A primary that returns while the secondary is up and Blocking is Forwarding from the cycle after it comes up. A return made after the urgent round of an earlier return has started asks for another urgent round.
 
 Link continuity
 ~~~~~~~~~~~~~~~
 
-A ring link can stop carrying frames while the PHYs at both ends keep their links up, for example when every frame is lost to bit errors. The manager then opens the ring on test-frame loss, and if the link came back with both of its ends Forwarding the ring would be a loop until the next round returned. We therefore have the two ends of every ring link watch each other. A port that hears nothing from its neighbour is taken as failed, exactly as if its link had gone down, and when frames come back it returns through the usual rules for a port that leaves Disabled (held by a client, returned on a manager) until the manager has blocked its secondary again.
+A ring link can stop carrying frames while the PHYs at both ends keep their links up, for example when every frame is lost to bit errors. The manager opens the ring only at a ring port that is known to be Disabled (see Opening and closing), so such a link has to be found at its ends. We therefore have the two ends of every ring link watch each other. A port that hears nothing from its neighbour is taken as failed, exactly as if its link had gone down, and when frames come back it returns through the usual rules for a port that leaves Disabled (held by a client, returned on a manager) until the manager has blocked its secondary again.
 
 Each ring port sends a continuity frame when no word has been handed to its MAC for 10 µs, so a working link never goes more than about 10 µs without a frame starting in each direction. Every word handed over restarts that count, so it never runs out in the middle of a frame. This happens while ``RegRingCtrl`` bit 0 is set, a manager in its restart hold included, and the port's link is up and its RMII domain out of reset, whatever the port's state. A continuity frame follows the ring-control layout with type 5, the sending port (0 or 1) in byte 20 and zero in bytes 16 to 19 and 24 to 27. Its flag bit 0 is set while the sending port hears nothing (see below), and its other flag bits are zero. It is made at the port's MAC interface, not in the buffer, so it takes no cell and no place in a queue, it is never cut, and it is counted in ``RegRingCnt`` nowhere. A frame from the queues that becomes ready while a continuity frame is being handed over waits for it, at most one 64-byte frame time. A frame from the queues that is ready in the cycle in which the count runs out goes first, and the count starts again after it. The MAC sends and counts it as any other frame, and the receiving MAC counts it as a received frame.
 
@@ -731,7 +731,7 @@ Every frame follows the ring-control layout. Bytes 6 to 11 carry the station add
      - Urgent
    * - Test
      - 1
-     - [0] ring state not closed, [1] urgent round, [3] restart
+     - [0] ring state not closed, [1] urgent round, [2] locate, [3] restart
      - round sequence
      - topology-change sequence
      - 0
@@ -747,7 +747,7 @@ Every frame follows the ring-control layout. Bytes 6 to 11 carry the station add
      - when marked open
    * - Link-down report
      - 3
-     - 0
+     - [3] sequences unknown
      - last test sequence seen
      - last topology-change sequence seen
      - failed port
@@ -795,7 +795,7 @@ An own test frame (origin equal to the station address) that arrives on the othe
 
 A normal round ends when the next round starts. An urgent round ends U = max(P/2, 60) µs after it starts (P/2 rounded down), and the next round starts P µs after it, or when it ends if that is later. A return in the cycle in which its round ends still counts. At the end of a round, each frame of the round that was sent and has not returned is lost. It is counted, and it adds one to the shared count and one to the count of its direction (each count stops at 15). The next round is urgent when the round that just ended lost a frame and at least 140 µs lie between the start of the last urgent round and the start of the next round, so a 1522-byte frame can pass between two urgent rounds.
 
-For example, with P = 100 µs and N = 3, a cable cut just after round k passed it, which neither end reports, loses both frames of round k + 1 (shared count 2 at its end, 100 µs later) and both frames of the urgent round k + 2, which ends 60 µs after it starts with a shared count of 4. The ring then opens about 260 µs after the cut.
+A cable cut is found by its two ends within about 30 µs (see Link continuity), and their link-down reports open the ring. The rounds find it when every report is lost or taken as stale. For example, with P = 100 µs and N = 3, a cable cut just after round k passed it loses both frames of round k + 1, 100 µs later. The urgent round k + 2 carries the locate flag, the ends of the cut answer it with link-down reports that carry its sequence, and the first answer to arrive opens the ring, about 200 µs plus the answer's trip after the cut.
 
 The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency), or about 13.5 µs on a hop where a continuity frame is being sent ahead of it. On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
 
@@ -806,13 +806,14 @@ Stored sequences are kept comparable. The manager counts the rounds since the ri
 Opening and closing
 ~~~~~~~~~~~~~~~~~~~
 
-The manager's ring state is closed, open or one-way loss, and it starts closed. In the closed state the ring opens when:
+The manager's ring state is closed, open or loss, and it starts closed. It opens the ring only where a ring port is known to be Disabled, because such a port comes back Blocking (held on a client, returned on the manager) and so keeps the ring from becoming a loop once its link carries frames again. Test-frame loss alone does not show where the break is, or whether the outage that caused it is already over, so it never opens the ring. In the closed state the ring opens when:
 
-* a round ends with the shared count at N or more, and that round was urgent and lost a frame;
 * a link-down report arrives that is not stale (a report is stale when its bytes 16 and 17 are older than the sequence of the round that last closed the ring, and a stale report is counted and ignored);
 * one of the manager's own ring ports becomes Disabled.
 
-When a round ends with one direction's count at N or more and the shared count below N, and that round was urgent and lost that direction's frame, the state becomes one-way loss instead. The secondary stays Blocking, ``RegRingStatus`` bit 3 and the test-loss interrupt cause are set, and the manager waits for link-down indications from two ends (a report that is not stale, or one of its own ring ports becoming Disabled). Reports with the same origin and failed port count as one end, so the repeats of one report never open the ring. The indication from a second end opens it. The ring also opens from one-way loss when a round ends with the shared count at N or more on an urgent round. A round that returns in both directions ends one-way loss and the state is closed again.
+When a round ends with the shared count at N or more, and that round was urgent and lost a frame, the state becomes loss. When a round ends with one direction's count at N or more and the shared count below N, and that round was urgent and lost that direction's frame, the state becomes loss in one direction (one-way loss, ``RegRingStatus`` bit 3). In the loss state the secondary stays Blocking, the test-loss interrupt cause is set, and every test frame carries the locate flag, which asks each client with a Disabled ring port to report it again with the round's sequences (see Clients). A link whose first reports were lost or taken as stale is found in this way. The state waits for link-down indications, a report that is not stale or one of the manager's own ring ports becoming Disabled. Loss in both directions opens the ring on the first indication. One-way loss waits for indications from two ends, because its faulty link still carries frames one way and must be found at both ends. Reports with the same origin and failed port count as one end, so the repeats of one report never open the ring, and the indication from a second end opens it. One-way loss becomes loss in both directions when a round ends with the shared count at N or more on an urgent round that lost a frame. A round that returns in both directions ends the loss state, and the state is closed again without a topology change.
+
+A test frame carries the locate flag when its round is urgent and the ring state is closed or loss, in every round of the loss state, and in the urgent round that a link-up report or a return of a manager ring port asks for.
 
 Opening takes one cycle. The secondary goes to Forwarding, ports 0 and 1 are flushed, both drop windows open, the topology-change sequence steps, the state becomes open, and the state-change interrupt cause is set. The topology change marked open is then sent R times, at once and then every S µs. Each repeat flushes ports 0 and 1 again and reopens both drop windows.
 
@@ -820,18 +821,18 @@ While the ring is open, rounds go on as before. The ring closes when a round tha
 
 A link-up report reaching the manager makes the first round that the 140 µs spacing allows urgent. If the ring is closed, the return of that round in both directions sends a topology change marked closed with a new sequence, R times, which releases the held ports.
 
-A closed manager answers each report once. It ignores a link-up report whose bytes 18 and 19 (the topology-change sequence noted at the return) are older than its own topology-change sequence, and asks for no round. Such a report was written before the manager's latest topology change marked closed, which releases its port, either itself or through the test frames that carry its sequence. The repeats of a report that has been answered are ignored in this way, and so is a new report from a port that returned before that change. A report that carries the manager's sequence, or one that is not older, asks for an urgent round however many copies of it came before. The origin, bytes 16 and 17 and the port in byte 20 are not compared. When the manager decides a topology change marked closed, from the open state or on a link-up round, it also withdraws the urgent round that link-up reports have asked for and that has not started, because the change releases every port reported so far. Reports are counted as received whether or not they are ignored. An open manager and one in one-way loss ask for an urgent round on every link-up report, whatever its sequence.
+A closed manager answers each report once. It ignores a link-up report whose bytes 18 and 19 (the topology-change sequence noted at the return) are older than its own topology-change sequence, and asks for no round. Such a report was written before the manager's latest topology change marked closed, which releases its port, either itself or through the test frames that carry its sequence. The repeats of a report that has been answered are ignored in this way, and so is a new report from a port that returned before that change. A report that carries the manager's sequence, or one that is not older, asks for an urgent round however many copies of it came before. The origin, bytes 16 and 17 and the port in byte 20 are not compared. When the manager decides a topology change marked closed, from the open state or on a link-up round, it also withdraws the urgent round that link-up reports have asked for and that has not started, because the change releases every port reported so far. Reports are counted as received whether or not they are ignored. An open manager and one in the loss state ask for an urgent round on every link-up report, whatever its sequence.
 
-If the ring is open and that round ends with neither frame back, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. If it returns in both directions, the ring closes as above.
+If the ring is open and that round ends with neither frame back while a ring port is known to be Disabled, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. A ring port is known to be Disabled when one of the manager's own ring ports is Disabled at the round's end, or when a link-down report that is not stale and whose bytes 16 and 17 are not older than the round's sequence has arrived since the round started. The round carries the locate flag, so the ends of a link that is still down answer it in time. A round that loses both frames without such an indication sends no release, because an outage that is already over may have caused the loss, and freeing the held ports would then close a loop. The held ports stay held until a later round closes the ring or fails with an indication. If the round returns in both directions, the ring closes as above.
 
-This also holds when the round's own loss opens the ring, from closed or from one-way loss. The round started after the reported port was noted and its frames pass a held port, so losing both shows a break elsewhere, and holding the port would only cut off the switches behind it until a repeat of the report brings another round. The release then takes the place of the opening change in the same cycle. The topology-change sequence steps once for the opening and once for the release, and only the release is sent, with the second sequence.
+This also holds for a link-up round that started while the ring was closed or in the loss state, when an indication opened the ring before the round ended. The round started after the reported port was noted and its frames pass a held port, so losing both while another port is known to be Disabled shows the break there, and holding the port would only cut off the switches behind it until a repeat of the report brings another round.
 
 A manager that receives a test frame whose origin is not its station address counts it, sets ``RegRingStatus`` bit 2 and, if the bit was clear, the other-manager interrupt cause. While the bit is set its secondary is Blocking and the manager does not open. The bit clears once N × P µs pass without such a frame. A manager consumes every ring-control frame it receives. It flushes ports 0 and 1 on every topology change it receives.
 
 Clients
 ~~~~~~~
 
-A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. The first test frame from another station that it receives after its enable sets both to the frame's own, whatever their values. Held ports note the two sequences again, and each link failure whose reports are still being repeated takes them too, in both cases with the test sequence one less, so that a round that closes the ring after that frame is newer than the note. That frame acts as no topology change, releases no port and leaves the client's ring state as it was. A client enabled on a running ring therefore follows the manager's sequences from its first test frame, and its reports are not taken as stale. On any later test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted topology-change sequence is older than the frame's bytes 18 and 19, whether or not it acts as a topology change. A port whose closing change was lost is then released by the next test round, even when the client has already seen that sequence in a frame marked open (a test frame sent in one-way loss). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
+A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. The first test frame from another station that it receives after its enable sets both to the frame's own, whatever their values. Held ports note the two sequences again, and each link failure whose reports are still being repeated takes them too, in both cases with the test sequence one less, so that a round that closes the ring after that frame is newer than the note. That frame acts as no topology change, releases no port and leaves the client's ring state as it was. A client enabled on a running ring therefore follows the manager's sequences from its first test frame, and its reports are not taken as stale. On any later test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted topology-change sequence is older than the frame's bytes 18 and 19, whether or not it acts as a topology change. A port whose closing change was lost is then released by the next test round, even when the client has already seen that sequence in a frame marked open (a test frame sent in the loss state). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
 
 * marked closed with a sequence newer than the one noted for a held port: the port is released;
 * marked with the release flag and bytes 18 and 19 newer than the test sequence noted for a held port, or marked with the release flag once that port has been held for 16,384 test rounds: the port is released;
@@ -840,6 +841,10 @@ A client keeps the latest test sequence and topology-change sequence it has seen
 A held port counts the test rounds that the client sees from the moment its sequences were noted, that is the test frames from another station whose sequence is newer than the latest seen, and the count stops at 16,384. It starts again from 0 whenever the port's sequences are noted, at the return and on a test frame with the restart flag. A noted test sequence that old can compare either way, while the failed round of a release that reaches the client is certainly newer than the note, so from then on any release frees the port. The noted topology-change sequence needs no such count, because it moves only with the manager's changes and a port is released by the first change marked closed after its note.
 
 When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the topology-change sequence, and sends link-down reports on the other ring port, R times every S µs, until a topology change marked open with a newer sequence arrives. A port that fails again while the reports of its earlier failure are repeated replaces them with R reports of the new failure. A port that was held stops being held. A client that receives a link-down report from another station flushes ports 0 and 1.
+
+A test frame from another station with the locate flag asks for failed links. A client that receives one while one of its ring ports is Disabled and the other is up sends link-down reports for the Disabled port on the other ring port, R times every S µs, with the frame's test and topology-change sequences, in place of any reports of that port still being repeated. It flushes nothing for them. They carry the sequence of a round that has not closed the ring, so the manager takes them as current, and they stop as other link-down reports do.
+
+Until a client has received its first test frame after the enable it does not know the manager's sequences. Its link-down reports then carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale. The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it, that is from the first word of a frame reaching the core to the frame's end. A copy that falls due while the port is not Disabled is dropped and not counted, and so is a copy offered before the port leaves Disabled and not taken by then. A copy that waits while a frame arrives is taken after it, and if that frame was the first test frame, with its sequences (the test sequence one less) and without the flag. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
 
 When a ring port leaves Disabled, the client holds it Blocking, notes the latest test and topology-change sequences, and sends link-up reports on both ring ports, at once and then every S µs for as long as the port is held. A held port also sends one at once when the other ring port becomes Disabled. A client ignores its own frames, which its classifier does not relay.
 
@@ -851,7 +856,7 @@ Each ring port has a drop window. It opens when the engine sends a topology chan
 Interrupts
 ~~~~~~~~~~
 
-The ring engine sets the ring state cause when a manager opens or closes the ring, or a client holds or releases a port. It sets the test-loss cause when any of a manager's counts reaches N at the end of a round, and again only after all three counts have fallen below N. Entering one-way loss sets it too. It sets the other-manager cause as described above.
+The ring engine sets the ring state cause when a manager opens or closes the ring, or a client holds or releases a port. It sets the test-loss cause when any of a manager's counts reaches N at the end of a round, and again only after all three counts have fallen below N. Entering the loss state sets it too. It sets the other-manager cause as described above.
 
 Finer points
 ~~~~~~~~~~~~
@@ -865,11 +870,11 @@ Finer points
 * A test frame that acts as a topology change also stops link-down reports as a topology change marked open would, and it is not counted as a received topology change.
 * A stale link-down report is counted both as received and as stale. A second return of one direction in a round counts as late. A direction counts as sent only if its port was up when the generator took the round's frame.
 * ``RegRingStatus`` bits 4 and 5 show a manager's returned ports, and a client's held ports. A client's ring state reads open or closed from the flag of the newest topology change it has seen, closed after the enable.
-* In one-way loss, a link-up report's urgent round that returns in both directions ends one-way loss and sends no topology change. A close is given up if a manager port goes down in the cycle between blocking the secondary and the close step.
+* In the loss state, a link-up report's urgent round that returns in both directions ends the loss state and sends no topology change. A close is given up if a manager port goes down in the cycle between blocking the secondary and the close step.
 * A held client port whose link fails stops being held, without an interrupt. A client sends link-down reports only if its other ring port is up when the port fails.
 * The restart flag stays set while only one direction can be sent. Taking the sequences of a test frame with the restart flag does not by itself change a client's open or closed state, which changes only when the frame acts as a newer topology change.
 * The count of rounds since the ring last closed includes every round, open or closed, and starts again whenever a round closes the ring or a link-up round returns on a closed ring.
-* Another manager's test frames stop the manager from opening, but not from entering one-way loss.
+* Another manager's test frames stop the manager from opening, but not from entering the loss state.
 * The repeats of a link-down report go on while the other ring port is down, and the copies that fall due then are dropped.
 
 Rules settled by review and by the protocol model
@@ -877,10 +882,10 @@ Rules settled by review and by the protocol model
 
 The rules below settle cases that a plain reading of the protocol leaves open, each found by working a failing case through it. The sections above implement them.
 
-* Test frames that wait behind full-size data frames. After an interval in which a test frame was missed, the manager sends its next test pair as urgent frames, which abort the data frame in progress on every hop. Urgent pairs are sent no more often than once per 140 µs, so a 1522-byte frame can always pass between them. An urgent test frame that is not back within half the interval, or 60 µs if that is longer, counts as lost. The ring is declared open on test-frame loss only when the miss count reaches the threshold and the last lost test frame was urgent.
+* Test frames that wait behind full-size data frames. After an interval in which a test frame was missed, the manager sends its next test pair as urgent frames, which abort the data frame in progress on every hop. Urgent pairs are sent no more often than once per 140 µs, so a 1522-byte frame can always pass between them. An urgent test frame that is not back within half the interval, or 60 µs if that is longer, counts as lost. The manager enters the loss state only when the miss count reaches the threshold and the last lost test frame was urgent.
 * Late test frames. While the ring is open, only a test frame whose sequence number was issued after the opening can close it. An older test frame that arrives late is counted and ignored.
 * Loss in one direction. When one direction's miss count reaches the threshold while the other direction's test frames keep returning, the manager keeps its secondary port Blocking, sets the one-way loss status and its interrupt, and waits until the faulty link has been disabled at both ends (reported by link-down frames or seen on its own ports). Only then is the secondary unblocked. The ring is closed again only when test frames return in both directions.
-* A manager ring port that returns. A manager ring port that leaves Disabled (link up, or the end of an RMII reset) comes up Blocking. It goes to Forwarding only once the secondary port is Blocking, or once a test round sent after its return has failed to come back, which shows that the ring is open elsewhere.
+* A manager ring port that returns. A manager ring port that leaves Disabled (link up, or the end of an RMII reset) comes up Blocking. It goes to Forwarding only once the secondary port is Blocking, or once a test round sent after its return has failed to come back while another ring port is known to be Disabled, which shows that the ring is open there.
 * Resent frames. A data frame aborted by an urgent frame is sent again from its head cell only after its port's state and flush epoch have been checked again, as at dequeue.
 
 The Murphi model in ``model/`` found further cases, and the ring engine follows the rules adopted for them:
@@ -891,10 +896,11 @@ The Murphi model in ``model/`` found further cases, and the ring engine follows 
 * The manager closes the ring only while both of its ring ports are up. Closing needs a test round issued after the opening to return in both directions.
 * A test frame whose topology-change sequence is newer than the one a client has seen acts at that client as the topology change itself: it flushes, and it opens the drop window on the port it is relayed through. Receiving a topology change opens the drop window on the other ring port whether or not its relay found room.
 * Link-up reports go out on both ring ports, are sent again when the other ring port fails, and repeat at the repeat spacing while the port is held. Link-down reports repeat until a newer topology change marked open arrives.
-* A link-up report to a closed manager triggers an urgent round, whose return closes the ring again with a new sequence. The release round after a link-up report to an open manager is urgent too, and the release goes out only if neither direction returned. It is a topology change marked open that carries the failed round's sequence in bytes 18 and 19, and it frees the ports noted before that round.
-* During one-way loss the ring also opens when both directions stop on an urgent round.
+* A link-up report to a closed manager triggers an urgent round, whose return closes the ring again with a new sequence. The release round after a link-up report to an open manager is urgent too, and the release goes out only if neither direction returned while a ring port is known to be Disabled. It is a topology change marked open that carries the failed round's sequence in bytes 18 and 19, and it frees the ports noted before that round.
+* During one-way loss, both directions stopping on an urgent round turn it into loss in both directions.
 * Sequence numbers compare serially, and no frame may live for half the sequence space.
 * A test frame being handed to the MAC is cut short by a newer test frame queued behind it. An urgent test frame catches up with a late test frame of the round before, and if it arrived while that frame was being handed over it used to be dropped. Two such drops, one in each direction, end an urgent round with no frame back on an intact ring, which opens it into a loop, and one such drop does the same on a ring with a one-way fault not yet found. We keep the newer frame because test frames never overtake each other on one link, and the cut frame is late anyway.
 * The drop windows and purges rule out duplicates only when the first copy of each topology change reaches the neighbour. When that copy is lost (a bit error, or a one-way fault on that link), a data frame that the neighbour queued before the change can come back to its source through the secondary after the window has closed and before a repeat purges the neighbour. We accept this, because keeping the windows open over all R repeats would drop the ring's data traffic for R × S µs after every change.
-* A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the engine holds an enabled manager until the ring has been quiet for the restart hold. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes every link-down report as stale from the enable until a round returns in both directions, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round. A link that is down at the enable is then found by the loss of test frames, not by a report.
-* A ring link that stops carrying frames without a link event is found by its two ends within 30 µs (see Link continuity), and the link comes back held. An outage shorter than that is not seen at its ends. If such an outage destroys both frames of an urgent round that follows a round lost for another reason (a frame late under load, or a fault elsewhere), the manager opens a ring whose link is already back, and the ring is a loop until the next round returns in both directions, at most 140 µs plus U later. The manager cannot tell that loss from a lasting one.
+* A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the engine holds an enabled manager until the ring has been quiet for the restart hold. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes every link-down report as stale from the enable until a round returns in both directions, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round. During that time a report counts only if it does not carry flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, because it was then written in answer to this manager's rounds or after them. A link that is down at the enable is found in this way, through the answers to the locate flag.
+* A ring link that stops carrying frames without a link event is found by its two ends within 30 µs (see Link continuity), and the link comes back held. An outage shorter than that is not seen at its ends, and it can destroy the frames of any number of rounds, as can several such outages. The manager cannot tell that loss from a lasting break, and a ring opened on it would be a loop as soon as the outage ended. The manager therefore opens only at a ring port known to be Disabled. Test-frame loss leads to the loss state, whose locate flag asks the ends of a failed link to report it, and a release or a cleared return mark after a failed round needs the same indication. Whatever the outages, the ring is then either closed or open at a port that is Disabled or held, and never forwards all the way round.
+* A client enabled on a running ring has no sequences until its first test frame, and a report it sent then with sequence 0 would be stale. Such a report carries flag bit 3 and is taken as current. The generator takes it only while its port is Disabled and no frame arrives there, so a test round that crosses the failed link later cannot close the ring before the report reaches the manager.

@@ -25,7 +25,9 @@ package lrs_ring_pkg;
   localparam int unsigned FlagOpen = 0;  // manager's ring state, or the change announced
   localparam int unsigned FlagUrgent = 1;  // test frame of an urgent round
   localparam int unsigned FlagRelease = 2;  // topology change that frees ports held before a round
+  localparam int unsigned FlagLocate = 2;  // test frame that asks clients to report a Disabled port
   localparam int unsigned FlagRestart = 3;  // test frame of a manager that has not closed since its enable
+  localparam int unsigned FlagUnknown = 3;  // link-down report sent before the client's first test frame
   localparam int unsigned FlagDeaf = 0;  // continuity frame of a port that hears nothing
 
   typedef logic [15:0] ring_seq_t;
@@ -92,7 +94,7 @@ package lrs_ring_pkg;
     RING_DISABLED = 2'd0,
     RING_CLOSED   = 2'd1,
     RING_OPEN     = 2'd2,
-    RING_ONE_WAY  = 2'd3
+    RING_LOSS     = 2'd3
   } ring_state_e;
 
   // status for the register file, direction d is sent on port d and returns on the other port
@@ -100,7 +102,7 @@ package lrs_ring_pkg;
     ring_state_e                         state;
     logic                                hold;           // an enable waits for the quiet time
     logic                                other_manager;
-    logic                                one_way;
+    logic                                one_way;        // the loss state is one-way loss
     logic [1:0]                          held;
     logic [1:0]                          silent;
     ring_seq_t                           test_seq;
@@ -138,7 +140,7 @@ package lrs_ring_pkg;
     RCNT_STALE_REPORT  = 4'd12,
     RCNT_OTHER_MANAGER = 4'd13,
     RCNT_WINDOW_DROP   = 4'd14,
-    RCNT_ONE_WAY       = 4'd15
+    RCNT_LOSS          = 4'd15
   } ring_cnt_e;
 
   localparam int unsigned NumRingCnt = 16;
