@@ -844,7 +844,7 @@ When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the t
 
 A test frame from another station with the locate flag asks for failed links. A client that receives one while one of its ring ports is Disabled and the other is up sends link-down reports for the Disabled port on the other ring port, R times every S µs, with the frame's test and topology-change sequences, in place of any reports of that port still being repeated. It flushes nothing for them. They carry the sequence of a round that has not closed the ring, so the manager takes them as current, and they stop as other link-down reports do.
 
-Until a client has received its first test frame after the enable it does not know the manager's sequences. Its link-down reports then carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale. The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it, that is from the first word of a frame reaching the core to the frame's end. A copy that falls due while the port is not Disabled is dropped and not counted, and so is a copy offered before the port leaves Disabled and not taken by then. A copy that waits while a frame arrives is taken after it, and if that frame was the first test frame, with its sequences (the test sequence one less) and without the flag. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
+Until a client has received its first test frame after the enable it does not know the manager's sequences. Its link-down reports then carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale, except during its own restart (see the rules below). The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it (a frame arrives from its first word reaching the core to its end). A copy that falls due while the port is not Disabled is dropped and not counted. A copy that waits while a frame arrives is taken after that frame's end: with the frame's sequences (the test sequence one less) and without the flag if it was the first test frame, and otherwise only if the port is still Disabled. A flagged copy whose port leaves Disabled before it is taken is dropped and not counted. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
 
 When a ring port leaves Disabled, the client holds it Blocking, notes the latest test and topology-change sequences, and sends link-up reports on both ring ports, at once and then every S µs for as long as the port is held. A held port also sends one at once when the other ring port becomes Disabled. A client ignores its own frames, which its classifier does not relay.
 
