@@ -142,16 +142,16 @@ The tests below check single rules of the ring engine at the pins and registers,
 
 Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``. The generator's assertions also check in every run that no hold outlives a disable.
 
-Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency and the opening then follow from the test-round rules alone, and the tests check each round at the pins.
+Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency, their flags and the loss state then follow from the test-round rules alone, and the tests check each round at the pins. The ring state is polled every microsecond, and any state but closed before the loss state fails the test, because test-frame loss alone never opens the ring.
 
 .. list-table::
    :header-rows: 1
 
    * - Rule
      - Test
-   * - With N = 8 and P = 50 µs the ring opens at the end of round 5, the first urgent round that brings the shared count to N. Round 2 is urgent, rounds 3 and 4 start within 140 µs of it and are not, an urgent round lasts 60 µs, and the opening change follows 60 µs after the start of round 5.
+   * - With N = 8 and P = 50 µs the state becomes loss at the end of round 5, the first urgent round that brings the shared count to N. Round 2 is urgent, rounds 3 and 4 start within 140 µs of it and are not, and an urgent round lasts 60 µs. Every round carries the restart flag, urgent rounds carry the locate flag, and from round 6 on every round carries the locate flag and flag bit 0. For 400 µs in the loss state the secondary stays Blocking and no topology change leaves. ``RegRingStatus`` reads 0x003, the test-loss cause is set and the state-change cause is not, and ``RegRingCnt`` 15 counts one entry. Port 0's link then goes down, and the opening change leaves port 1 within 10 µs, with the secondary Forwarding.
      - ``ring_threshold_eight``
-   * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later and opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost and one opening.
+   * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later in the loss state. No round has returned, so link-down reports into port 1 with flag bit 3, with test sequence 1 and with test sequence 3 are counted as stale and leave the state as it was, and one with test sequence 2 (the first locate round and the current round) opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost, four reports received, three of them stale, one loss state and one opening.
      - ``ring_interval_max``
 
 Seven tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 10 µs and 30 µs counts of the engine, which end up to 1 µs early, with 2 µs allowed from a handover to the MAC to the SFD at the pins.
@@ -163,15 +163,15 @@ Seven tests check link continuity on ``tb_single``. There the testbench plays th
      - Test
    * - No frame leaves any port for 50 µs with the engine disabled. A client with nothing to send puts continuity frames on ports 0 and 1 only, the first 9 to 12 µs after the enable, each 64 bytes with the specified layout, at least 9 µs after the SFD of the frame before and with no idle gap at the pins over 12 µs. A manager sends them between its test frames, and a manager in its restart hold sends them alone, with ``RegRingStatus`` at 0x40 and both ring ports Blocking although nothing arrives on them. Continuity frames are not relayed and count in no ``RegRingCnt`` counter.
      - ``link_frames``
-   * - A full-size frame keeps a ring port heard while it arrives. A client ring port that then receives nothing turns silent 29 to 31 µs after the end of that frame: it shows in ``RegRingStatus``, is Disabled, and the client flushes ports 0 and 1 and sends one link-down report on port 1. A data frame into the silent port is counted as blocked and ends the silence, and the port returns held with link-up reports on both ring ports. A link-down and an RMII reset each end the silence, and after the link returns the port turns silent again 29 to 31 µs later.
+   * - A full-size frame keeps a ring port heard while it arrives. A client ring port that then receives nothing turns silent 29 to 31 µs after the end of that frame: it shows in ``RegRingStatus``, is Disabled, and the client flushes ports 0 and 1 and sends one link-down report on port 1. A data frame into the silent port is counted as blocked and ends the silence, and the port returns held with link-up reports on both ring ports. A link-down and an RMII reset each end the silence, and after the link returns the port turns silent again 29 to 31 µs later. The client never receives a test frame, so every link-down report carries flag bit 3 and sequence 0. Each of the three failures sends one report at once, and the next failure replaces its repeats. The repeats of the last one fall due while the port is back, so they are dropped, and ``RegRingCnt`` counts three reports in all.
      - ``link_silence``
    * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row and an RX_ER frame, a runt and a bad frame, while an RX_ER frame and a runt do not. Each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
      - ``link_errors``
-   * - A port that hears nothing sends its continuity frames with flag bit 0 set, and without it again once it has heard a good frame. A flagged continuity frame makes the receiving port silent although it hears, more flagged frames and a good data frame (counted as blocked) do not end that, the port's own continuity frames stay unflagged, and the client reports the port on the other ring port. An unflagged continuity frame brings the port back held.
+   * - A port that hears nothing sends its continuity frames with flag bit 0 set, and without it again once it has heard a good frame. A flagged continuity frame makes the receiving port silent although it hears, more flagged frames and a good data frame (counted as blocked) do not end that, the port's own continuity frames stay unflagged, and the client reports the port on the other ring port with flag bit 3 and sequence 0. A test frame with the locate flag from another station on the other port is then answered within 15 µs by a report of the silent port without flag bit 3 and with the frame's two sequences, and a station learned before it is still in the table. An unflagged continuity frame brings the port back held.
      - ``link_flagged``
    * - Three CPU frames go back to back to local port 3, and its RMII domain is reset for 4 µs at an instant 0 to 426 core cycles after the first of them starts at the pins, in steps of 6 cycles (72 resets), so that some resets fall while the port holds a frame taken from its queue that has not yet reached the pins. No frame may start at the pins after a reset ends until the one queued 15 µs later, which must be the first. The same 72 resets of client ring port 0, with the engine enabled afresh before each, leave the port held (``RegRingStatus`` bit 4), and no data frame may leave it after the reset, not even the one queued later. The test takes the 4 µs of reset to be long enough for the port to discard the frames waiting in its queue, which the specification does not time.
      - ``link_reset_taken``
-   * - A manager's primary port 0, whose secondary stays Blocking because another manager's test frames arrive on port 1, gets a 64-byte CPU frame every 5 µs, more than it can send. It is made deaf eight times, and each time a good frame ends the deafness at an instant placed 0 to 10.5 µs after a flagged continuity frame started. The next frame that the port starts after the one in progress at that moment (a flagged continuity frame starting up to 2 µs after the good frame ends counts as in progress) must be an unflagged continuity frame, starting within 3 µs of the end of the good frame or of the frame in progress, and a data frame must follow it at once, or behind one ring-control frame, which shows that the queue competed with it. No data frame leaves the port while it is silent, and it is Forwarding again afterwards.
+   * - A manager's primary port 0, whose secondary stays Blocking because another manager's test frames arrive on port 1, and which enters the loss state at the end of its urgent round 2 and stays there, gets a 64-byte CPU frame every 5 µs, more than it can send. It is made deaf eight times, and each time a good frame ends the deafness at an instant placed 0 to 10.5 µs after a flagged continuity frame started. The next frame that the port starts after the one in progress at that moment (a flagged continuity frame starting up to 2 µs after the good frame ends counts as in progress) must be an unflagged continuity frame, starting within 3 µs of the end of the good frame or of the frame in progress, and a data frame must follow it at once, or behind one ring-control frame, which shows that the queue competed with it. No data frame leaves the port while it is silent, and it is Forwarding again afterwards, with the manager still in the loss state (``RegRingStatus`` 0x007).
      - ``link_unflag_busy``
    * - A client ring port 0, idle for nearly 10 µs, gets a CPU frame and an urgent frame relayed from port 1 at instants swept over 5 µs around the start of its next continuity frame (80 cases, urgent test frames and then link-down reports). Every urgent frame must go from its SFD at port 1 to its SFD at port 0 within 13.5 µs, the figure that the test-round rules give for a hop with a continuity frame ahead. When the urgent frame had ended at port 1 before that continuity frame started, no data frame ending with the complemented FCS may come between the two. Data frames cut by an urgent test frame must still arrive whole, and at least one case must have the urgent frame queued before a continuity frame just ahead of it started.
      - ``link_urgent_wait``

@@ -28,7 +28,7 @@ module lrs_ring_mgr_props
 
   logic ring_shut, both_forward;
 
-  assign ring_shut = status_o.state == RING_CLOSED || status_o.state == RING_ONE_WAY;
+  assign ring_shut = status_o.state == RING_CLOSED || status_o.state == RING_LOSS;
   assign both_forward = state_o[0] == PORT_FORWARDING && state_o[1] == PORT_FORWARDING;
 
   // received topology changes, as far as the decision
@@ -103,7 +103,7 @@ module lrs_ring_mgr_props
   // verilator lint_off SYNCASYNCNET
   a_ring_one_blocks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_shut |-> !both_forward)
-  else $error("%m: both ring ports forward while the ring is closed or in one-way loss");
+  else $error("%m: both ring ports forward while the ring is closed or in the loss state");
   a_mgr_windows_together :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !window_split)
   else $error("%m: manager opens one drop window alone");

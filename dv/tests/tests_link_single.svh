@@ -3,6 +3,7 @@
 localparam int LinkSilentBit = 7;
 localparam real LinkFeedUs = 10.0;
 localparam mac_t NeighbourMac[2] = '{48'h02_00_00_00_4E_00, 48'h02_00_00_00_4E_01};
+localparam mac_t ForeignMac = 48'h02_00_00_00_4F_00;
 
 // Every frame a PHY decoded from the switch, with the time its TX_EN fell
 class link_frame_log extends lrs_frame_sink;
@@ -288,7 +289,7 @@ task automatic test_link_frames();
   for (int k = 0; k < RingCounters; k++)
     env.read_expect(ring_cnt_addr(k), 0, $sformatf("RegRingCnt %0d after continuity frames alone", k));
 
-  // manager with its test rounds, P = 100 us, disabled before the second round could open
+  // manager with its test rounds, P = 100 us, disabled before the urgent second round ends
   env.write(RegRingCtrl, 32'h0);
   #(30_000.0);
   link_enable(1, 0);
@@ -330,13 +331,14 @@ endtask
 // A client ring port that hears nothing for 30 us is silent and Disabled: the client flushes and
 // reports it on the other ring port, and a data frame into it is dropped as blocked. That frame
 // ends the silence, and the port comes back held with link-up reports. A link-down or an RMII
-// reset of a silent port ends the silence too.
+// reset of a silent port ends the silence too. The client never gets a test frame, so its reports
+// carry flag bit 3, and their repeats are dropped once the port is back.
 task automatic test_link_silence();
   realtime quiet_from, silent_at, from;
   real waited_us;
   logic [31:0] data;
   lrs_frame frame;
-  start_test(64 * 1_200);
+  start_test(64 * 1_600);
   link_start(1, 1);
   env.open_all();
   link_enable(0, 2_400);
@@ -391,6 +393,9 @@ task automatic test_link_silence();
   end
   if (link_count(0, lrs_ring_pkg::RING_LINK_DOWN, silent_at) != 0)
     tb_error("silent port 0 sent a link-down report");
+
+  // No test frame has arrived since the enable, so the report carries flag bit 3 and sequence 0.
+  link_check_reports(1, 0, silent_at, $realtime, 8'h08, 16'd0, 16'd0, "first silence");
   if (link_count(0, LinkCheckType, silent_at) == 0)
     tb_error("silent port 0 sent no continuity frame in 15 us");
   env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 1, "link-down reports sent");
@@ -452,10 +457,22 @@ task automatic test_link_silence();
   link_expect_status(32'h0000_0080, 0, "RegRingStatus with port 0 in RMII reset");
   rmii_rst_n[0] = 1'b1;
   model.rmii_in_reset[0] = 0;
+  from = $realtime;
   link_feed[0] = 1;
   #(50_000.0);
   link_expect_status(32'h0000_0180, 0, "RegRingStatus with port 0 fed after its reset");
   model.ring_ports(lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_FORWARDING);
+
+  // Each of the three failures sent its first report at once, and the next failure replaced its
+  // repeats before they fell due. The last failure's repeats fall due 124 and 248 us after it,
+  // while port 0 is back, and they carry flag bit 3, so they are dropped and not counted.
+  #(260_000.0);
+  link_check_reports(1, 0, 0.0, $realtime, 8'h08, 16'd0, 16'd0, "every silence");
+  if (link_count(1, lrs_ring_pkg::RING_LINK_DOWN, from) != 0)
+    tb_error($sformatf("port 1 sent %0d link-down reports after port 0 came back from its RMII reset, expected none",
+                       link_count(1, lrs_ring_pkg::RING_LINK_DOWN, from)));
+  env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 3,
+                  "link-down reports sent for three failures");
   link_end();
 endtask
 
@@ -610,7 +627,8 @@ endfunction
 
 // A port that hears nothing flags its continuity frames until it hears a good frame. A port that
 // receives a flagged continuity frame is silent, although it hears, until an unflagged
-// continuity frame arrives, and its own continuity frames stay unflagged.
+// continuity frame arrives, and its own continuity frames stay unflagged. While it is silent, a
+// locate frame on the other port brings reports of it.
 task automatic test_link_flagged();
   realtime silent_at, from;
   int found;
@@ -667,8 +685,26 @@ task automatic test_link_flagged();
   env.read_expect(lrs_model_pkg::port_cnt_addr(1, PortCntBlocked), model.port_cnt[1][0],
                   "port 1 blocked frames");
   link_check_flags(1, from, $realtime, 8'h00, "port 1 silent by its neighbour's flag");
-  if (!sent_report(0, lrs_ring_pkg::RING_LINK_DOWN, 1, from))
-    tb_error("no link-down report for port 1 on port 0");
+  link_check_reports(0, 1, from, $realtime, 8'h08, 16'd0, 16'd0,
+                     "port 1 silent before any test frame");
+
+  // A locate frame from another station on port 0 is answered with reports of port 1 that carry
+  // its sequences, and the answer flushes nothing.
+  void'(env.send(2, lrs_frame::build(BroadcastMac, station_mac(2), 64)));
+  #(10_000.0);
+  env.fdb_expect(lrs_pkg::FDB_CMD_READ, station_mac(2));
+  begin
+    bytes_t locate = lrs_model_pkg::build_ring_frame(DefaultGroup, ForeignMac, DefaultEtype,
+                                                     lrs_ring_pkg::RING_TEST, 16'h0105);
+    locate[lrs_ring_pkg::OffsetFlags] = 8'h06;
+    locate[lrs_ring_pkg::OffsetTopoSeq+1] = 8'h21;
+    lrs_model_pkg::add_fcs(locate);
+    link_play(0, lrs_frame::from_bytes(locate));
+  end
+  from = $realtime;
+  #(15_000.0);
+  link_check_reports(0, 1, from, $realtime, 8'h00, 16'h0105, 16'h0021, "answer to a locate frame");
+  env.fdb_expect(lrs_pkg::FDB_CMD_READ, station_mac(2));
 
   // an unflagged continuity frame ends it, and the port comes back held
   link_play(1, link_neighbour_frame(1));
@@ -680,15 +716,27 @@ task automatic test_link_flagged();
   link_end();
 endtask
 
-// A ring-control frame of a kind from this switch on a port, naming a port in byte 20
-function automatic bit sent_report(int port, int kind, int named, realtime from);
+// Every link-down report of this switch on `port` for port `named` with its SFD in a window
+// carries the given flags and sequences, and there is one
+function automatic void link_check_reports(int port, int named, realtime from, realtime till,
+                                           logic [7:0] flags, logic [15:0] test_seq,
+                                           logic [15:0] topo_seq, string when);
+  int found = 0;
   foreach (link_log[port].frames[i]) begin
     lrs_frame frame = link_log[port].frames[i];
-    if (frame.sfd_time >= from && link_kind(frame) == kind &&
-        get_mac(frame.data, 6) == StationAddr && frame.data[20] == 8'(named))
-      return 1;
+    if (frame.sfd_time < from || frame.sfd_time > till ||
+        link_kind(frame) != lrs_ring_pkg::RING_LINK_DOWN ||
+        get_mac(frame.data, 6) != StationAddr || frame.data[20] != 8'(named))
+      continue;
+    found++;
+    if (frame.data[15] != flags || get_be(frame.data, 16, 2) != 64'(test_seq) ||
+        get_be(frame.data, 18, 2) != 64'(topo_seq))
+      tb_error($sformatf("%s: link-down report for port %0d on port %0d with flags 0x%02h and sequences %0d and %0d, expected 0x%02h, %0d and %0d",
+                         when, named, port, frame.data[15], get_be(frame.data, 16, 2),
+                         get_be(frame.data, 18, 2), flags, test_seq, topo_seq));
   end
-  return 0;
+  if (found == 0)
+    tb_error($sformatf("%s: no link-down report for port %0d on port %0d", when, named, port));
 endfunction
 
 // Start of the last transmission at the pins of each port
@@ -699,7 +747,6 @@ always @(posedge rmii_tx_en[2]) link_tx_start[2] = $realtime;
 always @(posedge rmii_tx_en[3]) link_tx_start[3] = $realtime;
 
 localparam real LinkFrameUs = 6.72;  // 64-byte frame with preamble and gap
-localparam mac_t ForeignMac = 48'h02_00_00_00_4F_00;
 
 function automatic bit link_own_check(lrs_frame frame);
   return link_is_check(frame) && get_mac(frame.data, 6) == StationAddr;
@@ -920,7 +967,7 @@ localparam int UnflagRounds = 8;
 // frame that starts up to 2 us after the good frame ends may have been handed over before the
 // port learned of it, so a flagged one there counts as the frame in progress.
 task automatic test_link_unflag_busy();
-  realtime silent_at, flagged_start, restored, base;
+  realtime silent_at, flagged_start, restored, base, loss_at;
   logic [31:0] data;
   int first, next, data_at;
   real lag_us, clear_us, worst_lag_us = 0.0, worst_clear_us = 0.0;
@@ -940,6 +987,11 @@ task automatic test_link_unflag_busy();
   link_expect_status(32'h0000_01B7, 32'h0000_0005,
                      "manager RegRingStatus with another manager seen");
   env.read_expect(RegPortStatus, 32'h0000_0006, "RegPortStatus of the ring ports", 32'h0000_000F);
+
+  // No round comes back, so the manager enters the loss state at the end of the urgent round 2,
+  // and there the other manager's frames keep it from opening on port 0's silences.
+  link_wait_status(32'h0000_000F, 32'h0000_0007, 150.0, loss_at);
+  if (loss_at < 0.0) tb_error("manager not in the loss state 215 us after its enable");
   link_load = 1;
   #(30_000.0);
 
@@ -1030,7 +1082,7 @@ task automatic test_link_unflag_busy();
                          when));
     link_check_flags(0, link_log[0].frames[next].sfd_time, $realtime, 8'h00,
                      $sformatf("%s, heard again", when));
-    link_expect_status(32'h0000_0187, 32'h0000_0005, $sformatf("%s: RegRingStatus after port 0 heard again", when));
+    link_expect_status(32'h0000_018F, 32'h0000_0007, $sformatf("%s: RegRingStatus after port 0 heard again", when));
     env.read_expect(RegPortStatus, 32'h0000_0006, $sformatf("%s: RegPortStatus after port 0 heard again", when),
                     32'h0000_000F);
   end
