@@ -842,7 +842,7 @@ A held port counts the test rounds that the client sees from the moment its sequ
 
 When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the topology-change sequence, and sends link-down reports on the other ring port, R times every S µs, until a topology change marked open with a newer sequence arrives. A port that fails again while the reports of its earlier failure are repeated replaces them with R reports of the new failure. A port that was held stops being held. A client that receives a link-down report from another station flushes ports 0 and 1.
 
-A test frame from another station with the locate flag asks for failed links. A client that receives one while one of its ring ports is Disabled and the other is up sends link-down reports for the Disabled port on the other ring port, R times every S µs, with the frame's test and topology-change sequences, in place of any reports of that port still being repeated. It flushes nothing for them. They carry the sequence of a round that has not closed the ring, so the manager takes them as current, and they stop as other link-down reports do.
+A test frame from another station with the locate flag asks for failed links. A client that receives one on a ring port that is up, while its other ring port is Disabled, sends link-down reports for the Disabled port on the port the frame came in on, R times every S µs, with the frame's test and topology-change sequences, in place of any reports of that port still being repeated. It flushes nothing for them. They carry the sequence of a round that has not closed the ring, so the manager takes them as current, and they stop as other link-down reports do. A locate frame that arrives on the Disabled port itself is not answered, because its round can then pass the port once the port comes back and close the ring ahead of the answer. The frame's relay toward a Disabled port is discarded, so the round of an answered frame loses that direction and cannot close the ring.
 
 Until a client has received its first test frame after the enable it does not know the manager's sequences. Its link-down reports then carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale, except during its own restart (see the rules below). The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it (a frame arrives from its first word reaching the core to its end). A copy that falls due while the port is not Disabled is dropped and not counted. A copy that waits while a frame arrives is taken after that frame's end: with the frame's sequences (the test sequence one less) and without the flag if it was the first test frame, and otherwise only if the port is still Disabled. A flagged copy whose port leaves Disabled before it is taken is dropped and not counted. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
 
