@@ -1,13 +1,11 @@
 // Ring manager
 //
 // The manager sends a test frame on both ring ports every round and counts the frames that do not
-// come back, per direction and shared. From those counts, link-down reports and its own links it
-// moves the ring between closed, open and one-way loss, sets its secondary port, and announces each
-// change with repeated topology-change frames, each of them with a flush and both drop windows.
-// Test frames carry the restart flag from the enable until a round comes back both ways, and until
-// then every link-down report is stale, so a link that is down at the enable is found by test-frame
-// loss. A closed manager ignores a link-up report noted before its latest change, which releases
-// that port already.
+// come back, per direction and shared. It opens the ring only where a port is known to be Disabled,
+// on a live link-down report or one of its own ring ports going down, while test-frame loss only
+// takes it into the loss state, whose test frames ask the clients to report their Disabled ports.
+// Every opening and closing is announced with repeated topology-change frames, and from the enable
+// until a round comes back both ways only the answers to its own locate rounds count as reports.
 module lrs_ring_mgr
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -62,9 +60,14 @@ module lrs_ring_mgr
     ring_seq_t                      close_round;
     age_t                           close_age;
     logic                           restart;
+    logic                           one_way;
+    logic                           locate_seen;
+    ring_seq_t                      locate_round;
     logic                           round_open;
     logic                           round_urgent;
+    logic                           round_asked;
     logic                           probe;
+    logic                           indicated;
     logic                           fresh;
     ports_t                         sent;
     ports_t                         returned;
@@ -95,8 +98,6 @@ module lrs_ring_mgr
     ports_t                         end_lost;
     logic                           end_urgent;
     logic                           end_lost_owed;
-    logic                           end_probe_lost;
-    ring_seq_t                      end_seq;
   } mgr_t;
 
   // Links start as up, so a ring port that is down at the enable counts as failing then.
@@ -183,13 +184,16 @@ module lrs_ring_mgr
   ring_type_e        in_kind;
   logic              in_port;
   logic              in_own;
+  logic              in_unknown;
   mac_addr_t         in_origin;
   logic       [ 7:0] in_about;
   logic       [31:0] in_carried;
   logic       [31:0] in_tstamp;
   ring_seq_t         in_topo;
   logic              in_current;
+  logic              in_behind;
   logic              in_older;
+  logic              in_located;
   logic              close_now;
   logic              probe_close;
   logic              restart_close;
@@ -207,6 +211,8 @@ module lrs_ring_mgr
       .test_seq_i          (mgr_q.test_seq),
       .close_round_i       (mgr_q.close_round),
       .closing_round_i     (mgr_q.closing_round),
+      .locate_seen_i       (mgr_q.locate_seen),
+      .locate_round_i      (mgr_q.locate_round),
       .round_start_i       (round_start),
       .close_from_closing_i(close_now),
       .close_from_test_i   (close_from_test),
@@ -214,13 +220,16 @@ module lrs_ring_mgr
       .kind_o              (in_kind),
       .port_o              (in_port),
       .own_o               (in_own),
+      .unknown_o           (in_unknown),
       .origin_o            (in_origin),
       .about_o             (in_about),
       .carried_o           (in_carried),
       .tstamp_o            (in_tstamp),
       .topo_o              (in_topo),
       .current_o           (in_current),
-      .older_o             (in_older)
+      .behind_o            (in_behind),
+      .older_o             (in_older),
+      .located_o           (in_located)
   );
 
   // round trips
@@ -249,6 +258,7 @@ module lrs_ring_mgr
   logic   test_foreign;
   logic   report_stale;
   logic   report_live;
+  logic   report_in_round;
   logic   report_up_answered;
   ports_t return_dir;
   logic   both_back;
@@ -268,13 +278,22 @@ module lrs_ring_mgr
   assign both_back = test_return && mgr_q.returned[!rx_dir];
   assign returned_valid = test_return;
 
-  // A report written before the enable carries sequences newer than the restarted ones, so every
-  // report is stale until a round comes back both ways. That round becomes the close round.
-  // Otherwise, past the age limit the close round may compare either way, so no report is stale.
-  assign report_stale = rx_down && (mgr_q.restart || (in_older && (mgr_q.close_age != AgeMax)));
+  // A report written before the enable can carry sequences newer than the restarted ones, so until
+  // a round comes back both ways only an answer to our own locate rounds counts. That round becomes
+  // the close round. Otherwise a report sent before its client's first test frame is current, and
+  // past the age limit the close round may compare either way, so no report is stale.
+  always_comb begin
+    if (mgr_q.restart) begin
+      report_stale = rx_down && (in_unknown || !in_located);
+    end else begin
+      report_stale = rx_down && !in_unknown && in_older && (mgr_q.close_age != AgeMax);
+    end
+  end
+
   assign restart_close = both_back && mgr_q.restart;
   assign close_from_test = probe_close || restart_close;
   assign report_live = rx_down && !report_stale;
+  assign report_in_round = report_live && !in_behind && mgr_q.round_open;
   assign report_up_answered = (mgr_q.ring == RING_CLOSED) && seq_newer(mgr_q.topo_seq, in_topo);
 
   // other-manager hold
@@ -305,11 +324,18 @@ module lrs_ring_mgr
   ports_t returned_now;
   ports_t lost;
   logic   none_back;
+  logic   known_disabled;
+  logic   failed_found;
 
   assign round_end = mgr_q.round_open && (round_start || (round_wait_end && mgr_q.round_urgent));
   assign returned_now = mgr_q.returned | return_dir;
   assign lost = round_end ? (mgr_q.sent & ~returned_now) : '0;
   assign none_back = (returned_now == '0);
+
+  // A failed round frees held or returned ports only while a ring port is known to be Disabled,
+  // because an outage that is already over can also cost a round both frames.
+  assign known_disabled = (link_i != '1) || mgr_q.indicated || report_in_round;
+  assign failed_found = round_end && mgr_q.round_urgent && none_back && known_disabled;
 
   // The losses of a round are counted in the cycle after its end, when no frame of the new round
   // can have returned yet, so the count update never meets a return.
@@ -330,11 +356,13 @@ module lrs_ring_mgr
   assign shared_hit = mgr_q.end_count && mgr_q.end_urgent && (mgr_q.end_lost != '0)
       && (shared_next >= cfg_i.threshold);
 
-  // one-way loss indications
+  // indications of a Disabled ring port, and the ends of a one-way loss
+  logic indication;
   logic ind_track;
   logic ind_open;
 
-  assign ind_track = enable_i && (mgr_q.ring == RING_ONE_WAY);
+  assign indication = report_live || (down_edge != '0);
+  assign ind_track  = enable_i && (mgr_q.ring == RING_LOSS) && mgr_q.one_way;
 
   lrs_ring_mgr_ind u_ind (
       .clk_i   (clk_i),
@@ -349,24 +377,24 @@ module lrs_ring_mgr
 
   // decisions
   logic      open_now;
-  logic      one_way_now;
+  logic      loss_now;
+  logic      loss_widen;
+  logic      loss_end;
   logic      closing_now;
   logic      release_now;
-  logic      open_release;
-  logic      one_way_end;
   logic      announce;
   logic      announce_open;
-  logic      announce_release;
   ring_seq_t announce_seq;
 
   always_comb begin
     open_now = 1'b0;
-    one_way_now = 1'b0;
+    loss_now = 1'b0;
+    loss_widen = 1'b0;
+    loss_end = 1'b0;
     closing_now = 1'b0;
     close_now = 1'b0;
     probe_close = 1'b0;
     release_now = 1'b0;
-    one_way_end = 1'b0;
     unique case (mgr_q.ring)
       // A live link-down report in the cycle of the closing return, or of the close step,
       // keeps the ring open.
@@ -376,20 +404,22 @@ module lrs_ring_mgr
         end else if (both_back && mgr_q.fresh && (link_i == '1) && !report_live) begin
           closing_now = 1'b1;
         end
-        release_now = round_end && mgr_q.probe && none_back;
+        release_now = failed_found && mgr_q.probe;
       end
-      RING_ONE_WAY: begin
-        if (!other && (ind_open || shared_hit)) begin
+      RING_LOSS: begin
+        if (!other && (mgr_q.one_way ? ind_open : indication)) begin
           open_now = 1'b1;
+        end else if (mgr_q.one_way && shared_hit) begin
+          loss_widen = 1'b1;
         end else if (both_back) begin
-          one_way_end = 1'b1;
+          loss_end = 1'b1;
         end
       end
       default: begin
-        if (!other && (shared_hit || report_live || (down_edge != '0))) begin
+        if (!other && indication) begin
           open_now = 1'b1;
-        end else if ((dir_hit != '0) && (shared_next < cfg_i.threshold)) begin
-          one_way_now = 1'b1;
+        end else if (shared_hit || ((dir_hit != '0) && (shared_next < cfg_i.threshold))) begin
+          loss_now = 1'b1;
         end else if (both_back && mgr_q.probe) begin
           probe_close = 1'b1;
         end
@@ -397,14 +427,14 @@ module lrs_ring_mgr
     endcase
   end
 
-  // A link-up round that opens the ring by its own loss also owes the release. The release
-  // takes the place of the opening change, with the sequence stepped once for each.
-  assign open_release = open_now && shared_hit && mgr_q.end_probe_lost;
-
   assign announce = open_now || close_now || probe_close || release_now;
   assign announce_open = open_now || release_now;
-  assign announce_release = release_now || open_release;
-  assign announce_seq = mgr_q.topo_seq + (open_release ? ring_seq_t'(2) : ring_seq_t'(1));
+  assign announce_seq = mgr_q.topo_seq + 1'b1;
+
+  logic test_locate;
+
+  assign test_locate = (mgr_q.ring == RING_LOSS)
+      || (mgr_q.round_urgent && ((mgr_q.ring == RING_CLOSED) || mgr_q.round_asked));
 
   // next state
   always_comb begin
@@ -481,15 +511,20 @@ module lrs_ring_mgr
     // ring state
     if (open_now) begin
       mgr_d.ring = RING_OPEN;
+      mgr_d.one_way = 1'b0;
       mgr_d.fresh = 1'b0;
       mgr_d.irq.state_change = 1'b1;
       mgr_d.events[RCNT_OPENED] = 1'b1;
-    end else if (one_way_now) begin
-      mgr_d.ring = RING_ONE_WAY;
+    end else if (loss_now) begin
+      mgr_d.ring = RING_LOSS;
+      mgr_d.one_way = !shared_hit;
       mgr_d.irq.test_loss = 1'b1;
-      mgr_d.events[RCNT_ONE_WAY] = 1'b1;
-    end else if (one_way_end) begin
+      mgr_d.events[RCNT_LOSS] = 1'b1;
+    end else if (loss_widen) begin
+      mgr_d.one_way = 1'b0;
+    end else if (loss_end) begin
       mgr_d.ring = RING_CLOSED;
+      mgr_d.one_way = 1'b0;
     end
     if (closing_now) begin
       mgr_d.closing = 1'b1;
@@ -545,6 +580,7 @@ module lrs_ring_mgr
         request.kind = RING_TEST;
         request.flags[FlagOpen] = (mgr_q.ring != RING_CLOSED);
         request.flags[FlagUrgent] = mgr_q.round_urgent;
+        request.flags[FlagLocate] = test_locate;
         request.flags[FlagRestart] = mgr_q.restart;
         request.seq = mgr_q.test_seq;
         request.topo_seq = mgr_q.topo_seq;
@@ -553,6 +589,10 @@ module lrs_ring_mgr
         mgr_d.tx = request;
         mgr_d.tx_current = 1'b1;
         mgr_d.test_due = 1'b0;
+        if (test_locate && !mgr_q.locate_seen) begin
+          mgr_d.locate_seen  = 1'b1;
+          mgr_d.locate_round = mgr_q.test_seq;
+        end
       end
     end
 
@@ -565,8 +605,8 @@ module lrs_ring_mgr
       mgr_d.window = '1;
       mgr_d.topo_pend = pend_t'(1);
       mgr_d.topo_open = announce_open;
-      mgr_d.topo_release = announce_release;
-      mgr_d.topo_field = release_now ? mgr_q.test_seq : open_release ? mgr_q.end_seq : announce_seq;
+      mgr_d.topo_release = release_now;
+      mgr_d.topo_field = release_now ? mgr_q.test_seq : announce_seq;
       mgr_d.topo_left = (cfg_i.repeats > repeat_t'(1)) ? cfg_i.repeats - 1'b1 : '0;
       repeat_start = (cfg_i.repeats > repeat_t'(1));
     end else if (repeat_expire && mgr_q.topo_left != '0) begin
@@ -587,12 +627,13 @@ module lrs_ring_mgr
       mgr_d.end_count  = 1'b1;
       mgr_d.end_lost   = lost;
       mgr_d.end_urgent = mgr_q.round_urgent;
-      mgr_d.end_seq    = mgr_q.test_seq;
-      mgr_d.end_probe_lost = mgr_q.probe && none_back;
-      if (mgr_q.round_urgent && none_back) begin
+      if (failed_found) begin
         mgr_d.mark  = mgr_d.mark & ~mgr_q.armed;
         mgr_d.armed = '0;
       end
+    end
+    if (report_in_round) begin
+      mgr_d.indicated = 1'b1;
     end
     if (round_start) begin
       start_urgent   = (mgr_d.prev_lost || mgr_d.urgent_want || mgr_d.probe_want) && spacing_ok;
@@ -602,7 +643,9 @@ module lrs_ring_mgr
       end
       mgr_d.round_open = 1'b1;
       mgr_d.round_urgent = start_urgent;
+      mgr_d.round_asked = start_urgent && (mgr_d.urgent_want || mgr_d.probe_want);
       mgr_d.probe = start_urgent && mgr_d.probe_want;
+      mgr_d.indicated = 1'b0;
       mgr_d.fresh = (mgr_d.ring == RING_OPEN);
       mgr_d.sent = '0;
       mgr_d.returned = '0;
@@ -683,7 +726,7 @@ module lrs_ring_mgr
   assign status_o.state = enable_i ? mgr_q.ring : RING_DISABLED;
   assign status_o.hold = 1'b0;
   assign status_o.other_manager = other;
-  assign status_o.one_way = (mgr_q.ring == RING_ONE_WAY);
+  assign status_o.one_way = (mgr_q.ring == RING_LOSS) && mgr_q.one_way;
   assign status_o.held = mgr_q.mark;
   assign status_o.silent = '0;
   assign status_o.test_seq = mgr_q.test_seq;
@@ -707,78 +750,184 @@ module lrs_ring_mgr
     end
   end
 
+  // Report sequences compared directly against the state of the decision cycle, as a reference
+  // for the compares that the receive stage makes a cycle early.
+  ring_seq_t check_seq_q;
+  logic      check_indicated_q;
+  logic      check_behind;
+  logic      check_ahead;
+  logic      check_before_locate;
+  logic      check_in_round;
+  logic      check_known;
+  logic      check_located;
+  logic      check_older;
+
+  assign check_behind = seq_newer(mgr_q.test_seq, check_seq_q);
+  assign check_ahead = seq_newer(check_seq_q, mgr_q.test_seq);
+  assign check_before_locate = seq_newer(mgr_q.locate_round, check_seq_q);
+  assign check_in_round = report_live && mgr_q.round_open && !check_behind;
+  assign check_known = (link_i != '1) || check_indicated_q || check_in_round;
+  assign check_located = mgr_q.locate_seen && !check_before_locate && !check_ahead;
+  assign check_older = seq_newer(mgr_q.close_round, check_seq_q) && (mgr_q.close_age != AgeMax);
+
   logic both_forward;
   logic blocks_expected;
   logic topo_waits;
   logic topo_stays;
   logic repeat_due;
-  logic test_loaded;
-  logic release_field_ok;
+  logic secondary_up_blocking;
+  logic secondary_held_anyway;
+  logic primary_free;
+  logic secondary_free;
 
   assign both_forward = (state_o == {PORT_FORWARDING, PORT_FORWARDING});
-  // The port states follow a swap one cycle after the enable, and the register file blocks both
-  // ring ports in that cycle.
-  logic enabled_q;
-  logic both_seen_q;
-  ring_seq_t test_seq_q;
-  ring_seq_t end_seq_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enabled_q   <= 1'b0;
-      both_seen_q <= 1'b0;
-      test_seq_q  <= '0;
-      end_seq_q   <= '0;
-    end else begin
-      enabled_q   <= enable_i;
-      both_seen_q <= enable_i && (both_seen_q || both_back);
-      test_seq_q  <= mgr_q.test_seq;
-      end_seq_q   <= mgr_q.end_seq;
-    end
-  end
-
-  assign blocks_expected = enable_i && enabled_q && (mgr_q.ring != RING_OPEN || other);
   assign topo_waits = mgr_q.topo_pend != '0 || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO);
   assign topo_stays = enable_i && link_i != '0 && (mgr_q.topo_pend != '0
       || (mgr_q.tx_valid && mgr_q.tx.kind == RING_TOPO && !tx_ready_i));
   assign repeat_due = enable_i && repeat_expire && mgr_q.topo_left != '0;
-  assign test_loaded = tx_valid_o && tx_o.kind == RING_TEST;
-  assign release_field_ok = mgr_q.topo_open && mgr_q.topo_field == end_seq_q;
+  assign secondary_up_blocking = link_i[secondary] && mgr_d.port_state[secondary] == PORT_BLOCKING;
+  assign secondary_held_anyway = mgr_d.ring != RING_OPEN || mgr_d.closing || other_next;
+  assign primary_free = down_edge[primary] || secondary_up_blocking || (round_end && check_known);
+  assign secondary_free = down_edge[secondary] || secondary_held_anyway
+      || (round_end && check_known);
 
+  // terms of the cycle before
+  logic        enabled_q;
+  logic        offered_q;
+  logic        both_seen_q;
+  ring_seq_t   test_seq_q;
+  ring_state_e ring_q;
+  ports_t      mark_q;
+  logic        opener_q;
+  logic        primary_free_q;
+  logic        secondary_free_q;
+  logic        quiet_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+      offered_q <= 1'b0;
+      both_seen_q <= 1'b0;
+      test_seq_q <= '0;
+      ring_q <= RING_CLOSED;
+      mark_q <= '0;
+      opener_q <= 1'b0;
+      primary_free_q <= 1'b0;
+      secondary_free_q <= 1'b0;
+      quiet_end_q <= 1'b0;
+      check_seq_q <= '0;
+      check_indicated_q <= 1'b0;
+    end else begin
+      enabled_q <= enable_i;
+      offered_q <= tx_valid_o;
+      both_seen_q <= enable_i && (both_seen_q || both_back);
+      test_seq_q <= mgr_q.test_seq;
+      ring_q <= mgr_q.ring;
+      mark_q <= mgr_q.mark;
+      opener_q <= indication || ind_open;
+      primary_free_q <= primary_free;
+      secondary_free_q <= secondary_free;
+      quiet_end_q <= both_back && !announce;
+      if (rx_valid_i) begin
+        check_seq_q <= rx_i.seq;
+      end
+      if (!enable_i || round_start) begin
+        check_indicated_q <= 1'b0;
+      end else if (check_in_round) begin
+        check_indicated_q <= 1'b1;
+      end
+    end
+  end
+
+  // The port states follow a swap one cycle after the enable, and the register file blocks both
+  // ring ports in that cycle.
+  logic steady;
+  logic test_offered;
+
+  assign steady = enable_i && enabled_q;
+  assign blocks_expected = steady && (mgr_q.ring != RING_OPEN || other);
+  assign test_offered = tx_valid_o && tx_o.kind == RING_TEST && !offered_q;
+
+  logic loss_entered;
+  logic release_fields;
+
+  assign loss_entered   = steady && ring_q == RING_CLOSED && mgr_q.ring == RING_LOSS;
+  assign release_fields = mgr_q.topo_release && mgr_q.topo_field == test_seq_q;
+
+  // frames offered
   `LRS_ASSERT(TxStable,
               tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || (tx_valid_o && $stable(tx_o)),
               clk_i, rst_ni)
   `LRS_ASSERT(TxKind, tx_valid_o |-> tx_o.kind inside {RING_TEST, RING_TOPO}, clk_i, rst_ni)
   `LRS_ASSERT(TxMask, tx_valid_o |-> tx_o.mask != '0, clk_i, rst_ni)
+  `LRS_ASSERT(RestartFlagLoaded, test_offered |-> tx_o.flags[FlagRestart] == mgr_q.restart, clk_i,
+              rst_ni)
+  `LRS_ASSERT(LocateInLoss, test_offered && ring_q == RING_LOSS |-> tx_o.flags[FlagLocate], clk_i,
+              rst_ni)
+  `LRS_ASSERT(
+      LocateOnUrgentClosed,
+      test_offered && ring_q == RING_CLOSED |-> tx_o.flags[FlagLocate] == tx_o.flags[FlagUrgent],
+      clk_i, rst_ni)
+  `LRS_ASSERT(
+      NoLocateOnNormalOpen,
+      test_offered && ring_q == RING_OPEN && !tx_o.flags[FlagUrgent] |-> !tx_o.flags[FlagLocate],
+      clk_i, rst_ni)
+
+  // port states
   `LRS_ASSERT(ClosedBlocksOne, enable_i && mgr_q.ring != RING_OPEN |-> !both_forward, clk_i, rst_ni)
   `LRS_ASSERT(SecondaryBlocks, blocks_expected |-> state_o[secondary] == PORT_BLOCKING, clk_i,
               rst_ni)
-  `LRS_ASSERT(WindowWithFlushOrWait, window_open_o != '0 |-> flush_o || $past(topo_waits), clk_i,
-              rst_ni)
-  `LRS_ASSERT(WindowWhileTopoWaits, topo_stays |=> !enable_i || window_open_o == '1, clk_i, rst_ni)
-  `LRS_ASSERT(RestartFlagLoaded, test_loaded && !$past(tx_valid_o)
-                                 |-> tx_o.flags[FlagRestart] == mgr_q.restart, clk_i, rst_ni)
-  `LRS_ASSERT(AnnounceFlushes, enable_i && announce |=> flush_o && window_open_o == '1, clk_i,
-              rst_ni)
-  `LRS_ASSERT(RepeatFlushes, repeat_due |=> flush_o && window_open_o == '1, clk_i, rst_ni)
-  `LRS_ASSERT(RepeatWaits, repeat_due && link_i != '0 |=> topo_waits, clk_i, rst_ni)
-  `LRS_ASSERT(CloseAfterBlock, enable_i && close_now |-> state_o[secondary] == PORT_BLOCKING,
+  `LRS_ASSERT(SecondaryForwardsOnIndication,
+              steady && ring_q != RING_OPEN && state_o[secondary] == PORT_FORWARDING |-> opener_q,
               clk_i, rst_ni)
-  `LRS_ASSERT(OpenReleaseFields,
-              enable_i && open_release |=> !enable_i || (mgr_q.topo_release && release_field_ok),
-              clk_i, rst_ni)
+  `LRS_ASSERT(PrimaryMarkClears,
+              steady && mark_q[primary] && !mgr_q.mark[primary] |-> primary_free_q, clk_i, rst_ni)
+  `LRS_ASSERT(SecondaryMarkClears,
+              steady && mark_q[secondary] && !mgr_q.mark[secondary] |-> secondary_free_q, clk_i,
+              rst_ni)
+
+  // ring state
+  `LRS_ASSERT(OpenOnIndication, enable_i && open_now |-> indication || ind_open, clk_i, rst_ni)
+  `LRS_ASSERT(ReleaseOnIndication, enable_i && release_now |-> check_known && none_back, clk_i,
+              rst_ni)
+  `LRS_ASSERT(ReleaseFields, enable_i && release_now |=> !enable_i || release_fields, clk_i, rst_ni)
+  `LRS_ASSERT(LossEntered, loss_entered |-> events_o[RCNT_LOSS] && irq_o.test_loss, clk_i, rst_ni)
+  `LRS_ASSERT(LossCountedOnEntry, steady && events_o[RCNT_LOSS] |-> loss_entered, clk_i, rst_ni)
+  `LRS_ASSERT(LossEndsQuietly,
+              steady && ring_q == RING_LOSS && mgr_q.ring == RING_CLOSED |-> quiet_end_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT(OneWayOnlyInLoss, status_o.one_way |-> status_o.state == RING_LOSS, clk_i, rst_ni)
   `LRS_ASSERT(OneAnnounce, $onehot0({open_now, close_now, probe_close, release_now}), clk_i, rst_ni)
   `LRS_ASSERT(ReportKeepsOpen,
               report_live && mgr_q.ring == RING_OPEN |-> !closing_now && !close_now, clk_i, rst_ni)
-  `LRS_ASSERT(RestartReportStale, enable_i && !both_seen_q && rx_down |-> report_stale, clk_i,
-              rst_ni)
-  `LRS_ASSERT(RestartOpensWithoutReport,
-              enable_i && !both_seen_q && open_now |-> shared_hit || down_edge != '0 || ind_open,
+  `LRS_ASSERT(CloseAfterBlock, enable_i && close_now |-> state_o[secondary] == PORT_BLOCKING,
               clk_i, rst_ni)
+
+  // staleness against the direct compares
+  `LRS_ASSERT(
+      RestartReportLocated,
+      enable_i && rx_down && mgr_q.restart |-> report_live == (!in_unknown && check_located),
+      clk_i, rst_ni)
+  `LRS_ASSERT(
+      ReportStaleByCloseRound,
+      enable_i && rx_down && !mgr_q.restart |-> report_stale == (!in_unknown && check_older),
+      clk_i, rst_ni)
+  `LRS_ASSERT(IndicatedInRound,
+              enable_i && mgr_q.round_open |-> mgr_q.indicated == check_indicated_q, clk_i, rst_ni)
+  `LRS_ASSERT(RestartUntilBothBack, enable_i && !both_seen_q |-> mgr_q.restart, clk_i, rst_ni)
   `LRS_ASSERT(
       RestartCloseRound,
       enable_i && !both_seen_q && both_back |=> !enable_i || mgr_q.close_round == test_seq_q,
       clk_i, rst_ni)
+
+  // windows, repeats and counts
+  `LRS_ASSERT(WindowWithFlushOrWait, window_open_o != '0 |-> flush_o || $past(topo_waits), clk_i,
+              rst_ni)
+  `LRS_ASSERT(WindowWhileTopoWaits, topo_stays |=> !enable_i || window_open_o == '1, clk_i, rst_ni)
+  `LRS_ASSERT(AnnounceFlushes, enable_i && announce |=> flush_o && window_open_o == '1, clk_i,
+              rst_ni)
+  `LRS_ASSERT(RepeatFlushes, repeat_due |=> flush_o && window_open_o == '1, clk_i, rst_ni)
+  `LRS_ASSERT(RepeatWaits, repeat_due && link_i != '0 |=> topo_waits, clk_i, rst_ni)
   `LRS_ASSERT(AgeBounded, mgr_q.close_age <= AgeMax, clk_i, rst_ni)
   `LRS_ASSERT(LostOwedOnce, mgr_q.end_lost_owed |-> !mgr_q.end_count, clk_i, rst_ni)
   `LRS_ASSERT(CountApartFromReturn, !(mgr_q.end_count && test_return), clk_i, rst_ni)
