@@ -6,15 +6,20 @@ module lrs_cover_ring_mgr (
     input logic        rst_ni,
     input logic        enable_i,
     input logic        single_loss_i,
-    input logic        open_on_loss_i,
+    input logic        loss_i,
+    input logic        one_way_i,
     input logic        open_on_report_i,
     input logic        open_on_link_i,
-    input logic        one_way_i,
+    input logic        loss_open_i,
     input logic        one_way_open_i,
-    input logic        one_way_close_i,
+    input logic        one_way_widen_i,
+    input logic        loss_end_i,
     input logic        closed_i,
     input logic        probe_close_i,
     input logic        release_i,
+    input logic        failed_unfound_i,
+    input logic        restart_report_i,
+    input logic        unknown_report_i,
     input logic        up_report_in_change_i,
     input logic        other_manager_i,
     input logic        late_test_i,
@@ -32,15 +37,21 @@ module lrs_cover_ring_mgr (
   assign off = !rst_ni || !enable_i;
 
   SingleLossBelowThreshold : cover property (@(posedge clk_i) disable iff (off) single_loss_i);
-  OpenedOnTestLoss : cover property (@(posedge clk_i) disable iff (off) open_on_loss_i);
+  LossEntered : cover property (@(posedge clk_i) disable iff (off) loss_i);
+  OneWayLossEntered : cover property (@(posedge clk_i) disable iff (off) one_way_i);
   OpenedOnLinkReport : cover property (@(posedge clk_i) disable iff (off) open_on_report_i);
   OpenedOnOwnLink : cover property (@(posedge clk_i) disable iff (off) open_on_link_i);
-  OneWayEntered : cover property (@(posedge clk_i) disable iff (off) one_way_i);
-  OneWayOpened : cover property (@(posedge clk_i) disable iff (off) one_way_open_i);
-  OneWayClosed : cover property (@(posedge clk_i) disable iff (off) one_way_close_i);
+  LossOpenedOnIndication : cover property (@(posedge clk_i) disable iff (off) loss_open_i);
+  OneWayOpenedOnTwoEnds : cover property (@(posedge clk_i) disable iff (off) one_way_open_i);
+  OneWayWidened : cover property (@(posedge clk_i) disable iff (off) one_way_widen_i);
+  LossEnded : cover property (@(posedge clk_i) disable iff (off) loss_end_i);
   ClosedAfterOpen : cover property (@(posedge clk_i) disable iff (off) closed_i);
   ClosedByLinkUpRound : cover property (@(posedge clk_i) disable iff (off) probe_close_i);
   ReleaseAfterFailedRound : cover property (@(posedge clk_i) disable iff (off) release_i);
+  FailedRoundWithoutIndication : cover property (@(posedge clk_i) disable iff (off)
+      failed_unfound_i);
+  RestartReportCounted : cover property (@(posedge clk_i) disable iff (off) restart_report_i);
+  UnknownReportCounted : cover property (@(posedge clk_i) disable iff (off) unknown_report_i);
   UpReportDuringChange : cover property (@(posedge clk_i) disable iff (off) up_report_in_change_i);
   OtherManagerSeen : cover property (@(posedge clk_i) disable iff (off) other_manager_i);
   LateTestFrame : cover property (@(posedge clk_i) disable iff (off) late_test_i);
@@ -245,16 +256,21 @@ bind lrs_ring_mgr lrs_cover_ring_mgr u_cover (
     .enable_i             (enable_i),
     .single_loss_i        (test_return && (mgr_q.miss_shared != '0)
                            && (mgr_q.miss_shared < cfg_i.threshold)),
-    .open_on_loss_i       ((mgr_q.ring == RING_CLOSED) && open_now && shared_hit),
-    .open_on_report_i     ((mgr_q.ring == RING_CLOSED) && open_now && report_live && !shared_hit),
-    .open_on_link_i       ((mgr_q.ring == RING_CLOSED) && open_now && (down_edge != '0)
-                           && !report_live && !shared_hit),
-    .one_way_i            (one_way_now),
-    .one_way_open_i       ((mgr_q.ring == RING_ONE_WAY) && open_now),
-    .one_way_close_i      (one_way_end),
+    .loss_i               (loss_now && shared_hit),
+    .one_way_i            (loss_now && !shared_hit),
+    .open_on_report_i     ((mgr_q.ring == RING_CLOSED) && open_now && report_live),
+    .open_on_link_i       ((mgr_q.ring == RING_CLOSED) && open_now && !report_live),
+    .loss_open_i          ((mgr_q.ring == RING_LOSS) && !mgr_q.one_way && open_now),
+    .one_way_open_i       ((mgr_q.ring == RING_LOSS) && mgr_q.one_way && open_now),
+    .one_way_widen_i      (loss_widen),
+    .loss_end_i           (loss_end),
     .closed_i             (close_now),
     .probe_close_i        (probe_close),
     .release_i            (release_now),
+    .failed_unfound_i     ((mgr_q.ring == RING_OPEN) && round_end && mgr_q.probe && none_back
+                           && !known_disabled),
+    .restart_report_i     (mgr_q.restart && report_live),
+    .unknown_report_i     (!mgr_q.restart && report_live && in_unknown),
     .up_report_in_change_i(rx_up && (mgr_q.ring == RING_OPEN) && (mgr_q.topo_left != '0)),
     .other_manager_i      (test_foreign),
     .late_test_i          (test_late),
