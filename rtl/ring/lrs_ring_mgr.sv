@@ -356,13 +356,15 @@ module lrs_ring_mgr
   assign shared_hit = mgr_q.end_count && mgr_q.end_urgent && (mgr_q.end_lost != '0)
       && (shared_next >= cfg_i.threshold);
 
-  // indications of a Disabled ring port, and the ends of a one-way loss
+  // Indications of a Disabled ring port. The loss state keeps the ends that it has seen, so
+  // they still open the ring once another manager is gone or one-way loss widens.
   logic indication;
   logic ind_track;
-  logic ind_open;
+  logic ind_one;
+  logic ind_two;
 
   assign indication = report_live || (down_edge != '0);
-  assign ind_track  = enable_i && (mgr_q.ring == RING_LOSS) && mgr_q.one_way;
+  assign ind_track  = enable_i && (mgr_q.ring == RING_LOSS);
 
   lrs_ring_mgr_ind u_ind (
       .clk_i   (clk_i),
@@ -372,7 +374,8 @@ module lrs_ring_mgr
       .origin_i(in_origin),
       .about_i (in_about),
       .down_i  (down_edge),
-      .open_o  (ind_open)
+      .one_o   (ind_one),
+      .two_o   (ind_two)
   );
 
   // decisions
@@ -407,7 +410,7 @@ module lrs_ring_mgr
         release_now = failed_found && mgr_q.probe;
       end
       RING_LOSS: begin
-        if (!other && (mgr_q.one_way ? ind_open : indication)) begin
+        if (!other && (ind_two || (ind_one && (!mgr_q.one_way || shared_hit)))) begin
           open_now = 1'b1;
         end else if (mgr_q.one_way && shared_hit) begin
           loss_widen = 1'b1;
@@ -824,7 +827,7 @@ module lrs_ring_mgr
       test_seq_q <= mgr_q.test_seq;
       ring_q <= mgr_q.ring;
       mark_q <= mgr_q.mark;
-      opener_q <= indication || ind_open;
+      opener_q <= (mgr_q.ring == RING_LOSS) ? ind_one : indication;
       primary_free_q <= primary_free;
       secondary_free_q <= secondary_free;
       quiet_end_q <= both_back && !announce;
@@ -887,7 +890,12 @@ module lrs_ring_mgr
               rst_ni)
 
   // ring state
-  `LRS_ASSERT(OpenOnIndication, enable_i && open_now |-> indication || ind_open, clk_i, rst_ni)
+  `LRS_ASSERT(OpenClosedOnIndication,
+              enable_i && open_now && mgr_q.ring == RING_CLOSED |-> indication, clk_i, rst_ni)
+  `LRS_ASSERT(OpenLossOnEnd, enable_i && open_now && mgr_q.ring == RING_LOSS |-> ind_one, clk_i,
+              rst_ni)
+  `LRS_ASSERT(OpenOneWayOnTwoEnds,
+              enable_i && open_now && status_o.one_way && !shared_hit |-> ind_two, clk_i, rst_ni)
   `LRS_ASSERT(ReleaseOnIndication, enable_i && release_now |-> check_known && none_back, clk_i,
               rst_ni)
   `LRS_ASSERT(ReleaseFields, enable_i && release_now |=> !enable_i || release_fields, clk_i, rst_ni)

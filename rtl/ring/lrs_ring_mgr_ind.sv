@@ -1,8 +1,8 @@
-// Link-down indications of the ring manager during one-way loss
+// Link-down indications of the ring manager during the loss state
 //
-// We count the ends that have reported the failed link, up to two. An end is a reported station
-// and port, or one of the manager's own ring ports, so the repeats of one report count once. The
-// second end shows in the cycle of its indication, and the count clears while not tracking.
+// We count the ends that have reported a failed link, up to two. An end is a reported station
+// and port, or one of the manager's own ring ports, so the repeats of one report count once. An
+// end shows in the cycle of its indication, and the count clears while not tracking.
 module lrs_ring_mgr_ind
   import lrs_pkg::*;
 (
@@ -13,7 +13,8 @@ module lrs_ring_mgr_ind
     input  mac_addr_t                    origin_i,
     input  logic      [             7:0] about_i,
     input  logic      [NumRingPorts-1:0] down_i,
-    output logic                         open_o
+    output logic                         one_o,     // at least one end
+    output logic                         two_o      // two ends
 );
 
   `include "lrs_assert.svh"
@@ -78,14 +79,18 @@ module lrs_ring_mgr_ind
     end
   end
 
-  assign open_o = track_i && (count == count_t'(2));
+  assign one_o = track_i && (count != '0);
+  assign two_o = track_i && (count == count_t'(2));
 
   // checks
   `LRS_ASSERT(CountBounded, count_q <= count_t'(2), clk_i, rst_ni)
   `LRS_ASSERT(RepeatCountsOnce,
-              count_q == count_t'(1) && report_i && report == first_q && down_i == '0 |-> !open_o,
+              count_q == count_t'(1) && report_i && report == first_q && down_i == '0 |-> !two_o,
               clk_i, rst_ni)
-  `LRS_ASSERT(OpenHeldWhileTracking, open_o |=> open_o || !track_i, clk_i, rst_ni)
+  `LRS_ASSERT(NoEndWithoutIndication,
+              track_i && count_q == '0 && !report_i && down_i == '0 |-> !one_o, clk_i, rst_ni)
+  `LRS_ASSERT(EndsHeldWhileTracking, one_o |=> one_o || !track_i, clk_i, rst_ni)
+  `LRS_ASSERT(TwoHeldWhileTracking, two_o |=> two_o || !track_i, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {track_i, report_i, down_i}, clk_i, rst_ni)
 
 endmodule
