@@ -13,6 +13,7 @@ module lrs_cover_ring_mgr (
     input logic        loss_open_i,
     input logic        one_way_open_i,
     input logic        one_way_widen_i,
+    input logic        kept_open_i,
     input logic        loss_end_i,
     input logic        closed_i,
     input logic        probe_close_i,
@@ -44,6 +45,7 @@ module lrs_cover_ring_mgr (
   LossOpenedOnIndication : cover property (@(posedge clk_i) disable iff (off) loss_open_i);
   OneWayOpenedOnTwoEnds : cover property (@(posedge clk_i) disable iff (off) one_way_open_i);
   OneWayWidened : cover property (@(posedge clk_i) disable iff (off) one_way_widen_i);
+  LossOpenedOnKeptEnds : cover property (@(posedge clk_i) disable iff (off) kept_open_i);
   LossEnded : cover property (@(posedge clk_i) disable iff (off) loss_end_i);
   ClosedAfterOpen : cover property (@(posedge clk_i) disable iff (off) closed_i);
   ClosedByLinkUpRound : cover property (@(posedge clk_i) disable iff (off) probe_close_i);
@@ -263,6 +265,7 @@ bind lrs_ring_mgr lrs_cover_ring_mgr u_cover (
     .loss_open_i          ((mgr_q.ring == RING_LOSS) && !mgr_q.one_way && open_now),
     .one_way_open_i       ((mgr_q.ring == RING_LOSS) && mgr_q.one_way && open_now),
     .one_way_widen_i      (loss_widen),
+    .kept_open_i          ((mgr_q.ring == RING_LOSS) && open_now && !indication),
     .loss_end_i           (loss_end),
     .closed_i             (close_now),
     .probe_close_i        (probe_close),
