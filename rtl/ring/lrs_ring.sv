@@ -15,6 +15,7 @@ module lrs_ring
     input  logic                            tick_us_i,
     input  logic         [            31:0] time_i,
     input  logic         [NumRingPorts-1:0] link_i,
+    input  logic         [NumRingPorts-1:0] rx_busy_i,
     input  logic                            rx_valid_i,
     input  port_id_t                        rx_port_i,
     input  ring_fields_t                    rx_i,
@@ -142,6 +143,7 @@ module lrs_ring
       .cfg_i        (cfg_i),
       .tick_us_i    (tick_us_i),
       .link_i       (link_i),
+      .rx_busy_i    (rx_busy_i),
       .rx_valid_i   (rx_valid_i),
       .rx_port_i    (rx_port_i[0]),
       .rx_own_i     (rx_own),
@@ -206,7 +208,7 @@ module lrs_ring
               rst_ni)
   `LRS_ASSERT(QuietRestarts, disable_edge |=> quiet_q == '0 && !quiet_done_q, clk_i, rst_ni)
   `LRS_ASSERT(QuietDoneFollows, quiet_done_q |-> $past(quiet_q >= cfg_i.hold_us), clk_i, rst_ni)
-  `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_valid_i,
-                                  tx_ready_i}, clk_i, rst_ni)
+  `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_busy_i,
+                                  rx_valid_i, tx_ready_i}, clk_i, rst_ni)
 
 endmodule

@@ -1,13 +1,12 @@
 // Ring client
 //
-// A client follows the latest test and topology-change sequences of the manager, flushes on
-// every topology change and link report, and opens the drop window of the port a change is
-// relayed through. A ring port that comes up is held Blocking and reported with link-up frames
-// until a topology change newer than the sequences noted at its return releases it. A ring port
-// that fails is reported with link-down frames on the other port until a newer open change
-// arrives or R reports have gone. The first test frame after the enable, and every test frame
-// with the restart flag, set the sequences seen and noted to its own (the noted test sequence one
-// less), so a client enabled on a running ring and a restarted manager are both followed.
+// A client follows the manager's test and topology-change sequences, taking them whole from the
+// first test frame after the enable and from every restart frame, and flushes and opens the drop
+// window of the relay port on each topology change. A ring port that comes up is held Blocking
+// and reported with link-up frames until a newer change releases it. A ring port that fails, or
+// that is Disabled when a locate test frame arrives, is reported R times with link-down frames on
+// the other port. Reports written before the first test frame carry the unknown flag, and the
+// generator takes one only while its port is Disabled and no frame is arriving there.
 module lrs_ring_client
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -21,6 +20,7 @@ module lrs_ring_client
     // verilator lint_on UNUSEDSIGNAL
     input  logic                            tick_us_i,
     input  logic         [NumRingPorts-1:0] link_i,
+    input  logic         [NumRingPorts-1:0] rx_busy_i,
     input  logic                            rx_valid_i,
     input  logic                            rx_port_i,
     input  logic                            rx_own_i,
@@ -68,6 +68,7 @@ module lrs_ring_client
     pend_t [NumRingPorts-1:0]       down_pend;
     ring_seq_t [NumRingPorts-1:0]   down_test;
     ring_seq_t [NumRingPorts-1:0]   down_topo;
+    ports_t                         down_unknown;
     pend_t [NumRingPorts-1:0]       up_pend;
     logic                           tx_valid;
     ring_tx_req_t                   tx;
@@ -142,6 +143,25 @@ module lrs_ring_client
     );
   end
 
+  // frames arriving on the ring ports
+  // A ring-control frame reaches us one cycle after the classifier takes its record, and we act
+  // on it one cycle later, so the busy flag of its port is stretched by two cycles.
+  ports_t busy_q;
+  ports_t busy_late_q;
+  ports_t busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= '0;
+      busy_late_q <= '0;
+    end else begin
+      busy_q      <= rx_busy_i;
+      busy_late_q <= busy_q;
+    end
+  end
+
+  assign busy = rx_busy_i | busy_q | busy_late_q;
+
   // received frames
   logic             in_valid_q;
   logic             in_port_q;
@@ -191,6 +211,16 @@ module lrs_ring_client
     end
   end
 
+  // A flagged copy is not taken while its port is up or a frame arrives there. One that is offered
+  // when that happens goes back to the waiting copies of its port if a frame arrives, so a flagged
+  // copy in the request register still counts as a report being repeated.
+  logic   tx_port;
+  logic   tx_gated;
+  ports_t tx_back;
+
+  assign tx_port  = client_q.tx.port[0];
+  assign tx_gated = client_q.tx.flags[FlagUnknown] && (link_i[tx_port] || busy[tx_port]);
+
   // frames from other stations
   logic   rx_test;
   logic   rx_topo;
@@ -198,6 +228,8 @@ module lrs_ring_client
   logic   rx_up;
   logic   rx_other;
   logic   rx_closed;
+  logic   rx_locate;
+  logic   seq_known;
   logic   test_first;
   logic   test_later;
   logic   test_restart;
@@ -208,9 +240,11 @@ module lrs_ring_client
   logic   change_open;
   logic   change_newest;
   ports_t release_port;
+  ports_t down_active;
   ports_t stop_down;
   ports_t held_kept;
   ports_t down_kept;
+  ports_t locate_answer;
 
   assign rx_test = in_valid_q && !in_own_q && (in_kind_q == RING_TEST);
   assign rx_topo = in_valid_q && !in_own_q && (in_kind_q == RING_TOPO);
@@ -231,6 +265,10 @@ module lrs_ring_client
   assign change = rx_topo || test_change;
   assign change_open = in_flags_q[FlagOpen];
   assign change_newest = change && newer_topo_q;
+  assign seq_known = client_q.test_seen || rx_test;
+
+  // A locate frame asks for the port that is Disabled while the other one is up.
+  assign rx_locate = rx_test && in_flags_q[FlagLocate];
 
   // A test frame marked closed releases whether or not it is a newer change, so a port whose
   // closing change was lost is freed even after the client took that sequence from an open frame.
@@ -240,11 +278,13 @@ module lrs_ring_client
           ((rx_closed && newer_noted_topo_q[p]) ||
            (rx_topo && in_flags_q[FlagRelease] &&
             (newer_noted_test_q[p] || client_q.held_age[p] == AgeMax)));
-      stop_down[p] = change && change_open
-          && (client_q.down_left[p] != '0 || client_q.down_pend[p] != '0) &&
-          newer_down_topo_q[p];
+      tx_back[p] = client_q.tx_valid && tx_gated && busy[p] && (tx_port == 1'(p));
+      down_active[p] = client_q.down_left[p] != '0 || client_q.down_pend[p] != '0
+          || (client_q.tx_valid && client_q.tx.flags[FlagUnknown] && tx_port == 1'(p));
+      stop_down[p] = change && change_open && down_active[p] && newer_down_topo_q[p];
       held_kept[p] = client_q.held[p] && !release_port[p];
-      down_kept[p] = (client_q.down_left[p] != '0 || client_q.down_pend[p] != '0) && !stop_down[p];
+      down_kept[p] = down_active[p] && !stop_down[p];
+      locate_answer[p] = rx_locate && !link_i[p] && link_i[1-p];
     end
   end
 
@@ -267,7 +307,7 @@ module lrs_ring_client
   // still being repeated note the round before the frame's. The round that closes the ring
   // next may be the frame's own, and a note one less keeps the reports stale after it and lets
   // a release naming it free the ports. A port whose link changes notes the sequences after the
-  // frame's.
+  // frame's, and a locate answer carries the frame's own.
   always_comb begin
     last_test_next = client_q.last_test;
     last_topo_next = client_q.last_topo;
@@ -302,6 +342,10 @@ module lrs_ring_client
       if (down_edge[p]) begin
         down_test_next[p] = last_test_next;
         down_topo_next[p] = last_topo_next;
+      end
+      if (locate_answer[p]) begin
+        down_test_next[p] = in_seq_q;
+        down_topo_next[p] = in_topo_q;
       end
     end
   end
@@ -341,15 +385,40 @@ module lrs_ring_client
     up_clear = '0;
     report_lost = 1'b0;
 
+    // flagged copy withdrawn
+    if (client_q.tx_valid && tx_gated) begin
+      client_d.tx_valid = 1'b0;
+      for (int p = 0; p < NumRingPorts; p++) begin
+        if (tx_back[p]) begin
+          report_lost |= (client_q.down_pend[p] == '1);
+          client_d.down_pend[p] = pend_add(client_q.down_pend[p]);
+        end
+      end
+    end
+
     // sequences seen
-    client_d.last_test = last_test_next;
-    client_d.last_topo = last_topo_next;
+    client_d.last_test  = last_test_next;
+    client_d.last_topo  = last_topo_next;
     client_d.noted_test = noted_test_next;
     client_d.noted_topo = noted_topo_next;
-    client_d.down_test = down_test_next;
-    client_d.down_topo = down_topo_next;
+    client_d.down_test  = down_test_next;
+    client_d.down_topo  = down_topo_next;
     if (change_newest) begin
       client_d.open_seen = change_open;
+    end
+
+    // A failure found before the first test frame is reported with the unknown flag until that
+    // frame gives its reports the manager's sequences.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (test_take && down_kept[p]) begin
+        client_d.down_unknown[p] = 1'b0;
+      end
+      if (down_edge[p]) begin
+        client_d.down_unknown[p] = !seq_known;
+      end
+      if (locate_answer[p]) begin
+        client_d.down_unknown[p] = 1'b0;
+      end
     end
 
     // topology changes and link reports from others
@@ -425,13 +494,28 @@ module lrs_ring_client
       end
     end
 
+    // locate answers, in place of the reports still repeated for the port
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (locate_answer[p]) begin
+        client_d.down_left[p] = '0;
+        client_d.down_pend[p] = pend_t'(1);
+        down_clear[p] = 1'b1;
+        if (cfg_i.repeats > repeat_t'(1)) begin
+          client_d.down_left[p] = cfg_i.repeats - 1'b1;
+          down_start[p] = 1'b1;
+        end
+      end
+    end
+
     // Repeats keep their cadence from one due time to the next, whether or not the generator
     // has taken the report before. A report that falls due while the one before still waits is
-    // queued behind it.
+    // queued behind it. A flagged copy that falls due while its port is up is dropped.
     for (int p = 0; p < NumRingPorts; p++) begin
       if (down_expire[p] && client_d.down_left[p] != '0 && !down_clear[p] && !down_start[p]) begin
-        report_lost |= (client_d.down_pend[p] == '1);
-        client_d.down_pend[p] = pend_add(client_d.down_pend[p]);
+        if (!client_d.down_unknown[p] || !link_i[p]) begin
+          report_lost |= (client_d.down_pend[p] == '1);
+          client_d.down_pend[p] = pend_add(client_d.down_pend[p]);
+        end
         client_d.down_left[p] = client_d.down_left[p] - 1'b1;
         down_start[p] = (client_d.down_left[p] != '0);
       end
@@ -445,21 +529,24 @@ module lrs_ring_client
     up_clear   = up_clear & ~up_start;
 
     // frame sent
-    if (client_q.tx_valid && tx_ready_i) begin
+    if (tx_valid_o && tx_ready_i) begin
       client_d.tx_valid = 1'b0;
       client_d.events[RCNT_UP_SENT] = (client_q.tx.kind == RING_LINK_UP);
       client_d.events[RCNT_DOWN_SENT] = (client_q.tx.kind == RING_LINK_DOWN);
     end
 
     // Next request, link-down reports ahead of link-up reports. The mask is the frame's port set,
-    // and the generator leaves out the ports that are down.
+    // and the generator leaves out the ports that are down. A flagged copy that may not be taken
+    // yet lets the others pass.
     loaded  = 1'b0;
     request = '0;
     if (!client_q.tx_valid) begin
       for (int p = 0; p < NumRingPorts; p++) begin
-        if (!loaded && client_d.down_pend[p] != '0 && link_i[1-p]) begin
+        if (!loaded && client_d.down_pend[p] != '0 && link_i[1-p]
+            && (!client_d.down_unknown[p] || (!link_i[p] && !busy[p]))) begin
           loaded = 1'b1;
           request.kind = RING_LINK_DOWN;
+          request.flags[FlagUnknown] = client_d.down_unknown[p];
           request.seq = client_d.down_test[p];
           request.topo_seq = client_d.down_topo[p];
           request.port = 8'(p);
@@ -485,9 +572,10 @@ module lrs_ring_client
       end
     end
 
-    // A report that falls due with none of its ports up is not sent later.
+    // A report that falls due with none of its ports up is not sent later, and neither is a
+    // flagged copy whose port is up with no frame arriving.
     for (int p = 0; p < NumRingPorts; p++) begin
-      if (!link_i[1-p]) begin
+      if (!link_i[1-p] || (client_d.down_unknown[p] && link_i[p] && !busy[p])) begin
         client_d.down_pend[p] = '0;
       end
       if (link_i == '0) begin
@@ -518,7 +606,7 @@ module lrs_ring_client
   end
 
   // outputs
-  assign tx_valid_o = client_q.tx_valid;
+  assign tx_valid_o = client_q.tx_valid && !tx_gated;
   assign tx_o = client_q.tx;
   assign state_o = client_q.port_state;
   assign flush_o = client_q.flush;
@@ -551,14 +639,69 @@ module lrs_ring_client
       offer_held_us_q <= offer_held_us_q + 1'b1;
     end
   end
+
+  // flagged copies and locate answers
+  localparam logic [7:0] UnknownFlags = 8'(1 << FlagUnknown);
+
+  logic      tx_flagged;
+  logic      load_flagged;
+  ports_t    answered_q;
+  ports_t    answer_offered;
+  ring_seq_t answer_test_q;
+  ring_seq_t answer_topo_q;
+  ports_t    busy_before_q;
+
+  assign tx_flagged = tx_valid_o && tx_o.flags[FlagUnknown];
+  assign load_flagged = enable_i && client_d.tx_valid && !client_q.tx_valid
+      && client_d.tx.flags[FlagUnknown];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answered_q    <= '0;
+      answer_test_q <= '0;
+      answer_topo_q <= '0;
+      busy_before_q <= '0;
+    end else begin
+      answered_q    <= enable_i ? locate_answer : '0;
+      answer_test_q <= in_seq_q;
+      answer_topo_q <= in_topo_q;
+      busy_before_q <= busy;
+    end
+  end
+
+  for (genvar p = 0; p < NumRingPorts; p++) begin : gen_answer
+    assign answer_offered[p] = client_q.tx_valid && client_q.tx.kind == RING_LINK_DOWN
+        && client_q.tx.port == 8'(p) && client_q.tx.seq == answer_test_q
+        && client_q.tx.topo_seq == answer_topo_q;
+  end
 `endif
 
-  `LRS_ASSERT(TxStable,
-              tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || (tx_valid_o && $stable(tx_o)),
-              clk_i, rst_ni)
+  // Only a flagged copy may be withdrawn, and only when its port is up or a frame arrives there.
+  `LRS_ASSERT(
+      TxStable,
+      tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || tx_gated || (tx_valid_o && $stable
+      (tx_o)), clk_i, rst_ni)
   `LRS_ASSERT(TxKind, tx_valid_o |-> tx_o.kind inside {RING_LINK_DOWN, RING_LINK_UP}, clk_i, rst_ni)
   `LRS_ASSERT(TxMask, tx_valid_o |-> tx_o.mask != '0, clk_i, rst_ni)
+  `LRS_ASSERT(TxFlags, tx_valid_o |-> tx_o.flags inside {8'h00, UnknownFlags}, clk_i, rst_ni)
+  `LRS_ASSERT(FlaggedTakenWhileDisabled,
+              tx_flagged && tx_ready_i |-> !link_i[tx_port] && !rx_busy_i[tx_port], clk_i, rst_ni)
+  `LRS_ASSERT(FlaggedBeforeFirstTest, load_flagged |-> !client_d.test_seen, clk_i, rst_ni)
+  `LRS_ASSERT(FlaggedSequenceUnknown, tx_flagged |-> tx_o.kind == RING_LINK_DOWN && tx_o.seq == '0,
+              clk_i, rst_ni)
+  `LRS_ASSERT(AnswerFlushesNothing,
+              enable_i && locate_answer != '0 && !change && down_edge == '0 |=> !flush_o, clk_i,
+              rst_ni)
   for (genvar p = 0; p < NumRingPorts; p++) begin : gen_check
+    `LRS_ASSERT(FlaggedWaitsOnlyWhileDisabled,
+                client_q.down_unknown[p] && client_q.down_pend[p] != '0
+                |-> !client_q.link[p] || busy_before_q[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(AnswerCarriesFrameSequences,
+                answered_q[p] |-> client_q.down_test[p] == answer_test_q
+                && client_q.down_topo[p] == answer_topo_q && !client_q.down_unknown[p]
+                && (client_q.down_pend[p] == pend_t'(1) || answer_offered[p]),
+                clk_i, rst_ni)
     `LRS_ASSERT(HeldBlocks, client_q.held[p] |-> state_o[p] == PORT_BLOCKING, clk_i, rst_ni)
     `LRS_ASSERT(HeldOnlyWhenUp, enable_i && client_q.held[p] |-> client_q.link[p], clk_i, rst_ni)
     `LRS_ASSERT(DownRepeatTimed,

@@ -4,7 +4,8 @@
 // between two queued frames when no word has gone for 10 us, or at once when the port hears its
 // neighbour again. While the engine runs, the port hears nothing after 30 us without a received
 // word or after two bad frames in a row, and a flagged continuity frame from the neighbour makes it
-// silent as well until an unflagged one arrives.
+// silent as well until an unflagged one arrives. We also tell the ring engine while a frame is
+// arriving on the port.
 module lrs_ring_link
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -31,7 +32,9 @@ module lrs_ring_link
     input  logic      [31:0] rx_data_i,
     input  logic             rx_end_i,
     input  rx_err_t          rx_err_i,
-    output logic             silent_o
+    input  logic             rx_taken_i,
+    output logic             silent_o,
+    output logic             rx_busy_o
 );
 
   `include "lrs_assert.svh"
@@ -330,6 +333,24 @@ module lrs_ring_link
   // The registers lag a disable or a link loss by a cycle, which the gate hides.
   assign silent_o = (deaf_q || flagged_q) && watch;
 
+  // frame arriving
+  // A frame counts as arriving from its first word until the classifier takes its record, so the
+  // engine has its fields before the port counts as free again. The writer takes no word of the
+  // next frame before that take.
+  logic rx_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_pending_q <= 1'b0;
+    end else if (rx_taken_i) begin
+      rx_pending_q <= 1'b0;
+    end else if (rx_word_i) begin
+      rx_pending_q <= 1'b1;
+    end
+  end
+
+  assign rx_busy_o = rx_word_i || rx_pending_q;
+
   // checks
 `ifndef SYNTHESIS
   // words of the continuity frame handed over so far, counted apart from the frame's own count
@@ -383,11 +404,12 @@ module lrs_ring_link
               rst_ni)
   `LRS_ASSERT(MatchCountBounded, match_count_q <= match_count_t'(MatchWords), clk_i, rst_ni)
   `LRS_ASSERT(EndIsWord, rx_end_i |-> rx_word_i, clk_i, rst_ni)
+  `LRS_ASSERT(TakenAfterFrame, rx_taken_i |-> rx_pending_q && !rx_word_i, clk_i, rst_ni)
   `LRS_ASSERT(DeafAfterErrors,
               watch && rx_end_i && rx_bad && errors_q == ErrorsLimit - 1'b1 |=> deaf_q, clk_i,
               rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {enable_i, run_i, link_i, tick_us_i, queue_valid_i, mac_ready_i,
-                                  rx_word_i, rx_end_i}, clk_i, rst_ni)
+                                  rx_word_i, rx_end_i, rx_taken_i}, clk_i, rst_ni)
   `LRS_ASSERT(QueueWordKnown, queue_valid_i |-> !$isunknown(queue_word_i), clk_i, rst_ni)
   `LRS_ASSERT(RxEndKnown, rx_end_i |-> !$isunknown({rx_data_i, rx_err_i}), clk_i, rst_ni)
 

@@ -459,6 +459,7 @@ module lrs_switch
   logic                       [NumRingPorts-1:0] ring_link;
   logic                       [NumRingPorts-1:0] ring_port_up;
   logic                       [NumRingPorts-1:0] ring_tx_notify_busy;
+  logic                       [NumRingPorts-1:0] ring_rx_busy;
   logic                                          ring_run;
   lrs_ring_pkg::ring_status_t                    ring_status_shown;
 
@@ -477,6 +478,7 @@ module lrs_switch
       .tick_us_i    (tick_us),
       .time_i       (time_bin),
       .link_i       (ring_link),
+      .rx_busy_i    (ring_rx_busy),
       .rx_valid_i   (ring_rx_valid),
       .rx_port_i    (ring_rx_port),
       .rx_i         (ring_rx),
@@ -525,7 +527,9 @@ module lrs_switch
           .rx_data_i    (src_word[port].data),
           .rx_end_i     (src_fire[port] && src_word[port].last),
           .rx_err_i     (src_status[port].err),
-          .silent_o     (ring_silent[port])
+          .rx_taken_i   (rec_valid[port] && rec_ready[port]),
+          .silent_o     (ring_silent[port]),
+          .rx_busy_o    (ring_rx_busy[port])
       );
     end else begin : g_local
       assign mac_tx_valid[port] = tx_valid[port];
@@ -634,6 +638,21 @@ module lrs_switch
   `LRS_ASSERT(enq_mask_accepted, enq_valid |-> ((enq_final.mask & ~enq_request.mask) == '0), clk_i,
               rst_n)
   `LRS_ASSERT(cpu_rx_known, m_axis_tvalid_o |-> !$isunknown({m_axis_tdata_o, m_axis_tlast_o}),
+              clk_i, rst_n)
+`ifndef SYNTHESIS
+  // generator take of a flagged link-down report
+  logic     ring_flagged_take;
+  port_id_t flagged_port;
+
+  assign ring_flagged_take = ring_tx_valid && ring_tx_ready
+      && ring_tx.kind == lrs_ring_pkg::RING_LINK_DOWN && ring_tx.flags[lrs_ring_pkg::FlagUnknown];
+  assign flagged_port = port_id_t'(ring_tx.port[0]);
+`endif
+
+  `LRS_ASSERT(ring_rx_after_busy, ring_rx_valid |-> |($past(ring_rx_busy)
+                                  & (NumRingPorts'(1) << ring_rx_port[0])), clk_i, rst_n)
+  `LRS_ASSERT(ring_flagged_take_on_disabled_port,
+              ring_flagged_take |-> state[flagged_port] == PORT_DISABLED && !src_fire[flagged_port],
               clk_i, rst_n)
   `LRS_ASSERT(cpu_rx_stable, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
                              ({m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o}), clk_i, rst_n)
