@@ -213,13 +213,17 @@ module lrs_ring_client
 
   // A flagged copy is not taken while its port is up or a frame arrives there. One that is offered
   // when that happens goes back to the waiting copies of its port if a frame arrives, so a flagged
-  // copy in the request register still counts as a report being repeated.
+  // copy in the request register still counts as a report being repeated. The offer is gated with
+  // last cycle's link, because the port state is too deep for the generator's take path. A port
+  // that comes up in this cycle has its busy flag set, so the gate still holds then.
   logic   tx_port;
   logic   tx_gated;
+  logic   tx_blocked;
   ports_t tx_back;
 
-  assign tx_port  = client_q.tx.port[0];
-  assign tx_gated = client_q.tx.flags[FlagUnknown] && (link_i[tx_port] || busy[tx_port]);
+  assign tx_port    = client_q.tx.port[0];
+  assign tx_gated   = client_q.tx.flags[FlagUnknown] && (link_i[tx_port] || busy[tx_port]);
+  assign tx_blocked = client_q.tx.flags[FlagUnknown] && (client_q.link[tx_port] || busy[tx_port]);
 
   // frames from other stations
   logic   rx_test;
@@ -606,7 +610,7 @@ module lrs_ring_client
   end
 
   // outputs
-  assign tx_valid_o = client_q.tx_valid && !tx_gated;
+  assign tx_valid_o = client_q.tx_valid && !tx_blocked;
   assign tx_o = client_q.tx;
   assign state_o = client_q.port_state;
   assign flush_o = client_q.flush;
@@ -679,13 +683,14 @@ module lrs_ring_client
   // Only a flagged copy may be withdrawn, and only when its port is up or a frame arrives there.
   `LRS_ASSERT(
       TxStable,
-      tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || tx_gated || (tx_valid_o && $stable
+      tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || tx_blocked || (tx_valid_o && $stable
       (tx_o)), clk_i, rst_ni)
   `LRS_ASSERT(TxKind, tx_valid_o |-> tx_o.kind inside {RING_LINK_DOWN, RING_LINK_UP}, clk_i, rst_ni)
   `LRS_ASSERT(TxMask, tx_valid_o |-> tx_o.mask != '0, clk_i, rst_ni)
   `LRS_ASSERT(TxFlags, tx_valid_o |-> tx_o.flags inside {8'h00, UnknownFlags}, clk_i, rst_ni)
   `LRS_ASSERT(FlaggedTakenWhileDisabled,
               tx_flagged && tx_ready_i |-> !link_i[tx_port] && !rx_busy_i[tx_port], clk_i, rst_ni)
+  `LRS_ASSERT(GateCoversPort, client_q.tx_valid && tx_gated |-> tx_blocked, clk_i, rst_ni)
   `LRS_ASSERT(FlaggedBeforeFirstTest, load_flagged |-> !client_d.test_seen, clk_i, rst_ni)
   `LRS_ASSERT(FlaggedSequenceUnknown, tx_flagged |-> tx_o.kind == RING_LINK_DOWN && tx_o.seq == '0,
               clk_i, rst_ni)

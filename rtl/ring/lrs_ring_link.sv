@@ -336,20 +336,27 @@ module lrs_ring_link
   // frame arriving
   // A frame counts as arriving from its first word until the classifier takes its record, so the
   // engine has its fields before the port counts as free again. The writer takes no word of the
-  // next frame before that take.
+  // next frame before that take. The cycle in which the link returns is flagged too, because the
+  // engine gates its take with its registered view of the port, which keeps the port state off
+  // the generator's timing path. A silent port can only come back at a frame's end.
   logic rx_pending_q;
+  logic link_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_pending_q <= 1'b0;
-    end else if (rx_taken_i) begin
-      rx_pending_q <= 1'b0;
-    end else if (rx_word_i) begin
-      rx_pending_q <= 1'b1;
+      link_q       <= 1'b0;
+    end else begin
+      link_q <= link_i;
+      if (rx_taken_i) begin
+        rx_pending_q <= 1'b0;
+      end else if (rx_word_i) begin
+        rx_pending_q <= 1'b1;
+      end
     end
   end
 
-  assign rx_busy_o = rx_word_i || rx_pending_q;
+  assign rx_busy_o = rx_word_i || rx_pending_q || (link_i && !link_q);
 
   // checks
 `ifndef SYNTHESIS
@@ -405,6 +412,7 @@ module lrs_ring_link
   `LRS_ASSERT(MatchCountBounded, match_count_q <= match_count_t'(MatchWords), clk_i, rst_ni)
   `LRS_ASSERT(EndIsWord, rx_end_i |-> rx_word_i, clk_i, rst_ni)
   `LRS_ASSERT(TakenAfterFrame, rx_taken_i |-> rx_pending_q && !rx_word_i, clk_i, rst_ni)
+  `LRS_ASSERT(HeardAgainWhileBusy, $fell(silent_o) && watch |-> rx_busy_o, clk_i, rst_ni)
   `LRS_ASSERT(DeafAfterErrors,
               watch && rx_end_i && rx_bad && errors_q == ErrorsLimit - 1'b1 |=> deaf_q, clk_i,
               rst_ni)
