@@ -211,12 +211,11 @@ module lrs_ring_client
     end
   end
 
-  // A flagged copy is offered to the generator only in a cycle in which the generator takes it,
-  // while its port is Disabled and no frame arrives there, so an offer is never withdrawn. The
-  // copy in the request register goes back to the waiting copies of its port when a frame arrives,
-  // and is dropped when the port comes up, so it still counts as a report being repeated. The offer
-  // is gated with last cycle's link, because the port state is too deep for the generator's take
-  // path. A port that comes up in this cycle has its busy flag set, so the gate still holds then.
+  // A flagged copy is not taken while its port is up or a frame arrives there. One that is offered
+  // when that happens goes back to the waiting copies of its port if a frame arrives, so a flagged
+  // copy in the request register still counts as a report being repeated. The offer is gated with
+  // last cycle's link, because the port state is too deep for the generator's take path. A port
+  // that comes up in this cycle has its busy flag set, so the gate still holds then.
   logic   tx_port;
   logic   tx_gated;
   logic   tx_blocked;
@@ -390,7 +389,7 @@ module lrs_ring_client
     up_clear = '0;
     report_lost = 1'b0;
 
-    // flagged copy back to the waiting ones, or dropped
+    // flagged copy withdrawn
     if (client_q.tx_valid && tx_gated) begin
       client_d.tx_valid = 1'b0;
       for (int p = 0; p < NumRingPorts; p++) begin
@@ -611,8 +610,7 @@ module lrs_ring_client
   end
 
   // outputs
-  assign tx_valid_o = client_q.tx_valid && !tx_blocked
-      && (tx_ready_i || !client_q.tx.flags[FlagUnknown]);
+  assign tx_valid_o = client_q.tx_valid && !tx_blocked;
   assign tx_o = client_q.tx;
   assign state_o = client_q.port_state;
   assign flush_o = client_q.flush;
@@ -633,14 +631,13 @@ module lrs_ring_client
   // checks
 `ifndef SYNTHESIS
   // The pending count drops a copy once four wait, which the specification allows only after
-  // the generator has held the request for three repeat spacings. We time that hold, which for a
-  // flagged copy runs while it waits in the request register.
+  // the generator has held the offered frame for three repeat spacings. We time that hold.
   logic [31:0] offer_held_us_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_held_us_q <= '0;
-    end else if (!client_q.tx_valid || tx_ready_i) begin
+    end else if (!tx_valid_o || tx_ready_i) begin
       offer_held_us_q <= '0;
     end else if (tick_us_i) begin
       offer_held_us_q <= offer_held_us_q + 1'b1;
@@ -683,15 +680,16 @@ module lrs_ring_client
   end
 `endif
 
-  `LRS_ASSERT(TxStable,
-              tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || (tx_valid_o && $stable(tx_o)),
-              clk_i, rst_ni)
+  // Only a flagged copy may be withdrawn, and only when its port is up or a frame arrives there.
+  `LRS_ASSERT(
+      TxStable,
+      tx_valid_o && !tx_ready_i && enable_i |=> !enable_i || tx_blocked || (tx_valid_o && $stable
+      (tx_o)), clk_i, rst_ni)
   `LRS_ASSERT(TxKind, tx_valid_o |-> tx_o.kind inside {RING_LINK_DOWN, RING_LINK_UP}, clk_i, rst_ni)
   `LRS_ASSERT(TxMask, tx_valid_o |-> tx_o.mask != '0, clk_i, rst_ni)
   `LRS_ASSERT(TxFlags, tx_valid_o |-> tx_o.flags inside {8'h00, UnknownFlags}, clk_i, rst_ni)
   `LRS_ASSERT(FlaggedTakenWhileDisabled,
               tx_flagged && tx_ready_i |-> !link_i[tx_port] && !rx_busy_i[tx_port], clk_i, rst_ni)
-  `LRS_ASSERT(FlaggedOfferedWhenTaken, tx_flagged |-> tx_ready_i, clk_i, rst_ni)
   `LRS_ASSERT(GateCoversPort, client_q.tx_valid && tx_gated |-> tx_blocked, clk_i, rst_ni)
   `LRS_ASSERT(FlaggedBeforeFirstTest, load_flagged |-> !client_d.test_seen, clk_i, rst_ni)
   `LRS_ASSERT(FlaggedSequenceUnknown, tx_flagged |-> tx_o.kind == RING_LINK_DOWN && tx_o.seq == '0,

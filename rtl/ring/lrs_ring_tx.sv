@@ -94,8 +94,7 @@ module lrs_ring_tx
   assign room_ok = ((mask_up & port_blocked) == '0);
 
   // A request is also taken when it cannot be sent, so a disabled engine or a ring with no port
-  // up never stalls behind it. The ready must not depend on the request's valid, because the
-  // client raises the valid of a flagged link-down report only in a cycle in which it is taken.
+  // up never stalls behind it.
   assign req_ready_o = (state_q == GEN_IDLE) && (!enable_i || nothing_up || room_ok);
   assign start = req_valid_i && req_ready_o && enable_i && !nothing_up;
 
