@@ -15,6 +15,7 @@ module lrs_ring
     input  logic                            tick_us_i,
     input  logic         [            31:0] time_i,
     input  logic         [NumRingPorts-1:0] link_i,
+    // A frame is arriving on the port, or its link returns in this cycle.
     input  logic         [NumRingPorts-1:0] rx_busy_i,
     input  logic                            rx_valid_i,
     input  port_id_t                        rx_port_i,

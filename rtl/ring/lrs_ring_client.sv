@@ -20,6 +20,7 @@ module lrs_ring_client
     // verilator lint_on UNUSEDSIGNAL
     input  logic                            tick_us_i,
     input  logic         [NumRingPorts-1:0] link_i,
+    // A frame is arriving on the port, or its link returns in this cycle.
     input  logic         [NumRingPorts-1:0] rx_busy_i,
     input  logic                            rx_valid_i,
     input  logic                            rx_port_i,
@@ -698,6 +699,8 @@ module lrs_ring_client
               enable_i && locate_answer != '0 && !change && down_edge == '0 |=> !flush_o, clk_i,
               rst_ni)
   for (genvar p = 0; p < NumRingPorts; p++) begin : gen_check
+    `LRS_ASSERT(BusyOnReturn, enable_i && link_i[p] && !client_q.link[p] |-> rx_busy_i[p], clk_i,
+                rst_ni)
     `LRS_ASSERT(FlaggedWaitsOnlyWhileDisabled,
                 client_q.down_unknown[p] && client_q.down_pend[p] != '0
                 |-> !client_q.link[p] || busy_before_q[p],
