@@ -272,7 +272,9 @@ module lrs_ring_client
   assign change_newest = change && newer_topo_q;
   assign seq_known = client_q.test_seen || rx_test;
 
-  // A locate frame asks for the port that is Disabled while the other one is up.
+  // A locate frame that arrives on an up port asks for the other port if that one is Disabled. One
+  // that arrives on the Disabled port itself is not answered, because its end may bring the port
+  // back, and the round could then close the ring ahead of the answer.
   assign rx_locate = rx_test && in_flags_q[FlagLocate];
 
   // A test frame marked closed releases whether or not it is a newer change, so a port whose
@@ -289,7 +291,7 @@ module lrs_ring_client
       stop_down[p] = change && change_open && down_active[p] && newer_down_topo_q[p];
       held_kept[p] = client_q.held[p] && !release_port[p];
       down_kept[p] = down_active[p] && !stop_down[p];
-      locate_answer[p] = rx_locate && !link_i[p] && link_i[1-p];
+      locate_answer[p] = rx_locate && !link_i[p] && link_i[1-p] && (in_port_q == 1'(1 - p));
     end
   end
 
@@ -704,6 +706,9 @@ module lrs_ring_client
     `LRS_ASSERT(FlaggedWaitsOnlyWhileDisabled,
                 client_q.down_unknown[p] && client_q.down_pend[p] != '0
                 |-> !client_q.link[p] || busy_before_q[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(AnswerOnlyFromUpPort,
+                enable_i && locate_answer[p] |-> in_port_q != 1'(p) && link_i[1-p] && !link_i[p],
                 clk_i, rst_ni)
     `LRS_ASSERT(AnswerCarriesFrameSequences,
                 answered_q[p] |-> client_q.down_test[p] == answer_test_q
