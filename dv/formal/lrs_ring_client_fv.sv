@@ -11,6 +11,7 @@ module lrs_ring_client_fv
     input logic                            enable_i,
     input logic                            tick_us_i,
     input logic         [NumRingPorts-1:0] link_i,
+    input logic         [NumRingPorts-1:0] rx_busy_i,
     input logic                            rx_valid_i,
     input logic                            rx_port_i,
     input logic                            rx_own_i,
@@ -37,6 +38,18 @@ module lrs_ring_client_fv
     assume (cfg.spacing_us >= SpacingMinUs);
   end
 
+  // The switch raises rx_busy_i in every cycle in which a ring port's link returns, which the
+  // client's flagged-report gate relies on.
+  logic [NumRingPorts-1:0] link_prev_q = '1;
+
+  always_ff @(posedge clk_i) link_prev_q <= link_i;
+
+  always_comb begin
+    for (int p = 0; p < NumRingPorts; p++) begin
+      assume (!(link_i[p] && !link_prev_q[p]) || rx_busy_i[p]);
+    end
+  end
+
   logic tx_valid, flush;
   ring_tx_req_t tx;
   port_state_e [NumRingPorts-1:0] state;
@@ -52,6 +65,7 @@ module lrs_ring_client_fv
       .cfg_i        (cfg),
       .tick_us_i    (tick_us_i),
       .link_i       (link_i),
+      .rx_busy_i    (rx_busy_i),
       .rx_valid_i   (rx_valid_i),
       .rx_port_i    (rx_port_i),
       .rx_own_i     (rx_own_i),

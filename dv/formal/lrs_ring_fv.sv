@@ -13,6 +13,7 @@ module lrs_ring_fv
     input logic                            tick_us_i,
     input logic         [            31:0] time_i,
     input logic         [NumRingPorts-1:0] link_i,
+    input logic         [NumRingPorts-1:0] rx_busy_i,
     input logic                            rx_valid_i,
     input port_id_t                        rx_port_i,
     input ring_fields_t                    rx_i,
@@ -64,6 +65,18 @@ module lrs_ring_fv
   ring_events_t events;
   ring_irq_t irq;
 
+  // The switch raises rx_busy_i in every cycle in which a ring port's link returns, which the
+  // client's flagged-report gate relies on.
+  logic [NumRingPorts-1:0] link_prev_q = '1;
+
+  always_ff @(posedge clk_i) link_prev_q <= link_i;
+
+  always_comb begin
+    for (int p = 0; p < NumRingPorts; p++) begin
+      assume (!(link_i[p] && !link_prev_q[p]) || rx_busy_i[p]);
+    end
+  end
+
   lrs_ring u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -71,6 +84,7 @@ module lrs_ring_fv
       .tick_us_i    (tick_us_i),
       .time_i       (time_i),
       .link_i       (link_i),
+      .rx_busy_i    (rx_busy_i),
       .rx_valid_i   (rx_valid_i),
       .rx_port_i    (rx_port_i),
       .rx_i         (rx_i),

@@ -120,14 +120,14 @@ typedef struct {
   realtime loss_round_at;
 } cover_rounds_t;
 
-// The rounds on a port before `until`, against the rules: a round after a loss is urgent when
+// The rounds on a port before `till`, against the rules: a round after a loss is urgent when
 // 140 us have passed since the last urgent start, a normal round lasts P and an urgent one
 // max(P/2, 60) us, and the state becomes loss at the end of the first urgent round that brings
 // the shared count to N. Every round carries the restart flag, because none returns. The locate
 // flag goes with an urgent round while closed and with every round offered in the loss state,
 // which flag bit 0 shows. Returns the rounds seen and the round whose end entered the loss state.
 function automatic cover_rounds_t cover_check_rounds(int port, int interval_us, int threshold,
-                                                     realtime until);
+                                                     realtime till);
   real urgent_wait_us = (interval_us / 2 > 60) ? real'(interval_us / 2) : 60.0;
   realtime last_urgent = -1.0e18;
   int misses = 0;
@@ -140,7 +140,7 @@ function automatic cover_rounds_t cover_check_rounds(int port, int interval_us, 
     bit urgent;
     logic [7:0] expected;
     real gap_us;
-    if (frame.kind != CoverTest || frame.at > until) continue;
+    if (frame.kind != CoverTest || frame.at > till) continue;
     urgent = (result.rounds > 0) && (frame.at - last_urgent >= CoverUrgentSpacingUs * 1000.0);
     result.rounds++;
     if (frame.seq != result.rounds)

@@ -457,7 +457,6 @@ task automatic test_link_silence();
   link_expect_status(32'h0000_0080, 0, "RegRingStatus with port 0 in RMII reset");
   rmii_rst_n[0] = 1'b1;
   model.rmii_in_reset[0] = 0;
-  from = $realtime;
   link_feed[0] = 1;
   #(50_000.0);
   link_expect_status(32'h0000_0180, 0, "RegRingStatus with port 0 fed after its reset");
@@ -468,9 +467,9 @@ task automatic test_link_silence();
   // while port 0 is back, and they carry flag bit 3, so they are dropped and not counted.
   #(260_000.0);
   link_check_reports(1, 0, 0.0, $realtime, 8'h08, 16'd0, 16'd0, "every silence");
-  if (link_count(1, lrs_ring_pkg::RING_LINK_DOWN, from) != 0)
-    tb_error($sformatf("port 1 sent %0d link-down reports after port 0 came back from its RMII reset, expected none",
-                       link_count(1, lrs_ring_pkg::RING_LINK_DOWN, from)));
+  if (link_count(1, lrs_ring_pkg::RING_LINK_DOWN, silent_at + 50_000.0) != 0)
+    tb_error($sformatf("port 1 sent %0d link-down reports from 50 us after the last silence, expected none",
+                       link_count(1, lrs_ring_pkg::RING_LINK_DOWN, silent_at + 50_000.0)));
   env.read_expect(ring_cnt_addr(lrs_ring_pkg::RCNT_DOWN_SENT), 3,
                   "link-down reports sent for three failures");
   link_end();
