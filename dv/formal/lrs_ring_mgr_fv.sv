@@ -40,6 +40,16 @@ module lrs_ring_mgr_fv
     assume (cfg.spacing_us >= 124);
   end
 
+  // The bounded run of the indication rules reaches the loss state within its depth only with a
+  // tick in every cycle, the shortest interval and the lowest threshold.
+`ifdef MGR_INDICATION
+  always_comb begin
+    assume (tick_us_i);
+    assume (cfg.interval_us == 50);
+    assume (cfg.threshold == 2);
+  end
+`endif
+
   logic tx_valid, flush;
   ring_tx_req_t tx;
   port_state_e [NumRingPorts-1:0] state;

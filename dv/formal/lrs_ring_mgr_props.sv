@@ -3,7 +3,8 @@
 // A manager opens both drop windows together, with a flush, whenever it decides a topology change
 // (its sequence steps). A flush without windows comes only from a topology change received two
 // cycles before, after the input register and the decision. While a copy of a decided change
-// waits for the generator, both windows are requested in every cycle.
+// waits for the generator, both windows are requested in every cycle. The ring opens, a port
+// leaves a return mark and a release goes out only after a link-down indication.
 module lrs_ring_mgr_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -11,6 +12,7 @@ module lrs_ring_mgr_props
     input logic                            clk_i,
     input logic                            rst_ni,
     input logic                            enable_i,
+    input ring_cfg_t                       cfg_i,
     input logic                            rx_valid_i,
     input ring_fields_t                    rx_i,
     input logic                            flush_o,
@@ -88,10 +90,93 @@ module lrs_ring_mgr_props
       && !(flush_o && window_open_o == '1);
   assign flush_unexplained = flush_o && window_open_o == '0 && !topo_acted_q;
 
+  // Link-down indications as seen at the ports: any link-down report received, stale or not, and
+  // any ring port down. Each counts for four cycles after it, which covers the input register and
+  // the decision. The checker keeps those seen since the ring was last open, and those of the
+  // current and the previous round, a round starting when the test sequence steps.
+  localparam int IndicationCycles = 4;
+  logic ind_now, ind_recent, ind_since_open_q, round_ind_q, last_round_ind_q;
+  logic [IndicationCycles-1:0] ind_hist_q;
+  ring_state_e ring_q;
+  ring_seq_t test_seq_q;
+  port_state_e [NumRingPorts-1:0] state_q;
+  logic [NumRingPorts-1:0] link_q;
+  logic other_q;
+
+  assign ind_now = enable_i && ((rx_valid_i && rx_i.kind == RING_LINK_DOWN) || link_i != '1);
+  assign ind_recent = ind_now || ind_hist_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ind_hist_q <= '0;
+      ind_since_open_q <= 1'b0;
+      round_ind_q <= 1'b0;
+      last_round_ind_q <= 1'b0;
+      ring_q <= RING_DISABLED;
+      test_seq_q <= '0;
+      state_q <= {NumRingPorts{PORT_DISABLED}};
+      link_q <= '0;
+      other_q <= 1'b0;
+    end else begin
+      ind_hist_q <= {ind_hist_q[IndicationCycles-2:0], ind_now};
+      ind_since_open_q <= enable_i && (ind_now || (ind_since_open_q && status_o.state != RING_OPEN));
+      if (status_o.test_seq != test_seq_q) begin
+        round_ind_q <= ind_now;
+        last_round_ind_q <= round_ind_q;
+      end else begin
+        round_ind_q <= round_ind_q || ind_now;
+      end
+      ring_q <= status_o.state;
+      test_seq_q <= status_o.test_seq;
+      state_q <= state_o;
+      link_q <= link_i;
+      other_q <= status_o.other_manager;
+    end
+  end
+
+  logic both_enabled, open_unindicated, secondary_unindicated, release_unindicated;
+  logic mark_unindicated, shut_before;
+  logic primary, secondary;
+
+  assign primary = cfg_i.swap;
+  assign secondary = !cfg_i.swap;
+  assign both_enabled = enable_i && was_enabled_q;
+  assign shut_before = ring_q == RING_CLOSED || ring_q == RING_LOSS;
+
+  // an opening
+  assign open_unindicated = both_enabled && shut_before && status_o.state == RING_OPEN
+      && !ind_since_open_q && !ind_recent;
+
+  // the secondary leaves Blocking while the ring is closed or in loss
+  assign secondary_unindicated = both_enabled && shut_before
+      && state_q[secondary] == PORT_BLOCKING && state_o[secondary] == PORT_FORWARDING
+      && !ind_since_open_q && !ind_recent;
+
+  // a release, the only change decided while the ring stays open
+  assign release_unindicated = both_enabled && ring_q == RING_OPEN
+      && status_o.state == RING_OPEN && status_o.topo_seq != topo_seq_q
+      && !round_ind_q && !last_round_ind_q && !ind_recent;
+
+  // A port that is up leaves Blocking on its own return mark after a failed round: the primary
+  // while the secondary is not Blocking, the secondary on an open ring without another manager.
+  assign mark_unindicated = both_enabled && !round_ind_q && !last_round_ind_q && !ind_recent
+      && ((link_q[primary] && link_i[primary]
+      && state_q[primary] == PORT_BLOCKING && state_o[primary] == PORT_FORWARDING
+      && state_q[secondary] != PORT_BLOCKING && state_o[secondary] != PORT_BLOCKING)
+      || (link_q[secondary] && link_i[secondary] && ring_q == RING_OPEN
+      && status_o.state == RING_OPEN && !other_q && !status_o.other_manager
+      && state_q[secondary] == PORT_BLOCKING && state_o[secondary] == PORT_FORWARDING));
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
       ring_one_blocks : assert (!(ring_shut && both_forward));
+`ifdef MGR_INDICATION
+      mgr_open_indicated : assert (!open_unindicated);
+      mgr_secondary_indicated : assert (!secondary_unindicated);
+      mgr_release_indicated : assert (!release_unindicated);
+      mgr_mark_indicated : assert (!mark_unindicated);
+`endif
       mgr_windows_together : assert (!window_split);
       mgr_change_opens : assert (!change_unmarked);
       mgr_flush_cause : assert (!flush_unexplained);
@@ -104,6 +189,18 @@ module lrs_ring_mgr_props
   a_ring_one_blocks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_shut |-> !both_forward)
   else $error("%m: both ring ports forward while the ring is closed or in the loss state");
+  a_mgr_open_indicated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !open_unindicated)
+  else $error("%m: the ring opened without a link-down indication since it was last open");
+  a_mgr_secondary_indicated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !secondary_unindicated)
+  else $error("%m: the secondary left Blocking on a closed ring or in loss without an indication");
+  a_mgr_release_indicated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !release_unindicated)
+  else $error("%m: release without a link-down indication in its round");
+  a_mgr_mark_indicated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mark_unindicated)
+  else $error("%m: a return mark cleared after a failed round without a link-down indication");
   a_mgr_windows_together :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !window_split)
   else $error("%m: manager opens one drop window alone");

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the formal jobs in parallel and print one verdict line per property."""
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -26,11 +27,14 @@ JOBS = [
     ("ring_mgr", "ring_mgr.sby", None, "proof",
      ["ring_one_blocks", "mgr_windows_together", "mgr_change_opens", "mgr_flush_cause",
       "mgr_change_holds_windows"]),
+    ("ring_mgr_ind", "ring_mgr_ind.sby", None, "bounded",
+     ["mgr_open_indicated", "mgr_secondary_indicated", "mgr_release_indicated",
+      "mgr_mark_indicated"]),
     ("ring_client", "ring_client.sby", None, "proof",
      ["client_held_blocks", "client_held_on_return", "client_release_rules", "client_seq_seen",
       "client_state_seen", "client_flush_rules", "client_window_on_change", "client_down_not_early",
-      "client_down_on_time", "client_down_fields", "client_up_not_early", "client_up_on_time",
-      "client_up_fields"]),
+      "client_down_on_time", "client_down_fields", "client_unknown_gate", "client_up_not_early",
+      "client_up_on_time", "client_up_fields"]),
     ("ring_roles", "ring_roles.sby", None, "proof",
      ["ring_roles_apart", "ring_idle_role_quiet", "ring_held_blocks", "ring_hold_start",
       "ring_hold_quiet"]),
@@ -76,7 +80,8 @@ def task_config(config, task):
 
 def run_job(job, out, limit):
     name, sby, task, form, props = job
-    config = (HERE / sby).read_text().replace("@FV@", str(out.relative_to(ROOT)))
+    # The build folder may lie outside the tree, so the path is written relative to the tree.
+    config = (HERE / sby).read_text().replace("@FV@", os.path.relpath(out, ROOT))
     config = re.sub(r"^\[tasks\]\n(\w+\n)+\n", "", config, flags=re.M)
     config = task_config(config, task)
     engine, depth = engine_and_depth(config)
