@@ -167,7 +167,7 @@ Seven tests check link continuity on ``tb_single``. There the testbench plays th
      - ``link_silence``
    * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row and an RX_ER frame, a runt and a bad frame, while an RX_ER frame and a runt do not. Each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
      - ``link_errors``
-   * - A port that hears nothing sends its continuity frames with flag bit 0 set, and without it again once it has heard a good frame. A flagged continuity frame makes the receiving port silent although it hears, more flagged frames and a good data frame (counted as blocked) do not end that, the port's own continuity frames stay unflagged, and the client reports the port on the other ring port with flag bit 3 and sequence 0. A test frame with the locate flag from another station on the other port is then answered within 15 µs by a report of the silent port without flag bit 3 and with the frame's two sequences, and a station learned before it is still in the table. An unflagged continuity frame brings the port back held.
+   * - A port that hears nothing sends its continuity frames with flag bit 0 set, and without it again once it has heard a good frame. A flagged continuity frame makes the receiving port silent although it hears, more flagged frames and a good data frame (counted as blocked) do not end that, the port's own continuity frames stay unflagged, and the client reports the port on the other ring port with flag bit 3 and sequence 0. A test frame with the locate flag from another station that arrives on the silent port brings no report within 15 µs. One that arrives on the other port is answered within 15 µs by a report of the silent port without flag bit 3 and with the frame's two sequences, and a station learned before it is still in the table. An unflagged continuity frame brings the port back held.
      - ``link_flagged``
    * - Three CPU frames go back to back to local port 3, and its RMII domain is reset for 4 µs at an instant 0 to 426 core cycles after the first of them starts at the pins, in steps of 6 cycles (72 resets), so that some resets fall while the port holds a frame taken from its queue that has not yet reached the pins. No frame may start at the pins after a reset ends until the one queued 15 µs later, which must be the first. The same 72 resets of client ring port 0, with the engine enabled afresh before each, leave the port held (``RegRingStatus`` bit 4), and no data frame may leave it after the reset, not even the one queued later. The test takes the 4 µs of reset to be long enough for the port to discard the frames waiting in its queue, which the specification does not time.
      - ``link_reset_taken``

@@ -627,7 +627,7 @@ endfunction
 // A port that hears nothing flags its continuity frames until it hears a good frame. A port that
 // receives a flagged continuity frame is silent, although it hears, until an unflagged
 // continuity frame arrives, and its own continuity frames stay unflagged. While it is silent, a
-// locate frame on the other port brings reports of it.
+// locate frame on the other port brings reports of it, and one on the silent port does not.
 task automatic test_link_flagged();
   realtime silent_at, from;
   int found;
@@ -687,19 +687,19 @@ task automatic test_link_flagged();
   link_check_reports(0, 1, from, $realtime, 8'h08, 16'd0, 16'd0,
                      "port 1 silent before any test frame");
 
-  // A locate frame from another station on port 0 is answered with reports of port 1 that carry
-  // its sequences, and the answer flushes nothing.
+  // A locate frame that arrives on the silent port itself is not answered. One from another
+  // station on port 0 is answered with reports of port 1 that carry its sequences, and the
+  // answer flushes nothing.
   void'(env.send(2, lrs_frame::build(BroadcastMac, station_mac(2), 64)));
   #(10_000.0);
   env.fdb_expect(lrs_pkg::FDB_CMD_READ, station_mac(2));
-  begin
-    bytes_t locate = lrs_model_pkg::build_ring_frame(DefaultGroup, ForeignMac, DefaultEtype,
-                                                     lrs_ring_pkg::RING_TEST, 16'h0105);
-    locate[lrs_ring_pkg::OffsetFlags] = 8'h06;
-    locate[lrs_ring_pkg::OffsetTopoSeq+1] = 8'h21;
-    lrs_model_pkg::add_fcs(locate);
-    link_play(0, lrs_frame::from_bytes(locate));
-  end
+  link_play(1, link_locate_frame(16'h0104, 16'h0020));
+  from = $realtime;
+  #(15_000.0);
+  if (link_count(0, lrs_ring_pkg::RING_LINK_DOWN, from) != 0)
+    tb_error($sformatf("port 0 sent %0d link-down reports after a locate frame on the silent port 1, expected none",
+                       link_count(0, lrs_ring_pkg::RING_LINK_DOWN, from)));
+  link_play(0, link_locate_frame(16'h0105, 16'h0021));
   from = $realtime;
   #(15_000.0);
   link_check_reports(0, 1, from, $realtime, 8'h00, 16'h0105, 16'h0021, "answer to a locate frame");
@@ -714,6 +714,17 @@ task automatic test_link_flagged();
   #(20_000.0);
   link_end();
 endtask
+
+// Urgent test frame with the locate flag from another station
+function automatic lrs_frame link_locate_frame(logic [15:0] test_seq, logic [15:0] topo_seq);
+  bytes_t data = lrs_model_pkg::build_ring_frame(DefaultGroup, ForeignMac, DefaultEtype,
+                                                 lrs_ring_pkg::RING_TEST, test_seq);
+  data[lrs_ring_pkg::OffsetFlags] = 8'h06;
+  data[lrs_ring_pkg::OffsetTopoSeq] = topo_seq[15:8];
+  data[lrs_ring_pkg::OffsetTopoSeq+1] = topo_seq[7:0];
+  lrs_model_pkg::add_fcs(data);
+  return lrs_frame::from_bytes(data);
+endfunction
 
 // Every link-down report of this switch on `port` for port `named` with its SFD in a window
 // carries the given flags and sequences, and there is one
