@@ -693,7 +693,7 @@ task automatic test_link_flagged();
   void'(env.send(2, lrs_frame::build(BroadcastMac, station_mac(2), 64)));
   #(10_000.0);
   env.fdb_expect(lrs_pkg::FDB_CMD_READ, station_mac(2));
-  link_play(1, link_locate_frame(16'h0104, 16'h0020));
+  link_play(1, link_locate_frame(16'h0104, 16'h0021));
   from = $realtime;
   #(15_000.0);
   if (link_count(0, lrs_ring_pkg::RING_LINK_DOWN, from) != 0)
