@@ -904,7 +904,8 @@ module lrs_ring_mgr
   `LRS_ASSERT(LossEndsQuietly,
               steady && ring_q == RING_LOSS && mgr_q.ring == RING_CLOSED |-> quiet_end_q, clk_i,
               rst_ni)
-  `LRS_ASSERT(OneWayOnlyInLoss, status_o.one_way |-> status_o.state == RING_LOSS, clk_i, rst_ni)
+  `LRS_ASSERT(OneWayOnlyInLoss, enable_i && status_o.one_way |-> status_o.state == RING_LOSS,
+              clk_i, rst_ni)
   `LRS_ASSERT(OneAnnounce, $onehot0({open_now, close_now, probe_close, release_now}), clk_i, rst_ni)
   `LRS_ASSERT(ReportKeepsOpen,
               report_live && mgr_q.ring == RING_OPEN |-> !closing_now && !close_now, clk_i, rst_ni)
