@@ -657,7 +657,11 @@ module lrs_ring_client
   ring_seq_t answer_test_q;
   ring_seq_t answer_topo_q;
   ports_t    busy_before_q;
+  logic      request_flags_ok;
 
+  // Only a link-down report in the request register carries a flag, and only bit 3.
+  assign request_flags_ok = client_q.tx.flags == '0
+      || (client_q.tx.kind == RING_LINK_DOWN && client_q.tx.flags == UnknownFlags);
   assign tx_flagged = tx_valid_o && tx_o.flags[FlagUnknown];
   assign load_flagged = enable_i && client_d.tx_valid && !client_q.tx_valid
       && client_d.tx.flags[FlagUnknown];
@@ -690,7 +694,7 @@ module lrs_ring_client
       (tx_o)), clk_i, rst_ni)
   `LRS_ASSERT(TxKind, tx_valid_o |-> tx_o.kind inside {RING_LINK_DOWN, RING_LINK_UP}, clk_i, rst_ni)
   `LRS_ASSERT(TxMask, tx_valid_o |-> tx_o.mask != '0, clk_i, rst_ni)
-  `LRS_ASSERT(TxFlags, tx_valid_o |-> tx_o.flags inside {8'h00, UnknownFlags}, clk_i, rst_ni)
+  `LRS_ASSERT(TxFlags, request_flags_ok, clk_i, rst_ni)
   `LRS_ASSERT(FlaggedTakenWhileDisabled,
               tx_flagged && tx_ready_i |-> !link_i[tx_port] && !rx_busy_i[tx_port], clk_i, rst_ni)
   `LRS_ASSERT(GateCoversPort, client_q.tx_valid && tx_gated |-> tx_blocked, clk_i, rst_ni)
