@@ -823,7 +823,7 @@ A link-up report reaching the manager makes the first round that the 140 µs spa
 
 A closed manager answers each report once. It ignores a link-up report whose bytes 18 and 19 (the topology-change sequence noted at the return) are older than its own topology-change sequence, and asks for no round. Such a report was written before the manager's latest topology change marked closed, which releases its port, either itself or through the test frames that carry its sequence. The repeats of a report that has been answered are ignored in this way, and so is a new report from a port that returned before that change. A report that carries the manager's sequence, or one that is not older, asks for an urgent round however many copies of it came before. The origin, bytes 16 and 17 and the port in byte 20 are not compared. When the manager decides a topology change marked closed, from the open state or on a link-up round, it also withdraws the urgent round that link-up reports have asked for and that has not started, because the change releases every port reported so far. Reports are counted as received whether or not they are ignored. An open manager and one in the loss state ask for an urgent round on every link-up report, whatever its sequence.
 
-If the ring is open and that round ends with neither frame back while a ring port is known to be Disabled, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. A ring port is known to be Disabled when one of the manager's own ring ports is Disabled at the round's end, or when a link-down report that is not stale and whose bytes 16 and 17 are not older than the round's sequence has arrived since the round started. The round carries the locate flag, so the ends of a link that is still down answer it in time. A round that loses both frames without such an indication sends no release, because an outage that is already over may have caused the loss, and freeing the held ports would then close a loop. The held ports stay held until a later round closes the ring or fails with an indication. If the round returns in both directions, the ring closes as above.
+If the ring is open and that round ends with neither frame back while a ring port is known to be Disabled, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. A ring port is known to be Disabled when one of the manager's own ring ports is Disabled at the round's end, or when a link-down report that is not stale, does not carry flag bit 3, and whose bytes 16 and 17 are not older than the round's sequence has arrived since the round started. The round carries the locate flag, so the ends of a link that is still down answer it in time. A round that loses both frames without such an indication sends no release, because an outage that is already over may have caused the loss, and freeing the held ports would then close a loop. The held ports stay held until a later round closes the ring or fails with an indication. If the round returns in both directions, the ring closes as above.
 
 This also holds for a link-up round that started while the ring was closed or in the loss state, when an indication opened the ring before the round ended. The round started after the reported port was noted and its frames pass a held port, so losing both while another port is known to be Disabled shows the break there, and holding the port would only cut off the switches behind it until a repeat of the report brings another round.
 
@@ -844,7 +844,7 @@ When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the t
 
 A test frame from another station with the locate flag asks for failed links. A client that receives one on a ring port that is up, while its other ring port is Disabled, sends link-down reports for the Disabled port on the port the frame came in on, R times every S µs, with the frame's test and topology-change sequences, in place of any reports of that port still being repeated. It flushes nothing for them. They carry the sequence of a round that has not closed the ring, so the manager takes them as current, and they stop as other link-down reports do. A locate frame that arrives on the Disabled port itself is not answered, because its round can then pass the port once the port comes back and close the ring ahead of the answer. The frame's relay toward a Disabled port is discarded, so the round of an answered frame loses that direction and cannot close the ring.
 
-Until a client has received its first test frame after the enable it does not know the manager's sequences. Its link-down reports then carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale, except during its own restart (see the rules below). The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it (a frame arrives from its first word reaching the core to its end). A copy that falls due while the port is not Disabled is dropped and not counted. A copy that waits while a frame arrives is taken after that frame's end: with the frame's sequences (the test sequence one less) and without the flag if it was the first test frame, and otherwise only if the port is still Disabled. A flagged copy whose port leaves Disabled before it is taken is dropped and not counted. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
+Until a client has received its first test frame after the enable it does not know the manager's sequences. In that time a topology change releases no held port and stops no link-down reports, because the sequences they would be compared with are not known, and its link-down reports carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale, except during its own restart (see the rules below). The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it (a frame arrives from its first word reaching the core to its end). A copy that falls due while the port is not Disabled is dropped and not counted. A copy that waits while a frame arrives is taken after that frame's end: with the frame's sequences (the test sequence one less) and without the flag if it was the first test frame, and otherwise only if the port is still Disabled. A flagged copy whose port leaves Disabled before it is taken is dropped and not counted. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
 
 When a ring port leaves Disabled, the client holds it Blocking, notes the latest test and topology-change sequences, and sends link-up reports on both ring ports, at once and then every S µs for as long as the port is held. A held port also sends one at once when the other ring port becomes Disabled. A client ignores its own frames, which its classifier does not relay.
 
