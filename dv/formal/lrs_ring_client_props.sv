@@ -209,16 +209,17 @@ module lrs_ring_client_props
 
     // Release rules, and link-down reports stopped by a newer open change. A test frame marked
     // closed releases whether or not it acts as a change, and a port held for 16,384 test rounds
-    // is freed by any release.
+    // is freed by any release. Before the first test frame a change releases and stops nothing.
     for (int p = 0; p < NumRingPorts; p++) begin
       if (f_newer && s_held_q[p] && s_age_q[p] != AgeMax) begin
         s_age_d[p] = s_age_q[p] + 1'b1;
       end
-      release_now[p] = s_held_q[p]
+      release_now[p] = s_held_q[p] && s_test_seen_q
           && ((f_closed && seq_newer(f_change_seq, s_noted_topo_q[p]))
           || (f_topo && f_q.flags[FlagRelease]
           && (seq_newer(f_q.topo_seq, s_noted_test_q[p]) || s_age_q[p] == AgeMax)));
-      stop_now[p] = f_change && f_open && (left_q[p] != '0 || owed_eff[p] > 3'(offered[p]))
+      stop_now[p] = f_change && f_open && s_test_seen_q
+          && (left_q[p] != '0 || owed_eff[p] > 3'(offered[p]))
           && seq_newer(f_change_seq, s_down_topo_q[p]);
       if (release_now[p]) begin
         s_held_d[p] = 1'b0;
@@ -326,10 +327,10 @@ module lrs_ring_client_props
         due_next_d[p] = 1'b0;
       end
     end
-    // A locate frame from another station starts a new series of R reports for a ring port that
-    // is Disabled while the other is up, also one that fails in this cycle, with the frame's sequences and without the unknown flag.
-    // The copy already offered is still taken, and a loaded one held back by its port's receive
-    // is dropped.
+    // A locate frame from another station on the ring port that is up starts a new series of R
+    // reports for the other port when that one is Disabled, also when it fails in this cycle,
+    // with the frame's sequences and without the unknown flag. The copy already offered is still
+    // taken, and a loaded one held back by its port's receive is dropped.
     for (int p = 0; p < NumRingPorts; p++) begin
       answer_now[p] = f_locate && f_port_q == !p && !link_i[p] && link_i[1-p];
       if (answer_now[p]) begin
@@ -610,6 +611,7 @@ module lrs_ring_client_props
       shadow_apart |= down_count_q[p] != (timing_q[p] ? spacing - ticks_q[p] : '0);
       shadow_apart |= timing_q[p] && ticks_q[p] >= spacing;
       shadow_apart |= (timing_q[p] || due_next_q[p]) && left_q[p] == '0;
+      shadow_apart |= left_q[p] >= cfg_i.repeats;
       shadow_apart |= s_test_seen_q && s_unknown_q[p];
       shadow_apart |= !s_test_seen_q && !s_unknown_q[p]
           && (left_q[p] != '0 || down_pend_q[p] != '0 || loaded[p]);

@@ -119,7 +119,8 @@ module lrs_ring_mgr_props
       other_q <= 1'b0;
     end else begin
       ind_hist_q <= {ind_hist_q[IndicationCycles-2:0], ind_now};
-      ind_since_open_q <= enable_i && (ind_now || (ind_since_open_q && status_o.state != RING_OPEN));
+      ind_since_open_q <= enable_i
+          && (ind_now || (ind_since_open_q && status_o.state != RING_OPEN));
       if (status_o.test_seq != test_seq_q) begin
         round_ind_q <= ind_now;
         last_round_ind_q <= round_ind_q;
