@@ -153,8 +153,8 @@ module lrs_ring_client_props
     for (int p = 0; p < NumRingPorts; p++) begin
       offered[p] = tx_valid_o && tx_o.kind == RING_LINK_DOWN && tx_o.port == 8'(p);
       loaded[p] = tx_loaded_q && tx_o.kind == RING_LINK_DOWN && tx_o.port == 8'(p);
-      holding_back[p] = loaded[p] && tx_o.flags[FlagUnknown] && !taken[p] && rx_busy_i[p];
       taken[p] = offered[p] && tx_ready_i;
+      holding_back[p] = loaded[p] && tx_o.flags[FlagUnknown] && !taken[p] && rx_busy_i[p];
       up_offered[p] = tx_valid_o && tx_o.kind == RING_LINK_UP && tx_o.port == 8'(p);
       up_taken[p] = up_offered[p] && tx_ready_i;
       up_loaded[p] = tx_loaded_q && tx_o.kind == RING_LINK_UP && tx_o.port == 8'(p);
@@ -274,8 +274,8 @@ module lrs_ring_client_props
         timing_d[p] = 1'b0;
         due_next_d[p] = 1'b0;
       end else if (due_now[p]) begin
-        owed_d[p] = ((owed_eff[p] + 1'b1 > 3'd3 + 3'(loaded[p])) ? owed_eff[p] : owed_eff[p] + 1'b1)
-            - 3'(taken[p]);
+        owed_d[p] = ((owed_eff[p] + 1'b1 > 3'd3 + 3'(loaded[p])) ? owed_eff[p]
+            : owed_eff[p] + 1'b1) - 3'(taken[p]);
         left_d[p] = left_q[p] - 1'b1;
         if (left_d[p] != '0) begin
           timing_d[p] = 1'b1;
@@ -520,7 +520,8 @@ module lrs_ring_client_props
           && (((tx_o.seq != s_down_test_q[p] || tx_o.topo_seq != s_down_topo_q[p])
           && (tx_o.seq != s_alt_test_q[p] || tx_o.topo_seq != s_alt_topo_q[p]))
           || tx_o.flags != (s_unknown_q[p] ? 8'(1 << FlagUnknown) : 8'h00));
-      unknown_taken_wrong[p] = taken[p] && tx_o.flags[FlagUnknown] && (link_i[p] || rx_busy_i[p]);
+      unknown_taken_wrong[p] = taken[p] && tx_o.flags[FlagUnknown]
+          && (link_i[p] || rx_busy_i[p]);
       up_early[p] = up_taken[p] && up_owed_eff[p] == '0;
       up_fields_wrong[p] = offer_new && up_offered[p]
           && (tx_o.seq != s_noted_test_q[p] || tx_o.topo_seq != s_noted_topo_q[p]);
@@ -534,17 +535,16 @@ module lrs_ring_client_props
   // A copy owed while the generator is free goes out in the next cycle, link-down reports ahead
   // of link-up reports and port 0's ahead of port 1's.
   logic [NumRingPorts-1:0] down_waiting, down_sent_next, up_waiting, up_sent_next, flag_blocked;
-  logic [NumRingPorts-1:0] down_deferred;
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
-      down_deferred[p] = defer_d[p];
       down_waiting[p] = enable_i && !tx_loaded_q && link_i[1-p] && owed_d[p] != '0
           && !(s_unknown_d[p] && busy_any[p]) && !defer_d[p];
-      flag_blocked[p] = busy_any[p] && (s_unknown_q[p] || (loaded[p] && tx_o.flags[FlagUnknown]));
+      flag_blocked[p] = busy_any[p]
+          && (s_unknown_q[p] || (loaded[p] && tx_o.flags[FlagUnknown]));
     end
     for (int p = 0; p < NumRingPorts; p++) begin
       up_waiting[p] = enable_i && !tx_loaded_q && link_i != '0 && up_owed_d[p] != '0
-          && down_waiting == '0 && down_deferred == '0;
+          && down_waiting == '0 && defer_d == '0;
     end
   end
 
