@@ -293,7 +293,7 @@ module lrs_ring_mgr
   assign restart_close = both_back && mgr_q.restart;
   assign close_from_test = probe_close || restart_close;
   assign report_live = rx_down && !report_stale;
-  assign report_in_round = report_live && !in_behind && mgr_q.round_open;
+  assign report_in_round = report_live && !in_unknown && !in_behind && mgr_q.round_open;
   assign report_up_answered = (mgr_q.ring == RING_CLOSED) && seq_newer(mgr_q.topo_seq, in_topo);
 
   // other-manager hold
@@ -333,7 +333,8 @@ module lrs_ring_mgr
   assign none_back = (returned_now == '0);
 
   // A failed round frees held or returned ports only while a ring port is known to be Disabled,
-  // because an outage that is already over can also cost a round both frames.
+  // because an outage that is already over can also cost a round both frames. A report sent
+  // before its client's first test frame is no such sign, as its port may have come back since.
   assign known_disabled = (link_i != '1) || mgr_q.indicated || report_in_round;
   assign failed_found = round_end && mgr_q.round_urgent && none_back && known_disabled;
 
@@ -768,7 +769,7 @@ module lrs_ring_mgr
   assign check_behind = seq_newer(mgr_q.test_seq, check_seq_q);
   assign check_ahead = seq_newer(check_seq_q, mgr_q.test_seq);
   assign check_before_locate = seq_newer(mgr_q.locate_round, check_seq_q);
-  assign check_in_round = report_live && mgr_q.round_open && !check_behind;
+  assign check_in_round = report_live && !in_unknown && mgr_q.round_open && !check_behind;
   assign check_known = (link_i != '1) || check_indicated_q || check_in_round;
   assign check_located = mgr_q.locate_seen && !check_before_locate && !check_ahead;
   assign check_older = seq_newer(mgr_q.close_round, check_seq_q) && (mgr_q.close_age != AgeMax);
@@ -920,6 +921,10 @@ module lrs_ring_mgr
   `LRS_ASSERT(
       ReportStaleByCloseRound,
       enable_i && rx_down && !mgr_q.restart |-> report_stale == (!in_unknown && check_older),
+      clk_i, rst_ni)
+  `LRS_ASSERT(
+      UnknownReportNoIndication,
+      enable_i && rx_down && in_unknown && !mgr_q.indicated |=> !enable_i || !mgr_q.indicated,
       clk_i, rst_ni)
   `LRS_ASSERT(IndicatedInRound,
               enable_i && mgr_q.round_open |-> mgr_q.indicated == check_indicated_q, clk_i, rst_ni)
