@@ -279,16 +279,19 @@ module lrs_ring_client
 
   // A test frame marked closed releases whether or not it is a newer change, so a port whose
   // closing change was lost is freed even after the client took that sequence from an open frame.
+  // Before the first test frame nothing is released or stopped, because the sequences noted then
+  // are those of the reset, and an old change marked closed would compare newer than them.
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
-      release_port[p] = client_q.held[p] &&
+      release_port[p] = client_q.test_seen && client_q.held[p] &&
           ((rx_closed && newer_noted_topo_q[p]) ||
            (rx_topo && in_flags_q[FlagRelease] &&
             (newer_noted_test_q[p] || client_q.held_age[p] == AgeMax)));
       tx_back[p] = client_q.tx_valid && tx_gated && busy[p] && (tx_port == 1'(p));
       down_active[p] = client_q.down_left[p] != '0 || client_q.down_pend[p] != '0
           || (client_q.tx_valid && client_q.tx.flags[FlagUnknown] && tx_port == 1'(p));
-      stop_down[p] = change && change_open && down_active[p] && newer_down_topo_q[p];
+      stop_down[p] = client_q.test_seen && change && change_open && down_active[p]
+          && newer_down_topo_q[p];
       held_kept[p] = client_q.held[p] && !release_port[p];
       down_kept[p] = down_active[p] && !stop_down[p];
       locate_answer[p] = rx_locate && !link_i[p] && link_i[1-p] && (in_port_q == 1'(1 - p));
@@ -704,7 +707,13 @@ module lrs_ring_client
   `LRS_ASSERT(AnswerFlushesNothing,
               enable_i && locate_answer != '0 && !change && down_edge == '0 |=> !flush_o, clk_i,
               rst_ni)
+  `LRS_ASSERT(NothingFreedBeforeFirstTest,
+              !client_q.test_seen |-> release_port == '0 && stop_down == '0, clk_i, rst_ni)
   for (genvar p = 0; p < NumRingPorts; p++) begin : gen_check
+    `LRS_ASSERT(
+        HeldUntilFirstTest,
+        enable_i && !client_q.test_seen && client_q.held[p] && !down_edge[p] |=> client_q.held[p],
+        clk_i, rst_ni)
     `LRS_ASSERT(BusyOnReturn, enable_i && link_i[p] && !client_q.link[p] |-> rx_busy_i[p], clk_i,
                 rst_ni)
     `LRS_ASSERT(FlaggedWaitsOnlyWhileDisabled,
