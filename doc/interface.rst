@@ -811,7 +811,7 @@ The manager's ring state is closed, open or loss, and it starts closed. It opens
 * a link-down report arrives that is not stale (a report is stale when its bytes 16 and 17 are older than the sequence of the round that last closed the ring, and a stale report is counted and ignored);
 * one of the manager's own ring ports becomes Disabled.
 
-When a round ends with the shared count at N or more, and that round was urgent and lost a frame, the state becomes loss. When a round ends with one direction's count at N or more and the shared count below N, and that round was urgent and lost that direction's frame, the state becomes loss in one direction (one-way loss, ``RegRingStatus`` bit 3). In the loss state the secondary stays Blocking, the test-loss interrupt cause is set, and every test frame carries the locate flag, which asks each client with a Disabled ring port to report it again with the round's sequences (see Clients). A link whose first reports were lost or taken as stale is found in this way. The state waits for link-down indications, a report that is not stale or one of the manager's own ring ports becoming Disabled. Loss in both directions opens the ring on the first indication. One-way loss waits for indications from two ends, because its faulty link still carries frames one way and must be found at both ends. Reports with the same origin and failed port count as one end, so the repeats of one report never open the ring, and the indication from a second end opens it. One-way loss becomes loss in both directions when a round ends with the shared count at N or more on an urgent round that lost a frame, and an indication received during the one-way loss then opens the ring at once. Indications that arrive in the loss state while another manager is seen are kept, and the ring opens when ``RegRingStatus`` bit 2 clears if they are enough by then. In the closed state such an indication is not kept. A round that returns in both directions ends the loss state, and the state is closed again without a topology change.
+When a round ends with the shared count at N or more, and that round was urgent and lost a frame, the state becomes loss. When a round ends with one direction's count at N or more and the shared count below N, and that round was urgent and lost that direction's frame, the state becomes loss in one direction (one-way loss, ``RegRingStatus`` bit 3). In the loss state the secondary stays Blocking, the test-loss interrupt cause is set, and every test frame carries the locate flag, which asks each client with a Disabled ring port to report it again with the round's sequences (see Clients). A link whose first reports were lost or taken as stale is found in this way. The state waits for link-down indications, a report that is not stale or one of the manager's own ring ports becoming Disabled. Loss in both directions opens the ring on the first indication. One-way loss waits for indications from two ends, because its faulty link still carries frames one way and must be found at both ends. Reports with the same origin and failed port count as one end, so the repeats of one report never open the ring, and the indication from a second end opens it. One-way loss becomes loss in both directions when a round ends with the shared count at N or more on an urgent round that lost a frame, and an indication received during the one-way loss then opens the ring at once. Indications that arrive in the loss state while another manager is seen are kept, and the ring opens when ``RegRingStatus`` bit 2 clears if they are enough by then. In the closed state such an indication is not kept. A round that returns in both directions while both manager ring ports are up ends the loss state, and the state is closed again without a topology change. With a manager ring port down the state stays loss, because closing would leave the ring cut at that port and blocked at the secondary, and that port counts as one end.
 
 A test frame carries the locate flag when, at the moment the engine offers it to the generator, the ring state is loss, or its round is urgent and the state is closed, or its round is the urgent round that a link-up report or a return of a manager ring port asks for. Like flag bit 0, the flag follows the state of that moment, so a round that starts in the cycle in which the loss state is entered carries it.
 
