@@ -415,7 +415,7 @@ module lrs_ring_mgr
           open_now = 1'b1;
         end else if (mgr_q.one_way && shared_hit) begin
           loss_widen = 1'b1;
-        end else if (both_back) begin
+        end else if (both_back && (link_i == '1)) begin
           loss_end = 1'b1;
         end
       end
@@ -806,6 +806,7 @@ module lrs_ring_mgr
   logic        primary_free_q;
   logic        secondary_free_q;
   logic        quiet_end_q;
+  logic        ports_up_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -819,6 +820,7 @@ module lrs_ring_mgr
       primary_free_q <= 1'b0;
       secondary_free_q <= 1'b0;
       quiet_end_q <= 1'b0;
+      ports_up_q <= 1'b0;
       check_seq_q <= '0;
       check_indicated_q <= 1'b0;
     end else begin
@@ -832,6 +834,7 @@ module lrs_ring_mgr
       primary_free_q <= primary_free;
       secondary_free_q <= secondary_free;
       quiet_end_q <= both_back && !announce;
+      ports_up_q <= (link_i == '1);
       if (rx_valid_i) begin
         check_seq_q <= rx_i.seq;
       end
@@ -904,6 +907,9 @@ module lrs_ring_mgr
   `LRS_ASSERT(LossCountedOnEntry, steady && events_o[RCNT_LOSS] |-> loss_entered, clk_i, rst_ni)
   `LRS_ASSERT(LossEndsQuietly,
               steady && ring_q == RING_LOSS && mgr_q.ring == RING_CLOSED |-> quiet_end_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT(LossEndsWithPortsUp,
+              steady && ring_q == RING_LOSS && mgr_q.ring == RING_CLOSED |-> ports_up_q, clk_i,
               rst_ni)
   `LRS_ASSERT(OneWayOnlyInLoss, enable_i && status_o.one_way |-> status_o.state == RING_LOSS,
               clk_i, rst_ni)
