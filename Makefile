@@ -178,7 +178,8 @@ test: $(foreach t,$(TOP_TESTS),test-top-vl-$(call run_name,$(t)) test-top-$(call
 	test-top test-top-vl
 
 # one Verilator build per harness
-TB_SOURCES := $(DPI_SRC) $(shell cat $(RTL_F) dv/tb/tb.f dv/model/model.f 2>/dev/null | grep -v '^[+-]') \
+TB_SOURCES := $(DPI_SRC) $(shell cat $(RTL_F) dv/tb/tb.f dv/formal/top_checks.f dv/formal/ring_checks.f dv/model/model.f 2>/dev/null \
+	  | grep -v '^[+-]') \
 	$(wildcard dv/tests/*.svh dv/model/*.svh dv/tb/*.svh rtl/common/*.svh) dv/tb/vl_testbench.mk
 
 # The test plan's cover points are bound into the harness builds and the ring engine's unit build.
