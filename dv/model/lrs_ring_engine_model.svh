@@ -38,6 +38,7 @@ typedef struct {
   ring_type_e kind;
   int         port;
   int         seq;
+  longint     due_before; // only copies due before this cycle, or all when -1
 } ring_model_cancel_t;
 
 // waiting copies of a report that go out with new sequences, all but the one offered
@@ -119,10 +120,15 @@ class lrs_ring_engine_model;
   bit returned[2];
   int returned_at[2];  // tick of the return
   bit round_after_open;  // the round started while the ring was open
+  bit round_asked;  // a return or a link-up report asked for this urgent round
+  bit round_locate;
+  bit round_indicated;  // a current report naming this round or a later one has arrived
+  bit locate_seen;  // a round with the locate flag has started since the enable
+  ring_seq_t first_locate;
   bit restart;  // no round has returned both ways since the enable
   ring_seq_t last_close, closing_seq;
   int rounds_since_close;
-  longint ends[$];  // ends that reported a failure during one-way loss
+  longint ends[$];  // ends that reported a failure in the loss state
   int other_clear;
   bit loss_armed;
   bit topo_pending;
@@ -144,6 +150,7 @@ class lrs_ring_engine_model;
   bit down_soft[2];  // stopped by a test frame acting as a change, later sends optional
   int down_left[2], down_next[2];
   ring_seq_t down_test[2], down_topo[2];
+  logic [7:0] down_flags[2];  // sequences unknown for reports written before the first test frame
 
   function new(string name = "ring engine model");
     this.name = name;
@@ -347,6 +354,11 @@ class lrs_ring_engine_model;
     returned = '{0, 0};
     returned_at = '{0, 0};
     round_after_open = 0;
+    round_asked = 0;
+    round_locate = 0;
+    round_indicated = 0;
+    locate_seen = 0;
+    first_locate = '0;
     restart = 1;
     last_close = '0;
     closing_seq = '0;
@@ -376,6 +388,7 @@ class lrs_ring_engine_model;
     down_next = '{0, 0};
     down_test = '{'0, '0};
     down_topo = '{'0, '0};
+    down_flags = '{'0, '0};
   endfunction
 
   // Configuration other than the enable and the hold must only change while disabled. A manager
@@ -535,10 +548,10 @@ class lrs_ring_engine_model;
     if (topo_pending && ticks == topo_next) begin
       send_topo_copy();
     end
-    // Two ends that reported during one-way loss open the ring once no other manager is seen.
+    // Indications kept in the loss state open the ring once no other manager is seen.
     if (status.other_manager && ticks >= other_clear) begin
       status.other_manager = 0;
-      if (status.state == RING_ONE_WAY && ends.size() >= 2) open_ring();
+      if (status.state == RING_LOSS) open_on_ends();
       update_returned();
     end
   endfunction
@@ -553,9 +566,11 @@ class lrs_ring_engine_model;
     status.test_seq = round_seq;
     round_urgent = 0;
     round_linkup = 0;
+    round_asked = 0;
     if ((loss_urgent || urgent_wanted || linkup_wanted) && spacing_allows()) begin
       round_urgent  = 1;
       round_linkup  = linkup_wanted;
+      round_asked   = urgent_wanted || linkup_wanted;
       urgent_wanted = 0;
       linkup_wanted = 0;
       urgent_seen   = 1;
@@ -573,8 +588,23 @@ class lrs_ring_engine_model;
     round_lost_any = 0;
     round_sent = '{0, 0};
     round_back = '{0, 0};
-    send(RING_TEST, {4'd0, restart, 1'b0, round_urgent, status.state != RING_CLOSED}, round_seq,
-         status.topo_seq, 8'd0, 2'b11, round_urgent);
+    round_indicated = 0;
+    round_locate = locate_for(status.state);
+    if (round_locate && !locate_seen) begin
+      locate_seen  = 1;
+      first_locate = round_seq;
+    end
+    send(RING_TEST, test_flags(status.state), round_seq, status.topo_seq, 8'd0, 2'b11,
+         round_urgent);
+  endfunction
+
+  // The locate flag asks clients to report a Disabled ring port again with the round's sequences.
+  function bit locate_for(ring_state_e state);
+    return state == RING_LOSS || (round_urgent && (state == RING_CLOSED || round_asked));
+  endfunction
+
+  function logic [7:0] test_flags(ring_state_e state);
+    return {4'd0, restart, locate_for(state), round_urgent, state != RING_CLOSED};
   endfunction
 
   function int sat_add(int value);
@@ -590,11 +620,12 @@ class lrs_ring_engine_model;
   // by the end of the round is still sent, so it may be left out.
   function void end_round();
     bit lost[2];
-    bit lost_any;
+    bit lost_any, failed, indicated;
     ring_model_cancel_t unsent;
     unsent.kind = RING_TEST;
     unsent.port = -1;
     unsent.seq = int'(round_seq);
+    unsent.due_before = -1;
     cancels.push_back(unsent);
     round_active = 0;
     lost_any = 0;
@@ -615,40 +646,54 @@ class lrs_ring_engine_model;
       loss_armed = 0;
     end
 
-    // Opening on loss, or one-way loss. Another manager stops the opening but not one-way loss.
-    if (status.state == RING_CLOSED && round_urgent && lost_any) begin
-      if (status.miss_shared >= cfg.threshold) begin
-        if (!status.other_manager) open_ring();
-      end else begin
-        for (int d = 0; d < 2; d++) begin
-          if (status.state == RING_CLOSED && lost[d] && status.miss_dir[d] >= cfg.threshold) begin
-            status.state   = RING_ONE_WAY;
-            status.one_way = 1;
-            ends.delete();
-            count(RCNT_ONE_WAY);
-            pulse(RING_PULSE_IRQ, RingIrqLoss);
-            loss_armed = 0;
-          end
+    // Loss never opens the ring. Another manager does not keep the state from entering loss.
+    if (round_urgent && lost_any) begin
+      if (status.state == RING_CLOSED) begin
+        if (status.miss_shared >= cfg.threshold) begin
+          enter_loss(0);
+        end else begin
+          for (int d = 0; d < 2; d++)
+            if (status.state == RING_CLOSED && lost[d] && status.miss_dir[d] >= cfg.threshold)
+              enter_loss(1);
         end
+      end else if (status.state == RING_LOSS && status.one_way &&
+                   status.miss_shared >= cfg.threshold) begin
+        status.one_way = 0;
+        open_on_ends();
       end
-    end else if (status.state == RING_ONE_WAY && !status.other_manager && round_urgent &&
-                 status.miss_shared >= cfg.threshold) begin
-      open_ring();
     end
 
-    // an urgent round after a return that lost both frames frees the returned ports
-    if (round_urgent && (!round_sent[0] || lost[0]) && (!round_sent[1] || lost[1])) begin
+    // A failed urgent round frees returned ports and sends a release only while a ring port is
+    // known to be Disabled.
+    failed = round_urgent && (!round_sent[0] || lost[0]) && (!round_sent[1] || lost[1]);
+    indicated = round_indicated || up != 2'b11;
+    if (failed && indicated) begin
       for (int p = 0; p < 2; p++) begin
         if (returned[p] && round_start > returned_at[p]) returned[p] = 0;
       end
     end
 
     // release after a link-up report to an open manager
-    if (round_linkup && status.state == RING_OPEN && (!round_sent[0] || lost[0]) &&
-        (!round_sent[1] || lost[1])) begin
+    if (round_linkup && status.state == RING_OPEN && failed && indicated) begin
       status.topo_seq = status.topo_seq + 1'b1;
       start_topo(8'h05, status.topo_seq, round_seq, 1'b1);
     end
+  endfunction
+
+  function void enter_loss(bit one_way);
+    status.state   = RING_LOSS;
+    status.one_way = one_way;
+    ends.delete();
+    count(RCNT_LOSS);
+    pulse(RING_PULSE_IRQ, RingIrqLoss);
+    loss_armed = 0;
+    update_returned();
+  endfunction
+
+  // Loss in both directions opens on one end, one-way loss on two.
+  function void open_on_ends();
+    if (status.other_manager) return;
+    if (ends.size() >= 2 || (ends.size() >= 1 && !status.one_way)) open_ring();
   endfunction
 
   function void open_ring();
@@ -718,6 +763,7 @@ class lrs_ring_engine_model;
     c.kind = kind;
     c.port = port;
     c.seq = -1;
+    c.due_before = -1;
     cancels.push_back(c);
     begin
       longint stale[$];
@@ -757,6 +803,7 @@ class lrs_ring_engine_model;
     ring_tx_req_t r;
     r = '0;
     r.kind = RING_LINK_DOWN;
+    r.flags = down_flags[p];
     r.seq = down_test[p];
     r.topo_seq = down_topo[p];
     r.port = 8'(p);
@@ -792,7 +839,7 @@ class lrs_ring_engine_model;
     returned[p] = 0;
     if (close_step) close_step = 0;
     if (status.state == RING_CLOSED && !status.other_manager) open_ring();
-    else if (status.state == RING_ONE_WAY) link_down_indication({cfg.station, 8'(p)});
+    else if (status.state == RING_LOSS) link_down_indication({cfg.station, 8'(p)});
     update_returned();
   endfunction
 
@@ -803,13 +850,24 @@ class lrs_ring_engine_model;
     update_returned();
   endfunction
 
-  // Indications from one end (origin and failed port) count once, the second end opens.
+  // Indications from one end (origin and failed port) count once.
   function void link_down_indication(logic [55:0] end_key);
     bit known;
     known = 0;
     foreach (ends[i]) if (ends[i] == longint'(end_key)) known = 1;
     if (!known) ends.push_back(longint'(end_key));
-    if (ends.size() >= 2 && !status.other_manager) open_ring();
+    open_on_ends();
+  endfunction
+
+  // During the restart a report counts only without flag bit 3 and with a test sequence from the
+  // first locate round since the enable to the current round. Otherwise a flagged report is
+  // current, and any other is stale when older than the round that last closed the ring.
+  function bit stale_report(ring_fields_t f);
+    if (restart)
+      return f.flags[FlagUnknown] || !locate_seen || seq_newer(first_locate, f.seq) ||
+          seq_newer(f.seq, round_seq);
+    if (f.flags[FlagUnknown]) return 0;
+    return rounds_since_close < StaleAgeRounds && seq_newer(last_close, f.seq);
   endfunction
 
   function void manager_receive(int port, ring_fields_t f, logic [31:0] rx_tstamp);
@@ -839,16 +897,16 @@ class lrs_ring_engine_model;
       end
       RING_LINK_DOWN: begin
         count(RCNT_DOWN_RECEIVED);
-        // Until a round returns both ways after the enable, a report may predate the restart.
-        if (restart || (rounds_since_close < StaleAgeRounds && seq_newer(last_close, f.seq))) begin
+        if (stale_report(f)) begin
           count(RCNT_STALE_REPORT);
         end else begin
+          if (round_active && !seq_newer(round_seq, f.seq)) round_indicated = 1;
           // A report that meets the close step wins, and the ring stays open.
           if (close_step) begin
             close_step = 0;
             update_returned();
           end else if (status.state == RING_CLOSED && !status.other_manager) open_ring();
-          else if (status.state == RING_ONE_WAY) link_down_indication({f.origin, f.port});
+          else if (status.state == RING_LOSS) link_down_indication({f.origin, f.port});
         end
       end
       // A closed manager ignores a report noted before its latest change.
@@ -877,7 +935,7 @@ class lrs_ring_engine_model;
         rounds_since_close = 0;
       end
       restart = 0;
-      if (status.state == RING_ONE_WAY) begin
+      if (status.state == RING_LOSS) begin
         status.state   = RING_CLOSED;
         status.one_way = 0;
         ends.delete();
@@ -914,9 +972,12 @@ class lrs_ring_engine_model;
     up_next[p] = ticks + int'(cfg.spacing_us);
   endfunction
 
+  // A copy with flag bit 3 that falls due while its port is not Disabled is dropped uncounted.
   function void send_link_down(int p);
     soft_send = down_soft[p];
-    send(RING_LINK_DOWN, 8'd0, down_test[p], down_topo[p], 8'(p), 2'b11 ^ (2'b01 << p), 1'b1);
+    if (!down_flags[p][FlagUnknown] || !up[p])
+      send(RING_LINK_DOWN, down_flags[p], down_test[p], down_topo[p], 8'(p), 2'b11 ^ (2'b01 << p),
+           1'b1);
     soft_send = 0;
     down_left[p]--;
     down_active[p] = (down_left[p] > 0);
@@ -944,6 +1005,7 @@ class lrs_ring_engine_model;
       down_left[p]   = int'(cfg.repeats);
       down_test[p]   = status.test_seq;
       down_topo[p]   = status.topo_seq;
+      down_flags[p]  = test_seen ? 8'd0 : 8'd1 << FlagUnknown;
       send_link_down(p);
     end
     if (status.held[other])
@@ -951,12 +1013,52 @@ class lrs_ring_engine_model;
   endfunction
 
   function void client_port_up(int p);
+    // flagged copies not yet taken are dropped uncounted
+    if (down_flags[p][FlagUnknown]) drop_flagged(p);
     status.held[p] = 1;
     noted_test[p]  = status.test_seq;
     noted_topo[p]  = status.topo_seq;
     held_rounds[p] = 0;
     pulse(RING_PULSE_IRQ, RingIrqState);
     send_link_up(p);
+  endfunction
+
+  function void drop_flagged(int p);
+    ring_model_cancel_t c;
+    c.kind = RING_LINK_DOWN;
+    c.port = p;
+    c.seq = -1;
+    c.due_before = -1;
+    cancels.push_back(c);
+    begin
+      longint stale[$];
+      foreach (waiting[k]) begin
+        ring_tx_req_t r;
+        r = '0;
+        {r.kind, r.flags, r.seq, r.topo_seq, r.port} = k[51:0];
+        if (r.kind == RING_LINK_DOWN && int'(r.port) == p) stale.push_back(k);
+      end
+      foreach (stale[i]) waiting.delete(stale[i]);
+    end
+  endfunction
+
+  // A locate frame from another station has a Disabled port reported again with the frame's
+  // sequences, in place of the reports of that port still repeating. Nothing is flushed.
+  function void answer_locate(ring_fields_t f);
+    for (int p = 0; p < 2; p++) begin
+      if (up[p] || !up[1-p]) continue;
+      if (down_active[p]) begin
+        stop_race(RING_LINK_DOWN, p, down_next[p], down_req(p));
+        cancels[$].due_before = now;
+      end
+      down_active[p] = 1;
+      down_soft[p]   = 0;
+      down_left[p]   = int'(cfg.repeats);
+      down_test[p]   = f.seq;
+      down_topo[p]   = f.topo_seq;
+      down_flags[p]  = '0;
+      send_link_down(p);
+    end
   endfunction
 
   function void release_port(int p);
@@ -1015,6 +1117,7 @@ class lrs_ring_engine_model;
         r.from = down_req(d);
         down_test[d] = f.seq - 1'b1;
         down_topo[d] = f.topo_seq;
+        down_flags[d] = '0;
         r.to = down_req(d);
         if (r.to != r.from) reseqs.push_back(r);
       end
@@ -1025,6 +1128,7 @@ class lrs_ring_engine_model;
     if (f.origin == cfg.station) return;
     if (f.kind == RING_TEST && !test_seen) begin
       client_first_test(f);
+      if (f.flags[FlagLocate]) answer_locate(f);
       return;
     end
     case (f.kind)
@@ -1070,6 +1174,7 @@ class lrs_ring_engine_model;
             end
           end
         end
+        if (f.flags[FlagLocate]) answer_locate(f);
       end
       RING_TOPO: begin
         count(RCNT_TOPO_RECEIVED);

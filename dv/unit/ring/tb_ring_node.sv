@@ -14,6 +14,7 @@ module tb_ring_node
     input  ring_cfg_t                       cfg_i,
     input  logic                            tick_us_i,
     input  logic         [NumRingPorts-1:0] link_i,
+    input  logic         [NumRingPorts-1:0] rx_busy_i,
     input  logic                            rx_valid_i,
     input  port_id_t                        rx_port_i,
     input  ring_fields_t                    rx_i,
@@ -56,6 +57,7 @@ module tb_ring_node
       .tick_us_i    (tick_us_i),
       .time_i       (cycle_i[31:0]),
       .link_i       (link_i),
+      .rx_busy_i    (rx_busy_i),
       .rx_valid_i   (rx_valid_i),
       .rx_port_i    (rx_port_i),
       .rx_i         (rx_i),
@@ -76,6 +78,7 @@ module tb_ring_node
     if (!rst_ni) chk.on_reset(cycle_i);
     else chk.on_config(cfg_i, cycle_i);
     chk.on_link(link_i, cycle_i);
+    chk.on_busy(rx_busy_i);
     if (rx_valid_i) chk.on_rx(int'(rx_port_i), rx_i, rx_tstamp_i, cycle_i);
     if (tick_us_i) chk.on_tick(cycle_i);
     chk.end_inputs(cycle_i);
@@ -161,10 +164,36 @@ module tb_ring_node
     link_before = link_i;
   end
 
-  tx_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !cfg_i.enable)
-                   tx_valid_o && !tx_ready_o |=> tx_valid_o && $stable(
-      tx_o
-  ));
+  // A report with flag bit 3 is taken only while its port is Disabled and no frame arrives there,
+  // and it may be withdrawn or changed as soon as either stops holding.
+  function automatic bit flagged_gate(ring_tx_req_t r);
+    int p;
+    p = int'(r.port) & 1;
+    return r.kind == RING_LINK_DOWN && r.flags[FlagUnknown] && (link_i[p] || rx_busy_i[p]);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && tx_valid_o && tx_ready_o && tx_o.kind == RING_LINK_DOWN && tx_o.flags[FlagUnknown])
+    begin
+      if (flagged_gate(tx_o))
+        chk.fail($sformatf("%s taken while port %0d is %s", req_str(tx_o), tx_o.port & 8'd1,
+                           link_i[tx_o.port&8'd1] ? "up" : "receiving a frame"));
+      else chk.pass();
+    end
+  end
+
+  // a request not taken stays as it is, except a flagged report that the gate above stops
+  logic waiting_q = 1'b0;
+  ring_tx_req_t waiting_req;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && cfg_i.enable && waiting_q && !flagged_gate(waiting_req)) begin
+      if (tx_valid_o && tx_o == waiting_req) chk.pass();
+      else chk.fail($sformatf("request %s withdrawn or changed before it was taken",
+                              req_str(waiting_req)));
+    end
+    waiting_q = rst_ni && cfg_i.enable && tx_valid_o && !tx_ready_o;
+    waiting_req = tx_o;
+  end
 
 endmodule

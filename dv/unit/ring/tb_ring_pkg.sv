@@ -73,7 +73,7 @@ package tb_ring_pkg;
       "stale report",
       "other manager",
       "window drop",
-      "one-way loss"
+      "loss state"
   };
 
   function automatic string channel_name(int c);
@@ -118,6 +118,7 @@ package tb_ring_pkg;
     bit active = 1;
     longint disabled_at = -1;  // first cycle in which the engine sees the enable clear
     lrs_ring_window_model windows;  // drop windows fed with the model's open requests, if set
+    logic [1:0] busy, busy_before;  // a frame arriving on the port, this cycle and the one before
 
     function new(string name, int early, int late);
       this.name = name;
@@ -125,6 +126,8 @@ package tb_ring_pkg;
       this.late = late;
       spread = 6;
       model = new(name);
+      busy = '0;
+      busy_before = '0;
       request_match = -1;
       compare_status = 1;
     endfunction
@@ -216,6 +219,23 @@ package tb_ring_pkg;
       end
     endfunction
 
+    function void on_busy(logic [1:0] arriving);
+      busy_before = busy;
+      busy = arriving;
+    endfunction
+
+    // A report with flag bit 3 waits while a frame arrives on its port, and it may be withdrawn
+    // or changed once a frame arrives there or the port comes up.
+    function bit flagged(ring_tx_req_t r);
+      return r.kind == RING_LINK_DOWN && r.flags[FlagUnknown];
+    endfunction
+
+    function bit gated(ring_tx_req_t r);
+      int p;
+      p = int'(r.port) & 1;
+      return flagged(r) && (busy[p] || busy_before[p] || model.up[p]);
+    endfunction
+
     function void on_rx(int port, ring_fields_t fields, logic [31:0] tstamp, longint at);
       now = at;
       model.receive(port, fields, tstamp, at);
@@ -293,7 +313,8 @@ package tb_ring_pkg;
         foreach (frames[i]) begin
           if (!frames[i].done && frames[i].f.req.kind == k.kind &&
               (k.port < 0 || int'(frames[i].f.req.port) == k.port) &&
-              (k.seq < 0 || int'(frames[i].f.req.seq) == k.seq))
+              (k.seq < 0 || int'(frames[i].f.req.seq) == k.seq) &&
+              (k.due_before < 0 || frames[i].f.due < k.due_before))
             frames[i].f.required = 0;
         end
       end
@@ -306,12 +327,14 @@ package tb_ring_pkg;
     function bit fits(ring_model_frame_t e, ring_tx_req_t r);
       if (r.kind != e.req.kind || r.seq != e.req.seq || r.port != e.req.port) return 0;
       if (r.urgent != e.req.urgent) return 0;
-      // The specification does not say whether a test frame that waits for the generator across
-      // a topology change carries the ring state and sequence of its round's start or of its
-      // take, so both are accepted.
+      // A test frame carries the ring state and sequence of the moment it is offered, which may
+      // differ from those of its round's start. The locate flag follows the state of either.
       if ((r.flags != e.req.flags || r.topo_seq != e.req.topo_seq) &&
           !(r.kind == RING_TEST && r.topo_seq == model.status.topo_seq &&
-            r.flags == {e.req.flags[7:1], model.status.state != RING_CLOSED}))
+            r.flags[7:3] == e.req.flags[7:3] && r.flags[FlagUrgent] == e.req.flags[FlagUrgent] &&
+            r.flags[FlagOpen] == (model.status.state != RING_CLOSED) &&
+            (r.flags[FlagLocate] == e.req.flags[FlagLocate] ||
+             r.flags[FlagLocate] == model.locate_for(model.status.state))))
         return 0;
       // a port that went down or came up after the decision may go either way
       if ((r.mask & e.need_mask & model.up) != (e.need_mask & model.up)) return 0;
@@ -350,14 +373,25 @@ package tb_ring_pkg;
       if (!active) return valid && !ready;
       while (model.reseqs.size() > 0) apply_reseq(model.reseqs.pop_front(), valid, req);
       foreach (frames[i]) begin
-        if (!frames[i].done && frames[i].f.due <= now && !valid) frames[i].idle_wait++;
+        if (frames[i].done) continue;
+        if (gated(frames[i].f.req)) begin
+          frames[i].f.due = now;
+          frames[i].idle_wait = 0;
+        end else if (frames[i].f.due <= now && !valid) begin
+          frames[i].idle_wait++;
+        end
       end
 
-      if (valid && request_open && req != request) begin
+      if (valid && request_open && req != request && !gated(request)) begin
         fail($sformatf("request changed while waiting: %s to %s", req_str(request), req_str(req)));
       end
-      if (!valid && request_open && model.enabled) begin
+      if (!valid && request_open && model.enabled && !gated(request)) begin
         fail($sformatf("request withdrawn before it was taken: %s", req_str(request)));
+      end
+      if (valid && request_open && req != request) begin
+        request_open = 0;
+        request_match = -1;
+        request_given_up = 0;
       end
       if (!valid) begin
         request_open = 0;
