@@ -199,7 +199,8 @@ task automatic client_link_up();
   stop();
 endtask
 
-// Frames that pile up behind a busy generator go out link-down reports first
+// Frames that pile up behind a busy generator go out link-down reports first. The client has its
+// sequences, so its reports do not wait for their port to stay Disabled.
 task automatic client_order();
   longint since;
   ring_cfg_t c;
@@ -208,6 +209,7 @@ task automatic client_order();
   c = base_cfg(0);
   c.repeats = 1;
   start(c);
+  inject(1, RING_TEST, 8'h00, 16'd12, 16'd3, 0, Manager);
   wait_us(10);
 
   // port 0 fails and its report waits at the generator, then port 0 returns (a link-up report

@@ -65,6 +65,7 @@ module tb_ring_engine;
 
   ring_cfg_t cfg;
   logic [1:0] link;
+  logic [1:0] rx_busy = '0;
   logic rx_valid;
   port_id_t rx_port;
   ring_fields_t rx;
@@ -92,6 +93,7 @@ module tb_ring_engine;
       .cfg_i         (cfg),
       .tick_us_i     (tick),
       .link_i        (link),
+      .rx_busy_i     (rx_busy),
       .rx_valid_i    (rx_valid),
       .rx_port_i     (rx_port),
       .rx_i          (rx),
@@ -139,6 +141,7 @@ module tb_ring_engine;
     int           port;
     ring_fields_t fields;
     logic [31:0]  tstamp;
+    bit           on_down;  // arrives on a Disabled port too, as on a silent one
   } arrival_t;
 
   arrival_t arrivals[$];
@@ -232,9 +235,17 @@ module tb_ring_engine;
       rx_port = port_id_t'(a.port);
       rx = a.fields;
       rx_tstamp = a.tstamp;
-      // a frame on a port that is down never arrives
-      if (!link[a.port]) rx_valid = 1'b0;
+      // a frame on a port that is down never arrives, unless the port is only silent
+      if (!link[a.port] && !a.on_down) rx_valid = 1'b0;
     end
+  end
+
+  // A frame arrives on a port from its first word to the cycle before the engine gets it.
+  longint busy_from[2] = '{0, 0};
+  longint busy_to[2] = '{-1, -1};
+
+  always @(negedge clk) begin
+    for (int p = 0; p < 2; p++) rx_busy[p] = (cycle >= busy_from[p] && cycle <= busy_to[p]);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -317,6 +328,34 @@ module tb_ring_engine;
     a.tstamp = 32'(cycle);
     add_arrival(a);
     wait_cycles(2);
+  endtask
+
+  // A ring-control frame that arrives on the port for `lead` cycles before the engine gets it,
+  // delivered also when the port is Disabled.
+  task automatic inject_arriving(int port, ring_type_e kind, logic [7:0] flags, ring_seq_t seq,
+                                 ring_seq_t topo, mac_addr_t origin, int lead);
+    arrival_t a;
+    a.at = cycle + lead;
+    a.port = port;
+    a.fields = '0;
+    a.fields.kind = kind;
+    a.fields.flags = flags;
+    a.fields.seq = seq;
+    a.fields.topo_seq = topo;
+    a.fields.origin = origin;
+    a.tstamp = 32'(a.at);
+    a.on_down = 1;
+    busy_from[port] = cycle + 1;
+    busy_to[port] = a.at - 1;
+    add_arrival(a);
+    wait_cycles(lead + 2);
+  endtask
+
+  // a data frame arriving on the port, which the engine does not get
+  task automatic data_arriving(int port, int cycles);
+    busy_from[port] = cycle + 1;
+    busy_to[port] = cycle + cycles;
+    wait_cycles(cycles + 2);
   endtask
 
   task automatic release_held();
@@ -484,6 +523,7 @@ module tb_ring_engine;
   `include "tb_ring_rule_tests.svh"
   `include "tb_ring_limit_tests.svh"
   `include "tb_ring_window_tests.svh"
+  `include "tb_ring_loss_tests.svh"
 
   // ---------------------------------------------------------------------------------------
   // Ring of four
@@ -521,6 +561,7 @@ module tb_ring_engine;
 
   initial begin
     int total_errors, total_checks;
+    string group;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_ring_engine: seed %0d", seed);
@@ -539,19 +580,27 @@ module tb_ring_engine;
     at_negedge();
     loop_clock_on = 1'b0;
 
-    run_manager_tests();
-    run_client_tests();
-    run_rule_tests();
-    run_limit_tests();
-    run_window_tests();
+    // +ring_group=NAME runs one group of tests, or the ring of four alone with NAME loop
+    if (!$value$plusargs("ring_group=%s", group)) group = "all";
+    if (group inside {"all", "manager"}) run_manager_tests();
+    if (group inside {"all", "client"}) run_client_tests();
+    if (group inside {"all", "rule"}) run_rule_tests();
+    if (group inside {"all", "limit"}) run_limit_tests();
+    if (group inside {"all", "window"}) run_window_tests();
 
     // Runs after the others, which draw the same stimulus for every seed as before it was added.
-    link_up_opening_release();
+    if (group inside {"all", "limit"}) begin
+      link_up_opening_release(1);
+      link_up_opening_release(0);
+    end
+    if (group inside {"all", "loss"}) run_loss_tests();
 
-    at_negedge();
-    loop_clock_on = 1'b1;
-    loop_start = 1'b1;
-    wait (loop_done === 1'b1);
+    if (group inside {"all", "loop"}) begin
+      at_negedge();
+      loop_clock_on = 1'b1;
+      loop_start = 1'b1;
+      wait (loop_done === 1'b1);
+    end
 
     settle();
     unit.chk.drain(cycle);

@@ -535,13 +535,17 @@ task automatic link_up_answers();
 endtask
 
 // A normal round and then the urgent round of a link-up report lose both frames on a closed ring
-// (N = 3). The urgent round opens the ring, and the release takes the place of the opening change:
-// the topology-change sequence steps twice, and only the release goes out, R times.
-task automatic link_up_opening_release();
+// (N = 3). The link-up round carries the locate flag, and a report answering it opens the ring
+// during the round. At its end the round has failed while a port is known to be Disabled, so the
+// release goes out after the opening change: the topology-change sequence steps once for each,
+// and the release replaces the opening's remaining copies. With `answered` clear no report comes,
+// the round ends in the loss state, and nothing is sent.
+task automatic link_up_opening_release(bit answered);
   ring_seq_t topo, seq, failed;
   longint since;
-  int releases, others;
-  $display("tb_ring_engine: link-up round that opens a closed ring by its own loss");
+  int releases, openings, others;
+  $display("tb_ring_engine: link-up round on a closed ring that loses both frames, %s",
+           answered ? "answered by a report" : "with no report");
   reset_network();
   start(base_cfg(1));
   wait_test(3);
@@ -555,26 +559,38 @@ task automatic link_up_opening_release();
   inject(1, RING_LINK_UP, 8'h00, status.test_seq, status.topo_seq, 1, Other);
   failed = seq + 2'd2;
   wait_test(failed);
-  check(sent[$].urgent, "the report's round is not urgent");
-  wait_state(RING_OPEN, 70, "opening by the report's round");
+  check(sent[$].urgent && sent[$].flags[FlagLocate], $sformatf(
+        "the report's round: urgent %0d, locate %0d", sent[$].urgent, sent[$].flags[FlagLocate]));
+  if (answered) begin
+    wait_us(20);
+    inject(0, RING_LINK_DOWN, 8'h00, failed, topo, 1, Other);
+    wait_state(RING_OPEN, 3, "opening by the answer");
+  end
   wait_us(2 * 150 + 20);
-  check(counted(RCNT_OPENED) == 1, "opening not counted once");
 
   releases = 0;
+  openings = 0;
   others = 0;
   foreach (sent[i]) begin
     if (sent_at[i] < since || sent[i].kind != RING_TOPO) continue;
     if (sent[i].flags == 8'h05 && sent[i].seq == topo + 2'd2 && sent[i].topo_seq == failed)
       releases++;
+    else if (sent[i].flags == 8'h01 && sent[i].seq == topo + 1'b1) openings++;
     else others++;
   end
-  check(releases == 3 && others == 0 && status.topo_seq == topo + 2'd2, $sformatf(
-        "%0d releases, %0d other changes, topology sequence %0d, expected 3, 0 and %0d",
-        releases,
-        others,
-        status.topo_seq,
-        topo + 2'd2
-        ));
+  if (answered) begin
+    check(counted(RCNT_OPENED) == 1, "opening not counted once");
+    check(releases == 3 && openings >= 1 && others == 0 && status.topo_seq == topo + 2'd2,
+          $sformatf(
+          "%0d releases, %0d opening changes, %0d others, topology sequence %0d, expected 3, 1 or more, 0 and %0d",
+          releases, openings, others, status.topo_seq, topo + 2'd2));
+  end else begin
+    check(counted(RCNT_OPENED) == 0 && releases + openings + others == 0 &&
+            status.state == RING_LOSS && status.topo_seq == topo, $sformatf(
+          "no report: %0d openings, %0d changes sent, state %s, topology sequence %0d",
+          counted(RCNT_OPENED), releases + openings + others, status.state.name(),
+          status.topo_seq));
+  end
 
   echo = '{1, 1};
   wait_state(RING_CLOSED, 250, "heal");

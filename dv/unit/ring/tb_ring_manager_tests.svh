@@ -1,5 +1,21 @@
 // Directed tests of a manager, included in tb_ring_engine
 
+// Waits for the next test frame with the locate flag and answers it after `after_us` with a
+// link-down report carrying its sequences, as the end of a cut does. Returns the round.
+task automatic answer_locate(int rounds, int after_us, output ring_seq_t round);
+  ring_seq_t seq;
+  round = '0;
+  for (int i = 0; i < rounds; i++) begin
+    seq = last_test;
+    wait_test(seq + 1'b1);
+    if (sent[$].flags[FlagLocate]) break;
+  end
+  check(sent[$].kind == RING_TEST && sent[$].flags[FlagLocate], "no locate round when one was due");
+  round = sent[$].seq;
+  wait_us(after_us);
+  inject(0, RING_LINK_DOWN, 8'h00, sent[$].seq, sent[$].topo_seq, 1, Other);
+endtask
+
 task automatic manager_rounds();
   longint first_at, previous_at;
   ring_seq_t seq;
@@ -97,10 +113,12 @@ task automatic manager_late();
   stop();
 endtask
 
-// A cut that loses both directions opens the ring at the end of an urgent round.
+// A cut whose first reports are lost is found by the urgent round's locate flag, whose answer
+// opens the ring.
 task automatic manager_cut(bit swap);
   ring_cfg_t c;
   longint cut_at, open_at;
+  ring_seq_t located;
   $display("tb_ring_engine: manager cut and heal%s", swap ? ", ports swapped" : "");
   reset_network();
   c = base_cfg(1);
@@ -110,6 +128,9 @@ task automatic manager_cut(bit swap);
   wait_us(45);
   echo   = '{0, 0};
   cut_at = cycle;
+  answer_locate(3, 20, located);
+  check(sent[$].urgent && status.state == RING_CLOSED, $sformatf(
+        "locate round %0d: urgent %0d, state %s", located, sent[$].urgent, status.state.name()));
   while (status.state != RING_OPEN && cycle < cut_at + 400 * TickCycles) @(posedge clk);
   open_at = cycle;
   check(status.state == RING_OPEN, "ring did not open after a cut");
@@ -151,12 +172,13 @@ task automatic manager_cut(bit swap);
   stop();
 endtask
 
-// Loss opens only at the end of an urgent round, and urgent rounds keep 140 us apart
+// Loss leads to the loss state only at the end of an urgent round and never opens the ring, and
+// urgent rounds keep 140 us apart
 task automatic manager_urgent_only();
   ring_cfg_t c;
   ring_seq_t seq;
   int urgent_rounds[$];
-  $display("tb_ring_engine: manager opens only after an urgent loss, P = 50 us, N = 2");
+  $display("tb_ring_engine: manager loss state only after an urgent loss, P = 50 us, N = 2");
   reset_network();
   rtt_lo = 30;
   rtt_hi = 70;
@@ -177,13 +199,17 @@ task automatic manager_urgent_only();
         status.state.name()
         ));
   check(sent[$].urgent, "round after the loss is not urgent");
-  wait_state(RING_OPEN, 70, "urgent round lost");
+  wait_state(RING_LOSS, 70, "urgent round lost");
 
-  // with every round lost, urgent rounds come every third 50 us round
+  // with every round lost, urgent rounds come every third 50 us round, all with the locate flag
   for (int k = 0; k < 9; k++) begin
     seq = last_test;
     wait_test(seq + 1);
     if (sent[$].urgent) urgent_rounds.push_back(k);
+    check(sent[$].flags[FlagLocate], $sformatf("round %0d of the loss state without the locate flag",
+                                               sent[$].seq));
+    check(status.state == RING_LOSS && secondary_state() == PORT_BLOCKING, $sformatf(
+          "loss alone: state %s, secondary %s", status.state.name(), secondary_state().name()));
   end
   check(
       urgent_rounds.size() == 3 && urgent_rounds[1] - urgent_rounds[0] == 3 &&
@@ -206,7 +232,7 @@ task automatic manager_one_way();
   wait_test(2);
   wait_us(45);
   echo[1] = 0;
-  wait_state(RING_ONE_WAY, 800, "one-way loss");
+  wait_state(RING_LOSS, 800, "one-way loss");
   check(status.one_way, "one-way status bit");
   wait_us(2);
   check(secondary_state() == PORT_BLOCKING, "secondary must block during one-way loss");
@@ -219,12 +245,12 @@ task automatic manager_one_way();
   // again, then two link-down indications: a report, then an own port going down
   wait_us(45);
   echo[1] = 0;
-  wait_state(RING_ONE_WAY, 800, "second one-way loss");
+  wait_state(RING_LOSS, 800, "second one-way loss");
   inject(0, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 0, Other);
   wait_us(20);
   inject(0, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 0, Other);
   wait_us(20);
-  check(status.state == RING_ONE_WAY, "two reports from one end opened the ring");
+  check(status.state == RING_LOSS, "two reports from one end opened the ring");
   set_link(1, 0);
   wait_state(RING_OPEN, 5, "second indication");
   wait_us(2);
@@ -295,16 +321,26 @@ task automatic manager_own_port();
   wait_us(250);
   check(status.state == RING_OPEN, "closed with a port down");
 
-  // the port returns while the ring is still broken elsewhere: Blocking until an urgent round
-  // after the return loses both frames
+  // The port returns while the ring is still broken elsewhere. It stays Blocking through an urgent
+  // round after the return that loses both frames with no port known to be Disabled, and is
+  // freed by one whose locate flag brings a report.
   echo = '{0, 0};
   wait_us(30);
   set_link(0, 1);
   wait_us(2);
   check(state[0] == PORT_BLOCKING, "returned primary must come up Blocking");
   wait_urgent(3);
+  check(sent[$].flags[FlagLocate], "urgent round after a return without the locate flag");
   wait_us(70);
-  check(state[0] == PORT_FORWARDING, "returned port still Blocking after a failed urgent round");
+  check(state[0] == PORT_BLOCKING && status.held[0], $sformatf(
+        "returned port after a failed round with no indication: %s, mark %0d", state[0].name(),
+        status.held[0]));
+  wait_urgent(3);
+  wait_us(20);
+  inject(1, RING_LINK_DOWN, 8'h00, sent[$].seq, sent[$].topo_seq, 1, Other);
+  wait_us(50);
+  check(state[0] == PORT_FORWARDING && !status.held[0],
+        "returned port still Blocking after a failed urgent round with a report");
 
   // a round issued before the opening cannot close the ring
   echo = '{1, 1};
@@ -389,16 +425,21 @@ task automatic manager_link_up();
   check(status.topo_seq == topo + 1'b1, "closed ring: returned round sends no new change");
   check(status.state == RING_CLOSED, "state after the link-up round");
 
-  // open ring, the report's round fails both ways and the release goes out
+  // open ring, the report's round fails both ways, its locate flag brings a report and the
+  // release goes out
   wait_us(200);
   echo = '{0, 0};
-  wait_state(RING_OPEN, 400, "cut");
+  inject(1, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 1, Other);
+  wait_state(RING_OPEN, 3, "cut");
   wait_us(500);
   since = cycle;
   inject(0, RING_LINK_UP, 8'h00, status.test_seq, status.topo_seq, 0, Other);
   wait_urgent(3);
   seq = last_test;
-  wait_us(70);
+  check(sent[$].flags[FlagLocate], "link-up round without the locate flag");
+  wait_us(25);
+  inject(1, RING_LINK_DOWN, 8'h00, seq, status.topo_seq, 1, Other);
+  wait_us(45);
   begin
     bit found;
     found = 0;
@@ -435,12 +476,17 @@ task automatic manager_other();
     wait_us(100);
     inject(1, RING_TEST, 8'h00, 16'(78 + i), 16'd5, 0, Rival);
   end
-  check(status.state == RING_CLOSED && status.other_manager, "opened while another manager seen");
-  check(secondary_state() == PORT_BLOCKING, "secondary must block while another manager is seen");
-  // the bit clears N x P after the last frame, then loss can open the ring
+  check(status.state == RING_LOSS && status.other_manager, $sformatf(
+        "loss while another manager is seen: state %s", status.state.name()));
+  inject(0, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 1, Other);
+  wait_us(5);
+  check(status.state == RING_LOSS && secondary_state() == PORT_BLOCKING,
+        "opened while another manager seen");
+  // the bit clears N x P after the last frame, then the loss state opens on a report
   wait_us(3 * 100 + 10);
   check(!status.other_manager, "other manager bit did not clear");
-  wait_state(RING_OPEN, 500, "loss after the other manager left");
+  inject(0, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 0, Rival);
+  wait_state(RING_OPEN, 5, "report after the other manager left");
   echo = '{1, 1};
   wait_state(RING_CLOSED, 300, "heal");
   stop();
@@ -455,12 +501,12 @@ task automatic manager_other_one_way();
   wait_test(2);
   wait_us(30);
   echo[1] = 0;
-  for (int i = 0; i < 8 && status.state != RING_ONE_WAY; i++) begin
+  for (int i = 0; i < 8 && status.state != RING_LOSS; i++) begin
     inject(0, RING_TEST, 8'h00, 16'(200 + i), 16'd5, 0, Rival);
     wait_us(100);
   end
   check(status.other_manager, "other manager not seen");
-  check(status.state == RING_ONE_WAY, $sformatf(
+  check(status.state == RING_LOSS, $sformatf(
         "one-way loss while another manager is seen: state %s", status.state.name()));
   echo[1] = 1;
   wait_us(450);
@@ -477,7 +523,8 @@ task automatic manager_enable_reset();
   wait_test(2);
   wait_us(40);
   echo = '{0, 0};
-  wait_state(RING_OPEN, 400, "cut under back-pressure");
+  inject(1, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 1, Other);
+  wait_state(RING_OPEN, 20, "cut under back-pressure");
   wait_us(225);
   // disable between repeats: nothing more may be requested
   at_negedge();

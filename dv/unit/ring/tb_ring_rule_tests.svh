@@ -159,15 +159,15 @@ task automatic manager_both_return();
   wait_test(2);
   wait_us(30);
   echo[1] = 0;
-  for (int i = 0; i < 10 && status.state != RING_ONE_WAY; i++) begin
+  for (int i = 0; i < 10 && status.state != RING_LOSS; i++) begin
     rival_frame();
     wait_us(98);
   end
-  check(status.state == RING_ONE_WAY, $sformatf("no one-way loss: state %s", status.state.name()));
+  check(status.state == RING_LOSS, $sformatf("no one-way loss: state %s", status.state.name()));
   for (int order = 0; order < 3; order++) begin
     rival_frame();
-    return_both(order, RING_ONE_WAY, "one-way loss, another manager");
-    check(status.state == RING_ONE_WAY, $sformatf(
+    return_both(order, RING_LOSS, "one-way loss, another manager");
+    check(status.state == RING_LOSS, $sformatf(
           "one-way loss left while another manager is seen: state %s", status.state.name()));
     wait_us(40);
   end

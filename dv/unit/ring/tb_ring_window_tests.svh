@@ -2,14 +2,14 @@
 
 typedef enum int {
   CHANGE_BY_LINK,
-  CHANGE_BY_LOSS,
+  CHANGE_BY_LOCATE,
   CHANGE_TO_CLOSE
 } change_cause_e;
 
 function automatic string cause_text(change_cause_e cause);
   case (cause)
     CHANGE_BY_LINK: return "opening on a port down";
-    CHANGE_BY_LOSS: return "opening on a lost urgent round";
+    CHANGE_BY_LOCATE: return "opening on the answer to a locate round";
     default: return "closing";
   endcase
 endfunction
@@ -47,10 +47,12 @@ task automatic decide(change_cause_e cause, output ring_tx_req_t change, output 
       down = $urandom_range(1);
       set_link(down, 0);
     end
-    CHANGE_BY_LOSS: begin
+    CHANGE_BY_LOCATE: begin
       echo = '{0, 0};
       wait_urgent(4);
+      wait_us(20);
       stall(1);
+      inject(0, RING_LINK_DOWN, 8'h00, sent[$].seq, sent[$].topo_seq, 1, Other);
     end
     default: begin
       wait_test(last_test + 1);
@@ -265,7 +267,7 @@ task automatic run_window_tests();
   int margin;
   change_cause_e opening;
   margin  = $urandom_range(24, 8);
-  opening = $urandom_range(1) ? CHANGE_BY_LOSS : CHANGE_BY_LINK;
+  opening = $urandom_range(1) ? CHANGE_BY_LOCATE : CHANGE_BY_LINK;
   held_change_windows(opening, $urandom_range(margin - 2, 1), margin);
   held_change_windows(opening, $urandom_range(240, 160), margin);
   held_change_windows(CHANGE_TO_CLOSE, $urandom_range(margin - 2, 1), margin);
