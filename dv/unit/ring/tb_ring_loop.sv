@@ -84,6 +84,7 @@ module tb_ring_loop
 
   ring_cfg_t cfg[NumStations];
   logic [1:0] link_of[NumStations];
+  logic [1:0] rx_busy[NumStations];
   logic rx_valid[NumStations];
   port_id_t rx_port[NumStations];
   ring_fields_t rx[NumStations];
@@ -111,6 +112,7 @@ module tb_ring_loop
         .cfg_i         (cfg[s]),
         .tick_us_i     (tick_us_i),
         .link_i        (link_of[s]),
+        .rx_busy_i     (rx_busy[s]),
         .rx_valid_i    (rx_valid[s]),
         .rx_port_i     (rx_port[s]),
         .rx_i          (rx[s]),
@@ -144,6 +146,9 @@ module tb_ring_loop
 
   // Loss faults per link and direction: direction 0 runs from station l to station l + 1.
   bit cut_one_way[NumLinks][2];
+  // every frame is lost from outage_from to outage_until, too briefly to silence a port
+  longint outage_from[NumLinks][2];
+  longint outage_until[NumLinks][2];
   int drop_topo[NumLinks][2];
   int drop_reports[NumLinks][2];
 
@@ -249,7 +254,7 @@ module tb_ring_loop
     busy_until[s][p] = cycle_i + FrameCycles;
     sending_test[s][p] = (f.fields.kind == RING_TEST);
     sending_other[s][p] = (f.fields.kind != RING_TEST);
-    if (cut_one_way[l][direction]) return;
+    if (cut_one_way[l][direction] || in_outage(l, direction)) return;
     if (f.fields.kind == RING_TOPO && drop_topo[l][direction] > 0) begin
       drop_topo[l][direction]--;
       return;
@@ -265,6 +270,15 @@ module tb_ring_loop
     a.at = sfd + WireCycles + FrameCycles + ClassifyCycles;
     a.link = l;
     add_arrival(far_station(s, p), a);
+  endfunction
+
+  function automatic bit in_outage(int l, int d);
+    return cycle_i >= outage_from[l][d] && cycle_i < outage_until[l][d];
+  endfunction
+
+  function automatic void outage(int l, int d, longint from_us, longint length_us);
+    outage_from[l][d]  = cycle_i + from_us * TickCycles;
+    outage_until[l][d] = cycle_i + (from_us + length_us) * TickCycles;
   endfunction
 
   function automatic void link_down(int l);
@@ -357,6 +371,20 @@ module tb_ring_loop
     for (int s = 0; s < NumStations; s++) gen_free[s] = !gen_busy[s];
   end
 
+  // A frame arrives from its first word, a frame time before it is classified, until the engine
+  // gets it in the next cycle.
+  always @(negedge clk_i) begin
+    for (int s = 0; s < NumStations; s++) begin
+      logic [1:0] busy;
+      busy = '0;
+      foreach (arrivals[s][i]) begin
+        if (arrivals[s][i].at - FrameCycles - ClassifyCycles <= cycle_i)
+          busy[arrivals[s][i].port] = 1'b1;
+      end
+      rx_busy[s] = busy;
+    end
+  end
+
   // topology changes anywhere in the network
   function automatic int topo_in_flight();
     int n;
@@ -381,6 +409,7 @@ module tb_ring_loop
   endfunction
 
   int held_wrong[NumStations][2];
+  bit looped;
   longint closed_since, topo_quiet_since;
   bit invariants_on;
 
@@ -396,11 +425,18 @@ module tb_ring_loop
       intact = '{1, 1};
       for (int l = 0; l < NumLinks; l++) begin
         all_up &= link_up[l];
-        for (int d = 0; d < 2; d++) intact[d] &= !cut_one_way[l][d];
+        for (int d = 0; d < 2; d++) intact[d] &= !cut_one_way[l][d] && !in_outage(l, d);
       end
       for (int s = 0; s < NumStations; s++)
       for (int p = 0; p < 2; p++) all_forwarding &= (effective(s, p) == PORT_FORWARDING);
-      check(!(all_up && all_forwarding && (intact[0] || intact[1])), "data loop");
+      // one error for each time the loop forms
+      if (all_up && all_forwarding && (intact[0] || intact[1])) begin
+        if (!looped) fail("data loop: every ring port forwards while the links carry frames");
+        looped = 1;
+      end else begin
+        checks++;
+        looped = 0;
+      end
 
       // held ports block
       for (int s = 1; s < NumStations; s++) begin
@@ -431,9 +467,54 @@ module tb_ring_loop
   // ---------------------------------------------------------------------------------------
 
   longint last_round_at;
+  ring_tx_req_t manager_sent[$];
+  longint manager_sent_at[$];
   always @(posedge clk_i) begin
-    if (tx_valid[0] && tx_ready[0] && tx[0].kind == RING_TEST) last_round_at = cycle_i;
+    if (tx_valid[0] && tx_ready[0]) begin
+      if (tx[0].kind == RING_TEST) last_round_at = cycle_i;
+      manager_sent.push_back(tx[0]);
+      manager_sent_at.push_back(cycle_i);
+    end
   end
+
+  // Waits for the manager to take its next test frame, urgent only if asked. Returns the request.
+  task automatic next_round(bit urgent, output ring_tx_req_t round);
+    int seen;
+    longint limit;
+    seen  = manager_sent.size();
+    limit = cycle_i + 8 * IntervalUs * TickCycles;
+    round = '0;
+    while (cycle_i < limit) begin
+      @(posedge clk_i);
+      for (; seen < manager_sent.size(); seen++) begin
+        if (manager_sent[seen].kind == RING_TEST && (!urgent || manager_sent[seen].urgent)) begin
+          round = manager_sent[seen];
+          return;
+        end
+      end
+    end
+    if (urgent) fail($sformatf("no urgent test round within %0d us", 8 * IntervalUs));
+    else fail($sformatf("no test round within %0d us", 8 * IntervalUs));
+  endtask
+
+  // Both frames of a round taken now are lost on link l. A frame leaves the manager about 4 us
+  // after the take and is sent on about 9 us a hop later, so direction 0 crosses link l after l
+  // hops and direction 1 after 3 - l. Each direction stops for 20 us around that time, well short
+  // of the silence.
+  task automatic lose_round_on(int l);
+    outage(l, 0, l * 9, 20);
+    outage(l, 1, (3 - l) * 9, 20);
+  endtask
+
+  function automatic int releases_since(longint since, ring_seq_t failed);
+    int n;
+    n = 0;
+    foreach (manager_sent[i])
+      if (manager_sent_at[i] >= since && manager_sent[i].kind == RING_TOPO &&
+          manager_sent[i].flags == 8'h05 && manager_sent[i].topo_seq == failed)
+        n++;
+    return n;
+  endfunction
 
   task automatic wait_us(longint n);
     repeat (n * TickCycles) @(posedge clk_i);
@@ -654,10 +735,11 @@ module tb_ring_loop
     expect_settled(scenario);
     for (int k = 0; k < NumLinks; k++) drop_topo[k] = '{0, 0};
 
-    // lost link-down reports, so the manager finds the cut by test-frame loss
+    // the first report of each end is lost, so the manager finds the cut through the answers to
+    // its locate round
     l = $urandom_range(1, NumLinks - 2);
-    scenario = $sformatf("cut link %0d, reports lost", l);
-    for (int k = 0; k < NumLinks; k++) drop_reports[k] = '{Repeats, Repeats};
+    scenario = $sformatf("cut link %0d, first reports lost", l);
+    for (int k = 0; k < NumLinks; k++) drop_reports[k] = '{1, 1};
     at_phase();
     cut(l);
     expect_manager(RING_OPEN, 320, scenario);
@@ -672,7 +754,7 @@ module tb_ring_loop
     scenario = $sformatf("one-way loss on link %0d", l);
     at_phase();
     cut_one_way[l][0] = 1;
-    expect_manager(RING_ONE_WAY, 1000, scenario);
+    expect_manager(RING_LOSS, 1000, scenario);
     check(state[0][1] == PORT_BLOCKING, "secondary must block in one-way loss");
     at_phase();
     cut_one_way[l][0] = 0;
@@ -683,7 +765,7 @@ module tb_ring_loop
     scenario = $sformatf("one-way loss on link %0d, then cut", l);
     at_phase();
     cut_one_way[l][1] = 1;
-    expect_manager(RING_ONE_WAY, 1000, scenario);
+    expect_manager(RING_LOSS, 1000, scenario);
     at_phase();
     cut(l);
     expect_settled(scenario);
@@ -721,7 +803,171 @@ module tb_ring_loop
     for (int k = 0; k < NumLinks; k++) if (!link_up[k]) restore(k);
     expect_settled("restore after the restart");
 
+    short_outage_rounds();
+    failed_link_up_round(0);
+    failed_link_up_round(1);
+    restarted_clients();
+
     random_events(25);
+    random_outages(30);
+  endtask
+
+  // outages of 4 to 28 us on one to three links, in one or both directions, starting within 30 us
+  task automatic random_windows();
+    int links;
+    @(negedge clk_i);
+    links = $urandom_range(1, 3);
+    for (int i = 0; i < links; i++) begin
+      int l, d;
+      longint from_us;
+      l = $urandom_range(NumLinks - 1);
+      d = $urandom_range(2);
+      from_us = $urandom_range(0, 30);
+      for (int dir = 0; dir < 2; dir++)
+        if (d == 2 || d == dir) outage(l, dir, from_us, $urandom_range(4, 28));
+    end
+  endtask
+
+  // A normal round loses one frame on link 0 and the next, urgent, round both frames on link 1,
+  // by outages shorter than the silence. The manager enters the loss state and never opens, and
+  // the next round back both ways closes it again.
+  task automatic short_outage_rounds();
+    ring_tx_req_t round;
+    longint since;
+    bit opened;
+    int entries;
+    scenario = "short outages cost an urgent round its test frames";
+    entries = checkers[0].count_of(RCNT_LOSS);
+    at_phase();
+    next_round(0, round);
+    outage(0, 0, 0, 12);
+    next_round(1, round);
+    lose_round_on(1);
+    since = cycle_i;
+    opened = 0;
+    while (cycle_i < since + 3 * IntervalUs * TickCycles) begin
+      @(posedge clk_i);
+      opened |= (status[0].state == RING_OPEN);
+    end
+    check(!opened && status[0].state == RING_CLOSED && checkers[0].count_of(RCNT_LOSS) == entries + 1,
+          $sformatf("manager %s, opened %0d, loss state entered %0d times", status[0].state.name(),
+                    opened, checkers[0].count_of(RCNT_LOSS) - entries));
+    link_event_at = cycle_i;
+    expect_settled(scenario);
+  endtask
+
+  // Link 2 is cut and restored, so its ends come back held and ask the open manager for a
+  // link-up round. Outages on link 1 lose every round up to and including that urgent round while
+  // every link is up, which must leave the held ports held and send no release. A round before it
+  // that came back would close the ring. With `disabled` set, link 0 is cut as the urgent round
+  // starts instead, so the manager's port is Disabled at the round's end and the release frees
+  // them.
+  task automatic failed_link_up_round(bit disabled);
+    ring_tx_req_t round;
+    longint since;
+    if (disabled) scenario = "failed link-up round, link 0 cut";
+    else scenario = "failed link-up round, every link up";
+    at_phase();
+    cut(2);
+    expect_opened_by_report(scenario);
+    wait_us(Repeats * SpacingUs);
+    at_phase();
+    restore(2);
+    wait_us(5);
+    check(status[2].held[1] && status[3].held[0], $sformatf(
+          "ends of link 2 not held after the return (held %b and %b)", status[2].held,
+          status[3].held));
+    since = cycle_i;
+    for (int k = 0; k < 4; k++) begin
+      next_round(0, round);
+      if (round.urgent) break;
+      lose_round_on(1);
+    end
+    check(round.urgent, "no link-up round in 4 rounds");
+    if (disabled) cut(0);
+    else lose_round_on(1);
+    wait_us(UrgentWaitMinUs + 10);
+    if (disabled) begin
+      check(releases_since(since, round.seq) > 0, $sformatf("no release after round %0d", round.seq));
+      wait_us(60);
+      check(!status[2].held[1] && !status[3].held[0], "ends of link 2 still held after the release");
+      at_phase();
+      restore(0);
+    end else begin
+      check(releases_since(since, round.seq) == 0 && status[2].held[1] && status[3].held[0] &&
+              status[0].state == RING_OPEN, $sformatf(
+            "after round %0d, %0d releases, ends held %0d %0d, manager %s", round.seq,
+            releases_since(since, round.seq), status[2].held[1], status[3].held[0],
+            status[0].state.name()));
+      link_event_at = cycle_i;
+    end
+    expect_settled(scenario);
+  endtask
+
+  // Clients 2 and 3 are disabled 40 us after the manager took a round's frame, once both frames
+  // have passed them, enabled again 5 us later, and link 2 between them goes down 5 us after that,
+  // before either has seen a test frame. Their reports carry flag bit 3 and must open the ring
+  // within 200 us. Loss alone would take the next two rounds, about 210 us.
+  task automatic restarted_clients();
+    ring_tx_req_t round;
+    scenario = "clients 2 and 3 restarted, link 2 down before their first test frame";
+    at_phase();
+    next_round(0, round);
+    wait_us(40);
+    @(negedge clk_i);
+    invariants_on = 0;
+    cfg[2].enable = 1'b0;
+    cfg[3].enable = 1'b0;
+    wait_us(5);
+    @(negedge clk_i);
+    cfg[2].enable = 1'b1;
+    cfg[3].enable = 1'b1;
+    wait_us(5);
+    invariants_on = 1;
+    @(negedge clk_i);
+    cut(2);
+    expect_opened_by_report(scenario);
+    expect_settled(scenario);
+    at_phase();
+    restore(2);
+    expect_settled({scenario, ", restored"});
+  endtask
+
+  // Outages shorter than the silence on one or several links, many of them across the start of a
+  // round so that they cost test frames, half of them in runs of up to three rounds, and now and
+  // then a cut. The ring must never forward all the way round while every link carries frames,
+  // and must settle once the faults are over.
+  task automatic random_outages(int count);
+    ring_tx_req_t round;
+    scenario = "random outages";
+    for (int k = 0; k < count; k++) begin
+      int rounds;
+      wait_us($urandom_range(20, 300));
+      rounds = $urandom_range(1) ? $urandom_range(1, 3) : 0;
+      // a manager with both links down sends no test frame
+      if (link_of[0] == 2'b00) rounds = 0;
+      for (int r = 0; r < rounds; r++) begin
+        next_round(0, round);
+        if ($urandom_range(1)) lose_round_on($urandom_range(NumLinks - 1));
+        else random_windows();
+      end
+      if (rounds == 0) begin
+        if ($urandom_range(3) != 0 && link_of[0] != 2'b00) next_round(0, round);
+        random_windows();
+      end
+      if ($urandom_range(9) == 0) begin
+        int l;
+        @(negedge clk_i);
+        l = $urandom_range(NumLinks - 1);
+        if (link_up[l]) cut(l);
+        else restore(l);
+      end
+    end
+    @(negedge clk_i);
+    for (int k = 0; k < NumLinks; k++) if (!link_up[k]) restore(k);
+    wait_us(40);
+    link_event_at = cycle_i;
+    expect_settled("after random outages");
   endtask
 
   // Random link events, one-way faults and lost changes at any time. The engines' timers and
@@ -768,6 +1014,7 @@ module tb_ring_loop
     checks = 0;
     done_o = 1'b0;
     invariants_on = 0;
+    looped = 0;
     closed_since = 0;
     topo_quiet_since = 0;
     link_event_at = 0;
@@ -779,10 +1026,13 @@ module tb_ring_loop
       rx_port[s] = '0;
       rx[s] = '0;
       rx_tstamp[s] = '0;
+      rx_busy[s] = '0;
     end
     for (int l = 0; l < NumLinks; l++) begin
       link_up[l] = 1;
       cut_one_way[l] = '{0, 0};
+      outage_from[l] = '{0, 0};
+      outage_until[l] = '{0, 0};
       drop_topo[l] = '{0, 0};
       drop_reports[l] = '{0, 0};
     end
