@@ -377,7 +377,7 @@ module tb_ring_loop
     for (int s = 0; s < NumStations; s++) begin
       logic [1:0] busy;
       busy = '0;
-      foreach (arrivals[s][i]) begin
+      for (int i = 0; i < arrivals[s].size(); i++) begin
         if (arrivals[s][i].at - FrameCycles - ClassifyCycles <= cycle_i)
           busy[arrivals[s][i].port] = 1'b1;
       end

@@ -139,6 +139,7 @@ endtask
 // flag, and the report that answers it with the round's sequences opens the ring.
 task automatic locate_finds_link();
   ring_seq_t close_seq, located;
+  ring_state_e state_before;
   int stale;
   longint cut_at;
   $display("tb_ring_engine: stale report, then the locate round finds the link");
@@ -163,8 +164,10 @@ task automatic locate_finds_link();
         "stale report of the cut opened the ring or was not counted");
   wait_test(last_test + 1'b1);
   check(!sent[$].flags[FlagLocate], "normal round of a closed ring with the locate flag");
-  answer_locate(2, 15, located);
-  check(sent[$].urgent, $sformatf("locate round %0d not urgent", located));
+  answer_locate(2, 15, located, state_before);
+  check(sent[$].urgent && state_before == RING_CLOSED, $sformatf(
+        "locate round %0d: urgent %0d, state %s before the answer", located, sent[$].urgent,
+        state_before.name()));
   wait_state(RING_OPEN, 3, "answer to the locate round");
   check((cycle - cut_at) / TickCycles <= 320, $sformatf("opened %0d us after the cut, target 320",
                                                          (cycle - cut_at) / TickCycles));

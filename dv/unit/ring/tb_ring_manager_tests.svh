@@ -1,8 +1,10 @@
 // Directed tests of a manager, included in tb_ring_engine
 
 // Waits for the next test frame with the locate flag and answers it after `after_us` with a
-// link-down report carrying its sequences, as the end of a cut does. Returns the round.
-task automatic answer_locate(int rounds, int after_us, output ring_seq_t round);
+// link-down report carrying its sequences, as the end of a cut does. Returns the round and the
+// ring state just before the answer.
+task automatic answer_locate(int rounds, int after_us, output ring_seq_t round,
+                             output ring_state_e state_before);
   ring_seq_t seq;
   round = '0;
   for (int i = 0; i < rounds; i++) begin
@@ -13,6 +15,7 @@ task automatic answer_locate(int rounds, int after_us, output ring_seq_t round);
   check(sent[$].kind == RING_TEST && sent[$].flags[FlagLocate], "no locate round when one was due");
   round = sent[$].seq;
   wait_us(after_us);
+  state_before = status.state;
   inject(0, RING_LINK_DOWN, 8'h00, sent[$].seq, sent[$].topo_seq, 1, Other);
 endtask
 
@@ -119,6 +122,7 @@ task automatic manager_cut(bit swap);
   ring_cfg_t c;
   longint cut_at, open_at;
   ring_seq_t located;
+  ring_state_e state_before;
   $display("tb_ring_engine: manager cut and heal%s", swap ? ", ports swapped" : "");
   reset_network();
   c = base_cfg(1);
@@ -128,9 +132,10 @@ task automatic manager_cut(bit swap);
   wait_us(45);
   echo   = '{0, 0};
   cut_at = cycle;
-  answer_locate(3, 20, located);
-  check(sent[$].urgent && status.state == RING_CLOSED, $sformatf(
-        "locate round %0d: urgent %0d, state %s", located, sent[$].urgent, status.state.name()));
+  answer_locate(3, 20, located, state_before);
+  check(sent[$].urgent && state_before == RING_CLOSED, $sformatf(
+        "locate round %0d: urgent %0d, state %s before the answer", located, sent[$].urgent,
+        state_before.name()));
   while (status.state != RING_OPEN && cycle < cut_at + 400 * TickCycles) @(posedge clk);
   open_at = cycle;
   check(status.state == RING_OPEN, "ring did not open after a cut");
