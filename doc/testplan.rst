@@ -222,7 +222,9 @@ Each counterexample of the ring protocol model is a ring test:
    * - A link-down report written before a manager restart opens the restarted ring. Cable 2 flaps 5 µs after the manager is disabled, before its neighbours find it silent, so both ends report it, and the neighbours then report their own silent ports. The manager is enabled 400 µs after the disable with a hold of 500 µs, so its continuity frames bring the neighbours back held before it starts, and the second copies of the cable 2 reports, written before the restart, reach it between its start and the return of round 1. Every report received after the start must be stale, the third copies must carry the restart frame's sequences with the test sequence one less, and the ring stays closed.
      - ``ring_model_restart_reports``
 
-``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event.
+``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event. The ring fails a run when every ring port forwards while every link carries frames in one direction, and it counts one error for each time this happens.
+
+The testbench drives the engine's ``rx_busy_i`` for frames that arrive on a port. In the ring it is high from a frame time before the engine gets the frame, and a flagged link-down report that the generator takes while its port is up or receiving fails the run at once.
 
 The directed tests below each check one rule of the ring engine section, with every request, pulse and status field compared against the model and the rule's outcome also checked directly.
 
@@ -251,14 +253,48 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``closed_test_release``
    * - A closed manager answers a link-up report once, ignores its repeats, lets the closing change withdraw a round asked for during the report's round, and answers a report that carries its new sequence
      - ``link_up_answers``
-   * - A normal round and then a link-up report's urgent round lose both frames on a closed manager (N = 3). The urgent round opens the ring, the topology-change sequence steps twice, and the release naming that round goes out R times with no opening change before it
+   * - A normal round and then a link-up report's urgent round, which carries the locate flag, lose both frames on a closed manager (N = 3). A report that answers the round opens the ring during it, and at its end the release naming the round goes out R times after the opening change, with the topology-change sequence stepped once for each. Without the answer the round ends in the loss state and no change is sent.
      - ``link_up_opening_release``
+   * - Loss in both directions: the loss state with bit 3 clear, one count in ``RegRingCnt`` 15 and the test-loss cause, the secondary Blocking and every round located for 300 µs. A round back both ways ends it with no topology change, and a second entry is counted and opened by one report.
+     - ``loss_both_ways``
+   * - One-way loss stays in the loss state on two reports from one end. When both directions stop on an urgent round it turns into loss in both directions with no new entry, and it opens then if an end had reported, otherwise on the next report.
+     - ``loss_one_way``
+   * - A cut's first report is older than the last close and stale. The normal round after the cut carries no locate flag, the urgent round does, and the report that answers it with the round's sequences opens the ring within 320 µs of the cut.
+     - ``locate_finds_link``
+   * - A client with port 1 Disabled answers a locate frame with R reports carrying the frame's test and topology-change sequences (a topology-change sequence older than its own here), in place of the failure's reports still repeating, and flushes nothing. A frame without the flag, or both ports up, gets no report.
+     - ``client_locate``
+   * - An open manager's link-up round fails both ways with no port known to be Disabled, and again with a report older than the round: no release. With its own port Disabled at the round's end the release goes out.
+     - ``release_needs_indication``
+   * - A closed manager takes a report with flag bit 3 and sequences 0 as current, while the same report without the flag is stale, also with one such report from each end of a link.
+     - ``flagged_report_manager``
+   * - A client whose port fails before its first test frame sends flag bit 3 with sequences 0. After the first test frame its copies carry that frame's sequences, the test sequence one less, without the flag.
+     - ``flagged_report_client``
+   * - A flagged copy due while a data frame arrives on its Disabled port is taken after the frame. One due while the first test frame arrives there is taken after it with that frame's sequences and no flag. One whose port comes up while the generator is held is dropped, and so are the copies due while the port is up, none of them counted.
+     - ``flagged_report_gate``
+   * - During a manager's restart a report before any locate round, a flagged report, and reports on rounds before the first locate round and after the current one are stale. One on the first locate round opens the ring.
+     - ``restart_range``
    * - Restart hold of 300 µs: an early enable, a late one, a disable of one cycle and one during the wait, the hold raised and lowered during the wait and written 0, raised while running, a client, and an enable right after a core reset
      - ``restart_hold``
-   * - A manager decides a topology change (an opening on a port down or on a lost urgent round, and a closing) while the generator is held back, once for a wait below W and once for a wait past S = 150 µs and P = 100 µs, both drawn from the seed. Both drop windows stay open with the start of the decision until the change is taken, and the change taken is the one the model decided. The windows come from the window unit, fed by the engine and by a busy hold of 2 to 30 µs for every test frame and change taken, and are compared in every cycle with a window model that closes W µs after the last hold (W = 8 to 24 µs, R = 2)
+   * - A manager decides a topology change (an opening on a port down or on the answer to a locate round, and a closing) while the generator is held back, once for a wait below W and once for a wait past S = 150 µs and P = 100 µs, both drawn from the seed. Both drop windows stay open with the start of the decision until the change is taken, and the change taken is the one the model decided. The windows come from the window unit, fed by the engine and by a busy hold of 2 to 30 µs for every test frame and change taken, and are compared in every cycle with a window model that closes W µs after the last hold (W = 8 to 24 µs, R = 2)
      - ``held_change_windows``
    * - A closing change waits, and a port goes down during the wait, which decides an opening. The windows stay open from the closing decision to the take of the opening with the start of the first decision, the opening is taken, and no copy of the closing change other than the one already offered is taken. The specification has the offered copy sent, but the test and the model accept either outcome.
      - ``replaced_change_windows``
+
+The ring of four runs these scenarios after the cuts, flaps and one-way faults:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Scenario name
+   * - A normal round loses one frame on link 0 and the next urgent round both frames on link 1, each direction for at most 20 µs. The manager enters the loss state, never opens, and is closed again after three rounds.
+     - ``short outages cost an urgent round its test frames``
+   * - Link 2 is cut and restored, so its ends are held. Outages on link 1 lose the link-up round while every link is up, and no release may go out and both ends stay held until a later round closes the ring. With link 0 cut at the round's start instead, the release goes out and frees them.
+     - ``failed link-up round``
+   * - Clients 2 and 3 are disabled for 5 µs, 60 µs after a round has passed them, and link 2 between them goes down 20 µs after the enable. Their flagged reports open the ring within 200 µs.
+     - ``clients 2 and 3 restarted``
+   * - 30 draws of outages of 4 to 28 µs on one to three links, in one or both directions, most of them across a round's start, and a cut or restore now and then. No loop may form, and the ring must settle after the last fault with no port held or blocked.
+     - ``random outages``
 
 Holding the generator past the end of a round reaches two more cases, which the finer points of the ring engine section settle: a round's test frame that the engine offered to the generator before the round ended is still sent late, one that it had not offered is left out, and a test frame carries the ring state and topology-change sequence of the moment it is offered. The model still accepts a late frame sent or left out, and either its round's state or that of its take, so these tests do not check the two rules. In the runs made so far, the engine left such a frame out and wrote the state of the take.
 
