@@ -566,7 +566,8 @@ task automatic link_up_opening_release(bit answered);
     inject(0, RING_LINK_DOWN, 8'h00, failed, topo, 1, Other);
     wait_state(RING_OPEN, 3, "opening by the answer");
   end
-  wait_us(2 * 150 + 20);
+  // the round ends 60 us after its start, and the release's last copy 2 S after that
+  wait_us(40 + 2 * 150 + 20);
 
   releases = 0;
   openings = 0;

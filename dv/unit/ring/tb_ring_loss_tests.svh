@@ -50,6 +50,7 @@ task automatic loss_both_ways();
 
   echo = '{0, 0};
   wait_state(RING_LOSS, 400, "both directions lost");
+  wait_us(2);
   check(!status.one_way && counted(RCNT_LOSS) == entries + 1 && loss_irqs > irqs, $sformatf(
         "loss state: one-way %0d, %0d entries counted, %0d test-loss causes", status.one_way,
         counted(RCNT_LOSS) - entries, loss_irqs - irqs));
@@ -78,6 +79,7 @@ task automatic loss_both_ways();
   wait_us(45);
   echo = '{0, 0};
   wait_state(RING_LOSS, 400, "second loss in both directions");
+  wait_us(2);
   check(counted(RCNT_LOSS) == entries + 2, "second entry not counted");
   wait_us(20);
   inject(0, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 1, Other);
@@ -101,6 +103,7 @@ task automatic loss_one_way(bit reported);
   entries = counted(RCNT_LOSS);
   echo[1] = 0;
   wait_state(RING_LOSS, 800, "one-way loss");
+  wait_us(2);
   check(status.one_way && counted(RCNT_LOSS) == entries + 1, $sformatf(
         "one-way loss: bit 3 %0d, %0d entries", status.one_way, counted(RCNT_LOSS) - entries));
   if (reported) begin

@@ -348,8 +348,9 @@ package tb_ring_pkg;
           a.topo_seq == b.topo_seq && a.port == b.port;
     endfunction
 
-    // Waiting copies of a report take new sequences, except the one offered in this cycle. The
-    // engine offers the copy ahead of the others, so the earliest one is kept when it is offered.
+    // Waiting copies of a report take new sequences and flags, except the one offered in this
+    // cycle. The engine offers the copy ahead of the others, so the earliest one is kept when it is
+    // offered.
     function void apply_reseq(ring_model_reseq_t r, logic valid, ring_tx_req_t req);
       bit keep;
       keep = valid && same_fields(req, r.from);
@@ -361,6 +362,7 @@ package tb_ring_pkg;
         end
         if (trace)
           $display("%s %0d: model takes new sequences for %s", name, now, req_str(frames[i].f.req));
+        frames[i].f.req.flags = r.to.flags;
         frames[i].f.req.seq = r.to.seq;
         frames[i].f.req.topo_seq = r.to.topo_seq;
       end
