@@ -466,6 +466,12 @@ module tb_ring_loop
   // Scenarios
   // ---------------------------------------------------------------------------------------
 
+  // the manager's counter pulses, also while the model comparison is stopped
+  int manager_counts[NumRingCnt];
+  always @(posedge clk_i) begin
+    if (rst_ni) for (int k = 0; k < NumRingCnt; k++) if (events[0][k]) manager_counts[k]++;
+  end
+
   longint last_round_at;
   ring_tx_req_t manager_sent[$];
   longint manager_sent_at[$];
@@ -837,7 +843,7 @@ module tb_ring_loop
     bit opened;
     int entries;
     scenario = "short outages cost an urgent round its test frames";
-    entries = checkers[0].count_of(RCNT_LOSS);
+    entries = manager_counts[RCNT_LOSS];
     at_phase();
     next_round(0, round);
     outage(0, 0, 0, 12);
@@ -849,9 +855,9 @@ module tb_ring_loop
       @(posedge clk_i);
       opened |= (status[0].state == RING_OPEN);
     end
-    check(!opened && status[0].state == RING_CLOSED && checkers[0].count_of(RCNT_LOSS) == entries + 1,
+    check(!opened && status[0].state == RING_CLOSED && manager_counts[RCNT_LOSS] == entries + 1,
           $sformatf("manager %s, opened %0d, loss state entered %0d times", status[0].state.name(),
-                    opened, checkers[0].count_of(RCNT_LOSS) - entries));
+                    opened, manager_counts[RCNT_LOSS] - entries));
     link_event_at = cycle_i;
     expect_settled(scenario);
   endtask
@@ -934,24 +940,28 @@ module tb_ring_loop
   endtask
 
   // Outages shorter than the silence on one or several links, many of them across the start of a
-  // round so that they cost test frames, half of them in runs of up to three rounds, and now and
-  // then a cut. The ring must never forward all the way round while every link carries frames,
-  // and must settle once the faults are over.
+  // round so that they cost test frames, and now and then a cut. Half of the draws lose rounds one
+  // after another until an urgent one is lost too, which is the case that used to open the ring.
+  // The ring must never forward all the way round while every link carries frames, must reach the
+  // loss state at least once, and must settle once the faults are over.
   task automatic random_outages(int count);
     ring_tx_req_t round;
+    int entries, lost;
     scenario = "random outages";
+    entries = manager_counts[RCNT_LOSS];
+    lost = manager_counts[RCNT_TEST_LOST];
     for (int k = 0; k < count; k++) begin
-      int rounds;
       wait_us($urandom_range(20, 300));
-      rounds = $urandom_range(1) ? $urandom_range(1, 3) : 0;
-      // a manager with both links down sends no test frame
-      if (link_of[0] == 2'b00) rounds = 0;
-      for (int r = 0; r < rounds; r++) begin
-        next_round(0, round);
-        if ($urandom_range(1)) lose_round_on($urandom_range(NumLinks - 1));
-        else random_windows();
-      end
-      if (rounds == 0) begin
+      // A manager with both links down sends no test frame. The first draw always loses whole
+      // rounds.
+      if ((k == 0 || $urandom_range(1)) && link_of[0] != 2'b00) begin
+        for (int r = 0; r < 4; r++) begin
+          next_round(0, round);
+          if (k == 0 || $urandom_range(3) != 0) lose_round_on($urandom_range(NumLinks - 1));
+          else random_windows();
+          if (round.urgent && r > 0) break;
+        end
+      end else begin
         if ($urandom_range(3) != 0 && link_of[0] != 2'b00) next_round(0, round);
         random_windows();
       end
@@ -968,6 +978,9 @@ module tb_ring_loop
     wait_us(40);
     link_event_at = cycle_i;
     expect_settled("after random outages");
+    $display("tb_ring_loop: random outages: %0d test frames lost, loss state entered %0d times",
+             manager_counts[RCNT_TEST_LOST] - lost, manager_counts[RCNT_LOSS] - entries);
+    check(manager_counts[RCNT_LOSS] > entries, "random outages never reached the loss state");
   endtask
 
   // Random link events, one-way faults and lost changes at any time. The engines' timers and
@@ -1019,6 +1032,7 @@ module tb_ring_loop
     topo_quiet_since = 0;
     link_event_at = 0;
     last_round_at = 0;
+    manager_counts = '{default: 0};
     for (int s = 0; s < NumStations; s++) begin
       stations[s] = 48'h02_00_00_00_01_00 + 48'(s);
       cfg[s] = '0;

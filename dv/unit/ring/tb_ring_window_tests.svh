@@ -24,13 +24,13 @@ function automatic bit window_held(int p, logic [31:0] start_time);
 endfunction
 
 // Opens the ring with a link-down report and lets the copies and windows of the opening pass.
-// Rounds are lost meanwhile, so no round closes the ring before the test wants it closed.
+// Rounds are lost meanwhile and afterwards, so no round closes the ring before the test wants it
+// closed.
 task automatic open_by_report();
   echo = '{0, 0};
   inject(0, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 1, Other);
   wait_state(RING_OPEN, 3, "report before the closing");
   wait_us(int'(cfg.repeats) * int'(cfg.spacing_us) + int'(cfg.window_us) + 60);
-  echo = '{1, 1};
 endtask
 
 // Stalls the generator and brings the manager to a decision. Returns the change that the model
@@ -55,6 +55,7 @@ task automatic decide(change_cause_e cause, output ring_tx_req_t change, output 
       inject(0, RING_LINK_DOWN, 8'h00, sent[$].seq, sent[$].topo_seq, 1, Other);
     end
     default: begin
+      echo = '{1, 1};
       wait_test(last_test + 1);
       stall(1);
     end
