@@ -813,7 +813,7 @@ The manager's ring state is closed, open or loss, and it starts closed. It opens
 
 When a round ends with the shared count at N or more, and that round was urgent and lost a frame, the state becomes loss. When a round ends with one direction's count at N or more and the shared count below N, and that round was urgent and lost that direction's frame, the state becomes loss in one direction (one-way loss, ``RegRingStatus`` bit 3). In the loss state the secondary stays Blocking, the test-loss interrupt cause is set, and every test frame carries the locate flag, which asks each client with a Disabled ring port to report it again with the round's sequences (see Clients). A link whose first reports were lost or taken as stale is found in this way. The state waits for link-down indications, a report that is not stale or one of the manager's own ring ports becoming Disabled. Loss in both directions opens the ring on the first indication. One-way loss waits for indications from two ends, because its faulty link still carries frames one way and must be found at both ends. Reports with the same origin and failed port count as one end, so the repeats of one report never open the ring, and the indication from a second end opens it. One-way loss becomes loss in both directions when a round ends with the shared count at N or more on an urgent round that lost a frame, and an indication received during the one-way loss then opens the ring at once. Indications that arrive in the loss state while another manager is seen are kept, and the ring opens when ``RegRingStatus`` bit 2 clears if they are enough by then. In the closed state such an indication is not kept. A round that returns in both directions ends the loss state, and the state is closed again without a topology change.
 
-A test frame carries the locate flag when its round is urgent and the ring state is closed or loss, in every round of the loss state, and in the urgent round that a link-up report or a return of a manager ring port asks for.
+A test frame carries the locate flag when, at the moment the engine offers it to the generator, the ring state is loss, or its round is urgent and the state is closed, or its round is the urgent round that a link-up report or a return of a manager ring port asks for. Like flag bit 0, the flag follows the state of that moment, so a round that starts in the cycle in which the loss state is entered carries it.
 
 Opening takes one cycle. The secondary goes to Forwarding, ports 0 and 1 are flushed, both drop windows open, the topology-change sequence steps, the state becomes open, and the state-change interrupt cause is set. The topology change marked open is then sent R times, at once and then every S µs. Each repeat flushes ports 0 and 1 again and reopens both drop windows.
 
@@ -842,7 +842,7 @@ A held port counts the test rounds that the client sees from the moment its sequ
 
 When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the topology-change sequence, and sends link-down reports on the other ring port, R times every S µs, until a topology change marked open with a newer sequence arrives. A port that fails again while the reports of its earlier failure are repeated replaces them with R reports of the new failure. A port that was held stops being held. A client that receives a link-down report from another station flushes ports 0 and 1.
 
-A test frame from another station with the locate flag asks for failed links. A client that receives one while one of its ring ports is Disabled and the other is up sends link-down reports for the Disabled port on the other ring port, R times every S µs, with the frame's test and topology-change sequences, in place of any reports of that port still being repeated. It flushes nothing for them. They carry the sequence of a round that has not closed the ring, so the manager takes them as current, and they stop as other link-down reports do.
+A test frame from another station with the locate flag asks for failed links. A client that receives one on a ring port that is up, while its other ring port is Disabled, sends link-down reports for the Disabled port on the port the frame came in on, R times every S µs, with the frame's test and topology-change sequences, in place of any reports of that port still being repeated. It flushes nothing for them. They carry the sequence of a round that has not closed the ring, so the manager takes them as current, and they stop as other link-down reports do. A locate frame that arrives on the Disabled port itself is not answered, because its round can then pass the port once the port comes back and close the ring ahead of the answer. The frame's relay toward a Disabled port is discarded, so the round of an answered frame loses that direction and cannot close the ring.
 
 Until a client has received its first test frame after the enable it does not know the manager's sequences. Its link-down reports then carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale, except during its own restart (see the rules below). The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it (a frame arrives from its first word reaching the core to its end). A copy that falls due while the port is not Disabled is dropped and not counted. A copy that waits while a frame arrives is taken after that frame's end: with the frame's sequences (the test sequence one less) and without the flag if it was the first test frame, and otherwise only if the port is still Disabled. A flagged copy whose port leaves Disabled before it is taken is dropped and not counted. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
 
