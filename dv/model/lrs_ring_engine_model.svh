@@ -1042,11 +1042,12 @@ class lrs_ring_engine_model;
     end
   endfunction
 
-  // A locate frame from another station has a Disabled port reported again with the frame's
-  // sequences, in place of the reports of that port still repeating. Nothing is flushed.
-  function void answer_locate(ring_fields_t f);
+  // A locate frame from another station that arrives on an up port has the other port, if it is
+  // Disabled, reported again with the frame's sequences, in place of the reports of that port
+  // still repeating. Nothing is flushed.
+  function void answer_locate(int port, ring_fields_t f);
     for (int p = 0; p < 2; p++) begin
-      if (up[p] || !up[1-p]) continue;
+      if (up[p] || !up[1-p] || port != 1 - p) continue;
       if (down_active[p]) begin
         stop_race(RING_LINK_DOWN, p, down_next[p], down_req(p));
         cancels[$].due_before = now;
@@ -1128,7 +1129,7 @@ class lrs_ring_engine_model;
     if (f.origin == cfg.station) return;
     if (f.kind == RING_TEST && !test_seen) begin
       client_first_test(f);
-      if (f.flags[FlagLocate]) answer_locate(f);
+      if (f.flags[FlagLocate]) answer_locate(port, f);
       return;
     end
     case (f.kind)
@@ -1174,7 +1175,7 @@ class lrs_ring_engine_model;
             end
           end
         end
-        if (f.flags[FlagLocate]) answer_locate(f);
+        if (f.flags[FlagLocate]) answer_locate(port, f);
       end
       RING_TOPO: begin
         count(RCNT_TOPO_RECEIVED);

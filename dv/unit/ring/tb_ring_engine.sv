@@ -65,7 +65,9 @@ module tb_ring_engine;
 
   ring_cfg_t cfg;
   logic [1:0] link;
-  logic [1:0] rx_busy = '0;
+  logic [1:0] rx_busy;
+  logic [1:0] frame_busy = '0;
+  logic [1:0] link_before = '0;
   logic rx_valid;
   port_id_t rx_port;
   ring_fields_t rx;
@@ -240,13 +242,17 @@ module tb_ring_engine;
     end
   end
 
-  // A frame arrives on a port from its first word to the cycle before the engine gets it.
+  // A frame arrives on a port from its first word to the cycle before the engine gets it. The port
+  // also counts as receiving in the cycle in which its link comes up, as the switch drives it.
   longint busy_from[2] = '{0, 0};
   longint busy_to[2] = '{-1, -1};
 
   always @(negedge clk) begin
-    for (int p = 0; p < 2; p++) rx_busy[p] = (cycle >= busy_from[p] && cycle <= busy_to[p]);
+    for (int p = 0; p < 2; p++) frame_busy[p] = (cycle >= busy_from[p] && cycle <= busy_to[p]);
   end
+
+  always @(posedge clk) link_before <= link;
+  assign rx_busy = frame_busy | (link & ~link_before);
 
   // ---------------------------------------------------------------------------------------
   // Helpers

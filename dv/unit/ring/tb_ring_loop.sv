@@ -372,11 +372,14 @@ module tb_ring_loop
   end
 
   // A frame arrives from its first word, a frame time before it is classified, until the engine
-  // gets it in the next cycle.
+  // gets it in the next cycle. A port also counts as receiving in the cycle its link comes up.
+  logic [1:0] link_before[NumStations];
+  always @(posedge clk_i) for (int s = 0; s < NumStations; s++) link_before[s] <= link_of[s];
+
   always @(negedge clk_i) begin
     for (int s = 0; s < NumStations; s++) begin
       logic [1:0] busy;
-      busy = '0;
+      busy = link_of[s] & ~link_before[s];
       for (int i = 0; i < arrivals[s].size(); i++) begin
         if (arrivals[s][i].at - FrameCycles - ClassifyCycles <= cycle_i)
           busy[arrivals[s][i].port] = 1'b1;
@@ -542,7 +545,9 @@ module tb_ring_loop
     link_event_at = cycle_i;
   endtask
 
+  // at a falling edge, so that the rise and the busy pulse that marks it reach the engine together
   task automatic restore(int l);
+    @(negedge clk_i);
     link_restore(l);
     link_event_at = cycle_i;
   endtask
