@@ -261,7 +261,7 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``loss_one_way``
    * - A cut's first report is older than the last close and stale. The normal round after the cut carries no locate flag, the urgent round does, and the report that answers it with the round's sequences opens the ring within 320 µs of the cut.
      - ``locate_finds_link``
-   * - A client with port 1 Disabled answers a locate frame with R reports carrying the frame's test and topology-change sequences (a topology-change sequence older than its own here), in place of the failure's reports still repeating, and flushes nothing. A frame without the flag, or both ports up, gets no report.
+   * - A client with port 1 Disabled answers a locate frame with R reports carrying the frame's test and topology-change sequences (a topology-change sequence older than its own here), in place of the failure's reports still repeating, and flushes nothing. A locate frame on the Disabled port itself, a frame without the flag, or both ports up, gets no report.
      - ``client_locate``
    * - An open manager's link-up round fails both ways with no port known to be Disabled, and again with a report older than the round: no release. With its own port Disabled at the round's end the release goes out.
      - ``release_needs_indication``

@@ -184,8 +184,8 @@ endtask
 // A client with port 1 Disabled answers a locate frame with R reports of port 1 carrying the
 // frame's sequences, in place of the reports still repeating, and flushes nothing for them. The
 // frame's topology-change sequence is older than the client's, so it acts as no change and the
-// answers must carry it rather than the client's own. With both ports up, or without the flag,
-// nothing is sent.
+// answers must carry it rather than the client's own. A locate frame on the Disabled port itself,
+// one with both ports up, and a frame without the flag get no report.
 task automatic client_locate();
   longint since, answered_at;
   int flushes, found, old_after;
@@ -218,11 +218,17 @@ task automatic client_locate();
   end
   check(flush_pulses == flushes, $sformatf("%0d flushes for the answers", flush_pulses - flushes));
 
+  // a locate frame that arrives on the Disabled port itself
+  since = cycle;
+  inject_arriving(1, RING_TEST, 8'h06, 16'd103, 16'd19, Manager, 8);
+  wait_us(200);
+  check(frames_of(RING_LINK_DOWN, since, -1) == 0, "report sent for a locate frame on the Disabled port");
+
   // both ports up
   set_link(1, 1);
   wait_us(20);
   since = cycle;
-  inject(0, RING_TEST, 8'h06, 16'd103, 16'd20, 0, Manager);
+  inject(0, RING_TEST, 8'h06, 16'd104, 16'd20, 0, Manager);
   wait_us(200);
   check(frames_of(RING_LINK_DOWN, since, -1) == 0, "report sent with both ports up");
   wait_us(20);
