@@ -293,7 +293,7 @@ The ring of four runs these scenarios after the cuts, flaps and one-way faults:
      - ``failed link-up round``
    * - Clients 2 and 3 are disabled for 5 µs, 60 µs after a round has passed them, and link 2 between them goes down 20 µs after the enable. Their flagged reports open the ring within 200 µs.
      - ``clients 2 and 3 restarted``
-   * - 30 draws of outages of 4 to 28 µs on one to three links, in one or both directions, most of them across a round's start, and a cut or restore now and then. No loop may form, and the ring must settle after the last fault with no port held or blocked.
+   * - 30 draws of outages of 4 to 28 µs on one to three links, in one or both directions, most of them across a round's start, half of them in runs that lose whole rounds up to an urgent one, and a cut of 40 to 150 µs now and then. No loop may form, the manager must enter the loss state at least once, and the ring must settle after the last fault with no port held or blocked.
      - ``random outages``
 
 Holding the generator past the end of a round reaches two more cases, which the finer points of the ring engine section settle: a round's test frame that the engine offered to the generator before the round ended is still sent late, one that it had not offered is left out, and a test frame carries the ring state and topology-change sequence of the moment it is offered. The model still accepts a late frame sent or left out, and either its round's state or that of its take, so these tests do not check the two rules. In the runs made so far, the engine left such a frame out and wrote the state of the take.

@@ -945,10 +945,10 @@ module tb_ring_loop
   endtask
 
   // Outages shorter than the silence on one or several links, many of them across the start of a
-  // round so that they cost test frames, and now and then a cut. Half of the draws lose rounds one
-  // after another until an urgent one is lost too, which is the case that used to open the ring.
-  // The ring must never forward all the way round while every link carries frames, must reach the
-  // loss state at least once, and must settle once the faults are over.
+  // round so that they cost test frames, and now and then a short cut. Half of the draws lose
+  // rounds one after another until an urgent one is lost too, which is the case that used to open
+  // the ring. The ring must never forward all the way round while every link carries frames, must
+  // reach the loss state at least once, and must settle once the faults are over.
   task automatic random_outages(int count);
     ring_tx_req_t round;
     int entries, lost;
@@ -970,16 +970,16 @@ module tb_ring_loop
         if ($urandom_range(3) != 0 && link_of[0] != 2'b00) next_round(0, round);
         random_windows();
       end
-      if ($urandom_range(9) == 0) begin
+      // now and then a cut of 40 to 150 us, long enough for both ends to see it
+      if (k > 0 && $urandom_range(9) == 0) begin
         int l;
         @(negedge clk_i);
         l = $urandom_range(NumLinks - 1);
-        if (link_up[l]) cut(l);
-        else restore(l);
+        cut(l);
+        wait_us($urandom_range(40, 150));
+        restore(l);
       end
     end
-    @(negedge clk_i);
-    for (int k = 0; k < NumLinks; k++) if (!link_up[k]) restore(k);
     wait_us(40);
     link_event_at = cycle_i;
     expect_settled("after random outages");
