@@ -255,6 +255,16 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``link_up_answers``
    * - A normal round and then a link-up report's urgent round, which carries the locate flag, lose both frames on a closed manager (N = 3). A report that answers the round opens the ring during it, and at its end the release naming the round goes out R times after the opening change, with the topology-change sequence stepped once for each. Without the answer the round ends in the loss state and no change is sent.
      - ``link_up_opening_release``
+   * - A cut elsewhere in the ring whose first reports are lost (P = 100 µs, N = 3, primary on port 0 and on port 1). The normal round after the cut loses both frames, the urgent round carries the locate flag, and its answer opens the ring within 320 µs of the cut. The opening change goes out R times S apart, and the first round back both ways closes the ring.
+     - ``manager_cut``
+   * - With P = 50 µs and N = 2, a normal round that loses both frames leaves the ring closed, and the urgent round after it enters the loss state. While every round is lost, urgent rounds come every third round, every round carries the locate flag, and the secondary stays Blocking.
+     - ``manager_urgent_only``
+   * - A primary that returns while the ring is broken elsewhere stays Blocking and marked through a failed urgent round with no port known to be Disabled, and is freed by the next failed urgent round answered by a report on it
+     - ``manager_own_port``
+   * - An open manager's link-up round carries the locate flag, and a report answering it makes the failed round send the release naming it
+     - ``manager_link_up``
+   * - Loss while another manager is seen enters the loss state and does not open on a report. Once the bit has cleared, a report opens the ring.
+     - ``manager_other``
    * - Loss in both directions: the loss state with bit 3 clear, one count in ``RegRingCnt`` 15 and the test-loss cause, the secondary Blocking and every round located for 300 µs. A round back both ways ends it with no topology change, and a second entry is counted and opened by one report.
      - ``loss_both_ways``
    * - One-way loss stays in the loss state on two reports from one end. When both directions stop on an urgent round it turns into loss in both directions with no new entry, and it opens then if an end had reported, otherwise on the next report.
