@@ -263,7 +263,7 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``manager_own_port``
    * - An open manager's link-up round carries the locate flag, and a report answering it makes the failed round send the release naming it
      - ``manager_link_up``
-   * - Loss while another manager is seen enters the loss state and does not open on a report. Once the bit has cleared, a report opens the ring.
+   * - Loss while another manager is seen enters the loss state, and a report then does not open the ring. The report is kept, and the ring opens when the bit clears N × P after the last such frame.
      - ``manager_other``
    * - Loss in both directions: the loss state with bit 3 clear, one count in ``RegRingCnt`` 15 and the test-loss cause, the secondary Blocking and every round located for 300 µs. A round back both ways ends it with no topology change, and a second entry is counted and opened by one report.
      - ``loss_both_ways``

@@ -487,11 +487,10 @@ task automatic manager_other();
   wait_us(5);
   check(status.state == RING_LOSS && secondary_state() == PORT_BLOCKING,
         "opened while another manager seen");
-  // the bit clears N x P after the last frame, then the loss state opens on a report
+  // the report is kept, and the bit clearing N x P after the last frame opens the ring
   wait_us(3 * 100 + 10);
   check(!status.other_manager, "other manager bit did not clear");
-  inject(0, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 0, Rival);
-  wait_state(RING_OPEN, 5, "report after the other manager left");
+  wait_state(RING_OPEN, 5, "report kept while another manager was seen");
   echo = '{1, 1};
   wait_state(RING_CLOSED, 300, "heal");
   stop();
