@@ -374,17 +374,21 @@ module tb_ring_loop
   // A frame arrives from its first word, a frame time before it is classified, until the engine
   // gets it in the next cycle. A port also counts as receiving in the cycle its link comes up.
   logic [1:0] link_before[NumStations];
+  logic [1:0] frame_busy[NumStations];
   always @(posedge clk_i) for (int s = 0; s < NumStations; s++) link_before[s] <= link_of[s];
+
+  always_comb
+    for (int s = 0; s < NumStations; s++) rx_busy[s] = frame_busy[s] | (link_of[s] & ~link_before[s]);
 
   always @(negedge clk_i) begin
     for (int s = 0; s < NumStations; s++) begin
       logic [1:0] busy;
-      busy = link_of[s] & ~link_before[s];
+      busy = '0;
       for (int i = 0; i < arrivals[s].size(); i++) begin
         if (arrivals[s][i].at - FrameCycles - ClassifyCycles <= cycle_i)
           busy[arrivals[s][i].port] = 1'b1;
       end
-      rx_busy[s] = busy;
+      frame_busy[s] = busy;
     end
   end
 
@@ -1045,7 +1049,8 @@ module tb_ring_loop
       rx_port[s] = '0;
       rx[s] = '0;
       rx_tstamp[s] = '0;
-      rx_busy[s] = '0;
+      frame_busy[s] = '0;
+      link_before[s] = '1;
     end
     for (int l = 0; l < NumLinks; l++) begin
       link_up[l] = 1;
