@@ -273,7 +273,7 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``locate_finds_link``
    * - A client with port 1 Disabled answers a locate frame with R reports carrying the frame's test and topology-change sequences (a topology-change sequence older than its own here), in place of the failure's reports still repeating, and flushes nothing. A locate frame on the Disabled port itself, a frame without the flag, or both ports up, gets no report.
      - ``client_locate``
-   * - An open manager's link-up round fails both ways with no port known to be Disabled, and again with a report older than the round: no release. With its own port Disabled at the round's end the release goes out.
+   * - An open manager's link-up round fails both ways with no port known to be Disabled, again with a report older than the round, and again with a flagged report on the round's own sequence: no release. With its own port Disabled at the round's end the release goes out.
      - ``release_needs_indication``
    * - A closed manager takes a report with flag bit 3 and sequences 0 as current, while the same report without the flag is stale, also with one such report from each end of a link.
      - ``flagged_report_manager``
@@ -281,6 +281,8 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``flagged_report_client``
    * - A flagged copy due while a data frame arrives on its Disabled port is taken after the frame. One due while the first test frame arrives there is taken after it with that frame's sequences and no flag. One whose port comes up while the generator is held is dropped, and so are the copies due while the port is up, none of them counted.
      - ``flagged_report_gate``
+   * - Before its first test frame a client with a held port and a failed port gets a change marked closed and a newer one marked open. The port stays held and all R reports of the failure go out. After the first test frame a newer closed change releases the port.
+     - ``change_before_first_test``
    * - During a manager's restart a report before any locate round, a flagged report, and reports on rounds before the first locate round and after the current one are stale. One on the first locate round opens the ring.
      - ``restart_range``
    * - Restart hold of 300 µs: an early enable, a late one, a disable of one cycle and one during the wait, the hold raised and lowered during the wait and written 0, raised while running, a client, and an enable right after a core reset

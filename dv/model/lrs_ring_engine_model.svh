@@ -900,7 +900,9 @@ class lrs_ring_engine_model;
         if (stale_report(f)) begin
           count(RCNT_STALE_REPORT);
         end else begin
-          if (round_active && !seq_newer(round_seq, f.seq)) round_indicated = 1;
+          // a flagged report may name a port that has come back since, so it is no indication
+          if (round_active && !f.flags[FlagUnknown] && !seq_newer(round_seq, f.seq))
+            round_indicated = 1;
           // A report that meets the close step wins, and the ring stays open.
           if (close_step) begin
             close_step = 0;
@@ -1078,6 +1080,9 @@ class lrs_ring_engine_model;
       status.topo_seq = seq;
       status.state = open ? RING_OPEN : RING_CLOSED;
     end
+    // Before the first test frame the sequences to compare with are not known, so a change
+    // releases nothing and stops nothing.
+    if (!test_seen) return;
     for (int h = 0; h < 2; h++) begin
       if (!status.held[h]) continue;
       if (!open && seq_newer(seq, noted_topo[h])) release_port(h);

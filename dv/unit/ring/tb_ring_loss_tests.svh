@@ -239,8 +239,9 @@ endtask
 // Release and returned marks need a ring port known to be Disabled
 // ---------------------------------------------------------------------------------------
 
-// An open manager's link-up round fails both ways. Without an indication, or with a report older
-// than the round, no release goes out. With its own port Disabled at the round's end, it does.
+// An open manager's link-up round fails both ways. Without an indication, with a report older than
+// the round, or with a flagged report, no release goes out. With its own port Disabled at the
+// round's end, it does.
 task automatic release_needs_indication();
   ring_seq_t topo, seq;
   longint since;
@@ -266,6 +267,18 @@ task automatic release_needs_indication();
   check(changes_since(since, 8'h05) == 0 && status.topo_seq == topo, $sformatf(
         "link-up round %0d failed with no indication: %0d releases, topology sequence %0d (was %0d)",
         seq, changes_since(since, 8'h05), status.topo_seq, topo));
+
+  // a flagged report on the round's own sequence is no indication either
+  since = cycle;
+  inject(0, RING_LINK_UP, 8'h00, status.test_seq, topo, 0, Other);
+  wait_urgent(3);
+  seq = last_test;
+  wait_us(20);
+  inject(1, RING_LINK_DOWN, 8'h08, seq, topo, 1, Rival);
+  wait_us(60);
+  check(changes_since(since, 8'h05) == 0 && status.topo_seq == topo, $sformatf(
+        "link-up round %0d failed with a flagged report on it: %0d releases", seq,
+        changes_since(since, 8'h05)));
 
   since = cycle;
   inject(0, RING_LINK_UP, 8'h00, status.test_seq, topo, 0, Other);
@@ -419,6 +432,41 @@ task automatic flagged_report_gate();
   stop();
 endtask
 
+// Before its first test frame a client does not know the sequences that a topology change would
+// be compared with, so a change releases no held port and stops no link-down reports. After the
+// first test frame, a newer change marked closed releases the port.
+task automatic change_before_first_test();
+  longint since;
+  $display("tb_ring_engine: topology changes before a client's first test frame");
+  reset_network();
+  start(copies_cfg(3));
+  wait_us(10);
+  set_link(0, 0);
+  wait_us(10);
+  set_link(0, 1);
+  wait_us(10);
+  check(status.held == 2'b01, "returned port 0 is not held");
+  since = cycle;
+  set_link(1, 0);
+  wait_us(10);
+  inject(0, RING_TOPO, 8'h00, 16'd5, 16'd5, 0, Manager);
+  inject(0, RING_TOPO, 8'h01, 16'd6, 16'd6, 0, Manager);
+  wait_us(2 * 150 + 20);
+  check(status.held == 2'b01 && state[0] == PORT_BLOCKING, "change before the first test frame released the held port");
+  check(frames_of(RING_LINK_DOWN, since, 1) == 3, $sformatf(
+        "%0d reports of port 1 after an open change before the first test frame, expected 3",
+        frames_of(RING_LINK_DOWN, since, 1)));
+
+  inject(0, RING_TEST, 8'h00, 16'd10, 16'd6, 0, Manager);
+  inject(0, RING_TOPO, 8'h00, 16'd7, 16'd7, 0, Manager);
+  wait_us(5);
+  check(status.held == 2'b00 && state[0] == PORT_FORWARDING,
+        "newer closed change after the first test frame did not release");
+  set_link(1, 1);
+  wait_us(20);
+  stop();
+endtask
+
 // ---------------------------------------------------------------------------------------
 // Manager restart
 // ---------------------------------------------------------------------------------------
@@ -469,5 +517,6 @@ task automatic run_loss_tests();
   flagged_report_manager();
   flagged_report_client();
   flagged_report_gate();
+  change_before_first_test();
   restart_range();
 endtask
