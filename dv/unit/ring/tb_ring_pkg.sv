@@ -376,7 +376,8 @@ package tb_ring_pkg;
       while (model.reseqs.size() > 0) apply_reseq(model.reseqs.pop_front(), valid, req);
       foreach (frames[i]) begin
         if (frames[i].done) continue;
-        if (gated(frames[i].f.req)) begin
+        // An optional copy is not kept waiting, or one left over would match a later equal one.
+        if (frames[i].f.required && gated(frames[i].f.req)) begin
           frames[i].f.due = now;
           frames[i].idle_wait = 0;
         end else if (frames[i].f.due <= now && !valid) begin
