@@ -224,7 +224,7 @@ Each counterexample of the ring protocol model is a ring test:
 
 ``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event. The ring fails a run when every ring port forwards while every link carries frames in one direction, and it counts one error for each time this happens.
 
-The testbench drives the engine's ``rx_busy_i`` for frames that arrive on a port. In the ring it is high from a frame time before the engine gets the frame, and a flagged link-down report that the generator takes while its port is up or receiving fails the run at once.
+The testbench drives the engine's ``rx_busy_i`` as the switch does: high while a frame arrives on the port, up to the cycle before the engine gets it (in the ring from a frame time before), and in the cycle in which the port's link comes up. A flagged link-down report that the generator takes while its port is up or receiving fails the run at once.
 
 The directed tests below each check one rule of the ring engine section, with every request, pulse and status field compared against the model and the rule's outcome also checked directly.
 
