@@ -378,7 +378,8 @@ module tb_ring_loop
   always @(posedge clk_i) for (int s = 0; s < NumStations; s++) link_before[s] <= link_of[s];
 
   always_comb
-    for (int s = 0; s < NumStations; s++) rx_busy[s] = frame_busy[s] | (link_of[s] & ~link_before[s]);
+    for (int s = 0; s < NumStations; s++)
+      rx_busy[s] = frame_busy[s] | (link_of[s] & ~link_before[s]);
 
   always @(negedge clk_i) begin
     for (int s = 0; s < NumStations; s++) begin
@@ -903,9 +904,11 @@ module tb_ring_loop
     else lose_round_on(1);
     wait_us(UrgentWaitMinUs + 10);
     if (disabled) begin
-      check(releases_since(since, round.seq) > 0, $sformatf("no release after round %0d", round.seq));
+      check(releases_since(since, round.seq) > 0,
+            $sformatf("no release after round %0d", round.seq));
       wait_us(60);
-      check(!status[2].held[1] && !status[3].held[0], "ends of link 2 still held after the release");
+      check(!status[2].held[1] && !status[3].held[0],
+            "ends of link 2 still held after the release");
       at_phase();
       restore(0);
     end else begin

@@ -1,5 +1,4 @@
-// Directed tests of the loss state, the locate flag and reports sent before a client's first test
-// frame
+// Directed tests of the loss state, the locate flag and flagged link-down reports
 
 int loss_irqs;
 always @(posedge clk) if (irq.test_loss) loss_irqs++;
@@ -7,7 +6,8 @@ always @(posedge clk) if (irq.test_loss) loss_irqs++;
 function automatic int changes_since(longint since, logic [7:0] flags);
   int n;
   n = 0;
-  foreach (sent[i]) if (sent_at[i] >= since && sent[i].kind == RING_TOPO && sent[i].flags == flags) n++;
+  foreach (sent[i])
+    if (sent_at[i] >= since && sent[i].kind == RING_TOPO && sent[i].flags == flags) n++;
   return n;
 endfunction
 
@@ -127,7 +127,8 @@ task automatic loss_one_way(bit reported);
     inject(1, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 1, Rival);
     wait_state(RING_OPEN, 3, "one report after loss turned both ways");
   end
-  check(counted(RCNT_LOSS) == entries + 1, "turning into loss in both directions counted as an entry");
+  check(counted(RCNT_LOSS) == entries + 1,
+        "turning into loss in both directions counted as an entry");
   echo = '{1, 1};
   wait_state(RING_CLOSED, 250, "heal");
   wait_us(2 * 150 + 20);
@@ -203,7 +204,8 @@ task automatic client_locate();
   // a normal round without the flag asks for nothing
   inject(0, RING_TEST, 8'h00, 16'd101, 16'd20, 0, Manager);
   wait_us(20);
-  check(frames_of(RING_LINK_DOWN, cycle - 20 * TickCycles, 1) == 0, "report sent on a test frame without the locate flag");
+  check(frames_of(RING_LINK_DOWN, cycle - 20 * TickCycles, 1) == 0,
+        "report sent on a test frame without the locate flag");
 
   flushes = flush_pulses;
   answered_at = cycle;
@@ -222,7 +224,8 @@ task automatic client_locate();
   since = cycle;
   inject_arriving(1, RING_TEST, 8'h06, 16'd103, 16'd19, Manager, 8);
   wait_us(200);
-  check(frames_of(RING_LINK_DOWN, since, -1) == 0, "report sent for a locate frame on the Disabled port");
+  check(frames_of(RING_LINK_DOWN, since, -1) == 0,
+        "report sent for a locate frame on the Disabled port");
 
   // both ports up
   set_link(1, 1);
@@ -265,7 +268,7 @@ task automatic release_needs_indication();
   inject(1, RING_LINK_DOWN, 8'h00, seq - 1'b1, topo, 1, Other);
   wait_us(60);
   check(changes_since(since, 8'h05) == 0 && status.topo_seq == topo, $sformatf(
-        "link-up round %0d failed with no indication: %0d releases, topology sequence %0d (was %0d)",
+        "link-up round %0d failed with no indication: %0d releases, sequence %0d (was %0d)",
         seq, changes_since(since, 8'h05), status.topo_seq, topo));
 
   // a flagged report on the round's own sequence is no indication either
@@ -362,7 +365,8 @@ task automatic flagged_report_client();
                                 found));
   foreach (sent[i])
     if (sent_at[i] > since + 50 * TickCycles && sent[i].kind == RING_LINK_DOWN)
-      check(sent[i].flags == 8'h00, $sformatf("copy after the first test frame: %s", req_str(sent[i])));
+      check(sent[i].flags == 8'h00, $sformatf("copy after the first test frame: %s",
+                                              req_str(sent[i])));
   set_link(1, 1);
   wait_us(20);
   stop();
@@ -427,7 +431,7 @@ task automatic flagged_report_gate();
   stall(0);
   wait_us(300);
   check(frames_of(RING_LINK_DOWN, since, 0) == 1 && counted(RCNT_DOWN_SENT) - counted_before == 1,
-        $sformatf("%0d flagged copies taken and %0d counted after the port came up, expected 1 and 1",
+        $sformatf("%0d flagged copies taken, %0d counted after the port came up, expected 1, 1",
                   frames_of(RING_LINK_DOWN, since, 0), counted(RCNT_DOWN_SENT) - counted_before));
   stop();
 endtask
@@ -452,7 +456,8 @@ task automatic change_before_first_test();
   inject(0, RING_TOPO, 8'h00, 16'd5, 16'd5, 0, Manager);
   inject(0, RING_TOPO, 8'h01, 16'd6, 16'd6, 0, Manager);
   wait_us(2 * 150 + 20);
-  check(status.held == 2'b01 && state[0] == PORT_BLOCKING, "change before the first test frame released the held port");
+  check(status.held == 2'b01 && state[0] == PORT_BLOCKING,
+        "change before the first test frame released the held port");
   check(frames_of(RING_LINK_DOWN, since, 1) == 3, $sformatf(
         "%0d reports of port 1 after an open change before the first test frame, expected 3",
         frames_of(RING_LINK_DOWN, since, 1)));
@@ -496,7 +501,7 @@ task automatic restart_range();
   inject(0, RING_LINK_DOWN, 8'h00, 16'd3, 16'd0, 1, Other);
   wait_us(5);
   check(status.state == RING_CLOSED && counted(RCNT_STALE_REPORT) == stale + 4, $sformatf(
-        "flagged report and reports on rounds 1 and 3 during round 2: state %s, %0d stale, expected 3",
+        "flagged report, reports on rounds 1 and 3 in round 2: state %s, %0d stale, expected 3",
         status.state.name(), counted(RCNT_STALE_REPORT) - stale - 1));
   inject(0, RING_LINK_DOWN, 8'h00, 16'd2, 16'd0, 1, Other);
   wait_state(RING_OPEN, 3, "report on the first locate round");

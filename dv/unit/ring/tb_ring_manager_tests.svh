@@ -211,8 +211,8 @@ task automatic manager_urgent_only();
     seq = last_test;
     wait_test(seq + 1);
     if (sent[$].urgent) urgent_rounds.push_back(k);
-    check(sent[$].flags[FlagLocate], $sformatf("round %0d of the loss state without the locate flag",
-                                               sent[$].seq));
+    check(sent[$].flags[FlagLocate], $sformatf(
+          "round %0d of the loss state without the locate flag", sent[$].seq));
     check(status.state == RING_LOSS && secondary_state() == PORT_BLOCKING, $sformatf(
           "loss alone: state %s, secondary %s", status.state.name(), secondary_state().name()));
   end

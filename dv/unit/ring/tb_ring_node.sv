@@ -173,8 +173,8 @@ module tb_ring_node
   endfunction
 
   always @(posedge clk_i) begin
-    if (rst_ni && tx_valid_o && tx_ready_o && tx_o.kind == RING_LINK_DOWN && tx_o.flags[FlagUnknown])
-    begin
+    if (rst_ni && tx_valid_o && tx_ready_o && tx_o.kind == RING_LINK_DOWN &&
+        tx_o.flags[FlagUnknown]) begin
       if (flagged_gate(tx_o))
         chk.fail($sformatf("%s taken while port %0d is %s", req_str(tx_o), tx_o.port & 8'd1,
                            link_i[tx_o.port&8'd1] ? "up" : "receiving a frame"));
