@@ -269,6 +269,8 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``loss_both_ways``
    * - One-way loss stays in the loss state on two reports from one end. When both directions stop on an urgent round it turns into loss in both directions with no new entry, and it opens then if an end had reported, otherwise on the next report.
      - ``loss_one_way``
+   * - In one-way loss a round's frame comes back on port 0, port 0 goes down, and the other frame comes back on port 1. The round is back both ways with a manager port down, so the loss state stays, and a report from a second end opens the ring.
+     - ``loss_return_port_down``
    * - A cut's first report is older than the last close and stale. The normal round after the cut carries no locate flag, the urgent round does, and the report that answers it with the round's sequences opens the ring within 320 µs of the cut.
      - ``locate_finds_link``
    * - A client with port 1 Disabled answers a locate frame with R reports carrying the frame's test and topology-change sequences (a topology-change sequence older than its own here), in place of the failure's reports still repeating, and flushes nothing. A locate frame on the Disabled port itself, a frame without the flag, or both ports up, gets no report.

@@ -937,11 +937,14 @@ class lrs_ring_engine_model;
         rounds_since_close = 0;
       end
       restart = 0;
+      // With a manager port down the loss state stays, and that port is one of its ends.
       if (status.state == RING_LOSS) begin
-        status.state   = RING_CLOSED;
-        status.one_way = 0;
-        ends.delete();
-        update_returned();
+        if (up == 2'b11) begin
+          status.state   = RING_CLOSED;
+          status.one_way = 0;
+          ends.delete();
+          update_returned();
+        end
       end else if (status.state == RING_OPEN && round_after_open && up == 2'b11 &&
                    !close_step) begin
         // The secondary blocks in this cycle, the rest follows in the next one.

@@ -135,6 +135,53 @@ task automatic loss_one_way(bit reported);
   stop();
 endtask
 
+// In one-way loss the frames of a round are held. The one that returns on port 0 arrives, port 0
+// goes down, and then the other arrives on port 1, so the round has come back both ways with a
+// manager port down. The loss state must stay, with port 0 as one end, and a report from a second
+// end opens the ring.
+task automatic loss_return_port_down();
+  ring_seq_t seq;
+  arrival_t a;
+  $display("tb_ring_engine: round back both ways in one-way loss with a manager port down");
+  reset_network();
+  start(base_cfg(1));
+  wait_test(3);
+  wait_us(45);
+  echo[1] = 0;
+  wait_state(RING_LOSS, 800, "one-way loss");
+  wait_us(2);
+  check(status.one_way, "no one-way loss");
+
+  echo[1] = 1;
+  hold = '{1, 1};
+  seq = last_test;
+  wait_test(seq + 1'b1);
+  hold = '{0, 0};
+  wait_us(10);
+  check(held_frames.size() == 2, $sformatf("%0d frames held, expected 2", held_frames.size()));
+  if (held_frames.size() == 2) begin
+    a = held_frames.pop_back();
+    a.at = cycle + 1;
+    a.tstamp = 32'(cycle);
+    add_arrival(a);
+    wait_us(2);
+    set_link(0, 0);
+    wait_us(2);
+    release_held();
+  end
+  wait_us(60);
+  check(status.state == RING_LOSS, $sformatf(
+        "round back both ways with port 0 down: state %s, expected the loss state",
+        status.state.name()));
+
+  inject(1, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 0, Other);
+  wait_state(RING_OPEN, 3, "second end after port 0");
+  set_link(0, 1);
+  wait_state(RING_CLOSED, 400, "heal");
+  wait_us(2 * 150 + 20);
+  stop();
+endtask
+
 // ---------------------------------------------------------------------------------------
 // Locate flag
 // ---------------------------------------------------------------------------------------
@@ -516,6 +563,7 @@ task automatic run_loss_tests();
   loss_both_ways();
   loss_one_way(0);
   loss_one_way(1);
+  loss_return_port_down();
   locate_finds_link();
   client_locate();
   release_needs_indication();
