@@ -2,14 +2,14 @@
 
 typedef enum int {
   CHANGE_BY_LINK,
-  CHANGE_BY_LOSS,
+  CHANGE_BY_LOCATE,
   CHANGE_TO_CLOSE
 } change_cause_e;
 
 function automatic string cause_text(change_cause_e cause);
   case (cause)
     CHANGE_BY_LINK: return "opening on a port down";
-    CHANGE_BY_LOSS: return "opening on a lost urgent round";
+    CHANGE_BY_LOCATE: return "opening on the answer to a locate round";
     default: return "closing";
   endcase
 endfunction
@@ -24,13 +24,13 @@ function automatic bit window_held(int p, logic [31:0] start_time);
 endfunction
 
 // Opens the ring with a link-down report and lets the copies and windows of the opening pass.
-// Rounds are lost meanwhile, so no round closes the ring before the test wants it closed.
+// Rounds are lost meanwhile and afterwards, so no round closes the ring before the test wants it
+// closed.
 task automatic open_by_report();
   echo = '{0, 0};
   inject(0, RING_LINK_DOWN, 8'h00, status.test_seq, status.topo_seq, 1, Other);
   wait_state(RING_OPEN, 3, "report before the closing");
   wait_us(int'(cfg.repeats) * int'(cfg.spacing_us) + int'(cfg.window_us) + 60);
-  echo = '{1, 1};
 endtask
 
 // Stalls the generator and brings the manager to a decision. Returns the change that the model
@@ -47,12 +47,15 @@ task automatic decide(change_cause_e cause, output ring_tx_req_t change, output 
       down = $urandom_range(1);
       set_link(down, 0);
     end
-    CHANGE_BY_LOSS: begin
+    CHANGE_BY_LOCATE: begin
       echo = '{0, 0};
       wait_urgent(4);
+      wait_us(20);
       stall(1);
+      inject(0, RING_LINK_DOWN, 8'h00, sent[$].seq, sent[$].topo_seq, 1, Other);
     end
     default: begin
+      echo = '{1, 1};
       wait_test(last_test + 1);
       stall(1);
     end
@@ -265,7 +268,7 @@ task automatic run_window_tests();
   int margin;
   change_cause_e opening;
   margin  = $urandom_range(24, 8);
-  opening = $urandom_range(1) ? CHANGE_BY_LOSS : CHANGE_BY_LINK;
+  opening = $urandom_range(1) ? CHANGE_BY_LOCATE : CHANGE_BY_LINK;
   held_change_windows(opening, $urandom_range(margin - 2, 1), margin);
   held_change_windows(opening, $urandom_range(240, 160), margin);
   held_change_windows(CHANGE_TO_CLOSE, $urandom_range(margin - 2, 1), margin);
