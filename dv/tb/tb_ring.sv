@@ -300,6 +300,7 @@ module tb_ring;
   `include "tests_ring_model_cases.svh"
   `include "tests_cover.svh"
   `include "tests_ring_reach.svh"
+  `include "tests_ring_loss.svh"
 
   initial begin
     string name;
@@ -313,6 +314,7 @@ module tb_ring;
     else if (model_case_test(name)) run_model_case_test(name);
     else if (cover_ring_test(name)) run_cover_ring_test(name);
     else if (reach_test(name)) run_reach_test(name);
+    else if (loss_test(name)) run_loss_test(name);
     else run_test(name);
     finish_test(name);
   end
