@@ -586,8 +586,8 @@ task automatic test_ring_restarted_ends();
   if (status[RingStatusHeld+:RingStatusHeldW] != 0)
     tb_error($sformatf("S2 holds a ring port after the cut (RegRingStatus 0x%02h)", status[7:0]));
 
-  // open ring, then repaired
-  wait_us(300.0);
+  // open ring, then repaired before round 2 if the probes allow
+  wait_us(150.0);
   cut = '{0, 0, 1, 0};
   case_settle_model(0, cut);
   case_expect_model_ports("with cable 2 down");
@@ -613,7 +613,7 @@ task automatic run_loss_test(string name);
   int budget_us;
   case (name)
     "ring_short_outages": budget_us = 3_500;
-    "ring_restarted_ends": budget_us = 9_000;
+    "ring_restarted_ends": budget_us = 6_000;
     default: budget_us = 2_500;
   endcase
   case_begin(budget_us);
