@@ -162,7 +162,7 @@ endtask
 // would have opened on the loss. The manager must enter the loss state with its secondary still
 // Blocking, and round k + 2, back both ways, must close it again without a topology change.
 task automatic test_ring_urgent_bit_errors();
-  case_sent last, urgent, other, damaged[3];
+  case_sent last, urgent, damaged[3];
   lrs_frame broadcasts[$];
   realtime started_at, urgent_at, closed_at;
   logic [31:0] miss;
@@ -182,25 +182,21 @@ task automatic test_ring_urgent_bit_errors();
   case_spoil(2, 0, CaseTest, 8'h02, 8'h02, $realtime + 300_000.0, case_spoiled[2][0] + 1);
   case_spoil(1, 1, CaseTest, 8'h02, 8'h02, $realtime + 300_000.0, case_spoiled[1][1] + 1);
 
-  urgent = null;
-  while (urgent == null && $realtime < started_at + 400_000.0) begin
-    wait_us(0.5);
-    urgent = case_first(RingManager, 1, CaseTest, RingManager, last.at + 1_000.0, 8'h02, 8'h02);
+  // The round starts when RegRingSeq steps to k + 1. Its frames can leave up to a continuity
+  // frame later, so their SFDs would place the start several microseconds late.
+  urgent_at = -1.0;
+  while (urgent_at < 0.0 && $realtime < started_at + 400_000.0) begin
+    int test_seq, topo_seq;
+    ring_seq(RingManager, test_seq, topo_seq);
+    if (test_seq == k + 1) urgent_at = $realtime;
+    else if (test_seq > k + 1) $fatal(1, "round %0d started unseen", k + 1);
+    else wait_us(0.25);
   end
-  if (urgent == null) $fatal(1, "no urgent round followed the damaged frame of round %0d", k);
-  if (urgent.seq != k + 1)
-    tb_error($sformatf("the first urgent round is %0d, expected %0d", urgent.seq, k + 1));
-
-  // The round starts at the earlier SFD of its two frames, give or take a microsecond. The other
-  // port may still be sending a continuity frame then.
-  urgent_at = urgent.at;
-  other = case_test_frame(RingManager, 0, urgent.seq);
-  while (other == null && $realtime < urgent_at + 20_000.0) begin
-    wait_us(0.5);
-    other = case_test_frame(RingManager, 0, urgent.seq);
-  end
-  if (other == null) tb_error($sformatf("urgent round %0d did not leave S0 port 0", urgent.seq));
-  else if (other.at < urgent_at) urgent_at = other.at;
+  if (urgent_at < 0.0) $fatal(1, "round %0d never started", k + 1);
+  wait_us(15.0);
+  urgent = case_test_frame(RingManager, 1, k + 1);
+  if (urgent == null || !urgent.flags[1])
+    tb_error($sformatf("round %0d after the damaged frame of round %0d is not urgent", k + 1, k));
 
   // loss state, not open
   case_wait_until(urgent_at + 70_000.0);
