@@ -4,6 +4,7 @@ typedef struct {
   int      round;      // offset from the first round of the case
   int      cable;
   int      direction;  // cable direction whose test frame starts the outage
+  bit      both_ways;
   real     length_us;
 } loss_outage_t;
 
@@ -39,12 +40,19 @@ function automatic lrs_wire_record loss_test_on_wire(int k, int direction, int s
   return null;
 endfunction
 
-// Breaks cable k both ways while the chosen test frame crosses it, for length_us, with both links
-// up. The frame is caught past its sequence field, so the far switch receives a runt that does
-// not count toward silence, and whatever starts on the cable during the outage is lost whole.
-task automatic loss_outage_on_test(int k, int direction, int seq, int flags_mask, int flags_value,
-                                   realtime since, real length_us, real timeout_us,
-                                   output int caught);
+// Breaks cable k in the frame's direction, or both ways, while the chosen test frame crosses it,
+// for length_us, with both links up. The frame is caught past its sequence field, so the far
+// switch receives a runt that does not count toward silence, and whatever starts on the broken
+// direction during the outage is lost whole.
+//
+// A receiving port goes silent after 29 to 31 us without a word. A frame that the outage catches
+// just after its SFD delivers no word, and the first frame after the outage can start up to one
+// continuity interval late, so an outage of L us can leave a port without a word for about L + 20
+// us both ways, and for about L + 14 us in the direction of the caught test frame. Callers keep L
+// at 7 and 12 us at most, so that no end sees the outage.
+task automatic loss_outage_on_test(int k, int direction, bit both_ways, int seq, int flags_mask,
+                                   int flags_value, realtime since, real length_us,
+                                   real timeout_us, output int caught);
   lrs_wire_record rec = null;
   realtime limit = $realtime + timeout_us * 1000.0;
   loss_outage_log_t entry;
@@ -63,14 +71,14 @@ task automatic loss_outage_on_test(int k, int direction, int seq, int flags_mask
   entry.cable = k;
   entry.seq = caught;
   entry.from = $realtime;
-  case_cut(k, -1.0, -1.0);
+  case_cut(k, -1.0, -1.0, both_ways ? 2 : direction);
   wait_us(length_us);
   restore_ring_cable(k);
   entry.to = $realtime;
   loss_outages.push_back(entry);
-  $display("ring loss: cable %0d out from %0.3f to %0.3f us, test frame of round %0d (flags 0x%02h) caught %0.3f us after its SFD",
-           k, entry.from / 1000.0, entry.to / 1000.0, caught, rec.frame.data[OffsetFlags],
-           (entry.from - rec.sfd) / 1000.0);
+  $display("ring loss: cable %0d out %s from %0.3f to %0.3f us, test frame of round %0d (flags 0x%02h) caught %0.3f us after its SFD",
+           k, both_ways ? "both ways" : $sformatf("in direction %0d", direction), entry.from / 1000.0,
+           entry.to / 1000.0, caught, rec.frame.data[OffsetFlags], (entry.from - rec.sfd) / 1000.0);
 endtask
 
 // Every ring port of every switch stayed out of Disabled since a time, so no end saw an outage
@@ -260,7 +268,7 @@ endtask
 // short outages
 
 // Ten rounds on the closed ring with light broadcast traffic. Two rounds lose both frames to four
-// outages on the four cables, which puts the manager into the loss state, two more each lose one
+// outages of 6 to 12 us on the four cables, which puts the manager into the loss state, two more each lose one
 // frame in it, and a round back both ways closes the ring. Then four rounds lose direction 1, the
 // second and fourth of them urgent, which gives one-way loss, and the next round closes again.
 // No outage is long enough for an end to see it, so no port may be Disabled, no client reports
@@ -268,18 +276,18 @@ endtask
 // same round on rounds 0 and 1.
 task automatic test_ring_short_outages();
   loss_outage_t lane_a[8] = '{
-    '{round: 0, cable: 1, direction: 0, length_us: 9.0},
-    '{round: 1, cable: 3, direction: 0, length_us: 15.0},
-    '{round: 2, cable: 0, direction: 1, length_us: 7.0},
-    '{round: 3, cable: 3, direction: 0, length_us: 12.0},
-    '{round: 5, cable: 0, direction: 0, length_us: 10.0},
-    '{round: 6, cable: 3, direction: 0, length_us: 14.0},
-    '{round: 7, cable: 0, direction: 0, length_us: 6.0},
-    '{round: 8, cable: 3, direction: 0, length_us: 11.0}
+    '{round: 0, cable: 1, direction: 0, both_ways: 1, length_us: 6.0},
+    '{round: 1, cable: 3, direction: 0, both_ways: 0, length_us: 12.0},
+    '{round: 2, cable: 0, direction: 1, both_ways: 1, length_us: 4.0},
+    '{round: 3, cable: 3, direction: 0, both_ways: 0, length_us: 9.0},
+    '{round: 5, cable: 0, direction: 0, both_ways: 1, length_us: 5.0},
+    '{round: 6, cable: 3, direction: 0, both_ways: 0, length_us: 11.0},
+    '{round: 7, cable: 0, direction: 0, both_ways: 0, length_us: 8.0},
+    '{round: 8, cable: 3, direction: 0, both_ways: 1, length_us: 7.0}
   };
   loss_outage_t lane_b[2] = '{
-    '{round: 0, cable: 2, direction: 1, length_us: 13.0},
-    '{round: 1, cable: 0, direction: 1, length_us: 11.0}
+    '{round: 0, cable: 2, direction: 1, both_ways: 0, length_us: 10.0},
+    '{round: 1, cable: 0, direction: 1, both_ways: 1, length_us: 6.0}
   };
   case_sent last, round_start;
   realtime started_at, at;
@@ -301,13 +309,15 @@ task automatic test_ring_short_outages();
   fork
     foreach (lane_a[i]) begin
       int caught;
-      loss_outage_on_test(lane_a[i].cable, lane_a[i].direction, first + lane_a[i].round, 0, 0,
-                          started_at, lane_a[i].length_us, 300.0, caught);
+      loss_outage_on_test(lane_a[i].cable, lane_a[i].direction, lane_a[i].both_ways,
+                          first + lane_a[i].round, 0, 0, started_at, lane_a[i].length_us, 300.0,
+                          caught);
     end
     foreach (lane_b[i]) begin
       int caught;
-      loss_outage_on_test(lane_b[i].cable, lane_b[i].direction, first + lane_b[i].round, 0, 0,
-                          started_at, lane_b[i].length_us, 300.0, caught);
+      loss_outage_on_test(lane_b[i].cable, lane_b[i].direction, lane_b[i].both_ways,
+                          first + lane_b[i].round, 0, 0, started_at, lane_b[i].length_us, 300.0,
+                          caught);
     end
     begin
       // the loss state after round 1, and one-way loss after round 8
@@ -354,8 +364,9 @@ task automatic test_ring_short_outages();
 endtask
 
 // An open ring whose cable 1 comes back: the link-up round that its held ends ask for loses both
-// frames to two outages. No port is Disabled then, so the manager must send no release and the
-// held ends stay held until a round back both ways closes the ring.
+// frames to two outages, 10 us on cable 2 in the frame's direction and 6 us on cable 3 both ways.
+// No port is Disabled then, so the manager must send no release and the held ends stay held until
+// a round back both ways closes the ring.
 task automatic test_ring_outage_link_up();
   realtime cut_at, restored_at, since, at, closed_at;
   case_sent round, report, closing;
@@ -390,8 +401,8 @@ task automatic test_ring_outage_link_up();
   if (report == null) $fatal(1, "S1 sent no link-up report toward S0 after cable 1 came back");
   since = report.at + 7_000.0;
   fork
-    loss_outage_on_test(2, 0, -1, 8'h02, 8'h02, since, 10.0, 400.0, caught[0]);
-    loss_outage_on_test(3, 1, -1, 8'h02, 8'h02, since, 13.0, 400.0, caught[1]);
+    loss_outage_on_test(2, 0, 0, -1, 8'h02, 8'h02, since, 10.0, 400.0, caught[0]);
+    loss_outage_on_test(3, 1, 1, -1, 8'h02, 8'h02, since, 6.0, 400.0, caught[1]);
   join
   if (caught[0] < 0 || caught[0] != caught[1]) begin
     tb_error($sformatf("the outages caught rounds %0d and %0d, not both frames of one round",
@@ -432,8 +443,9 @@ endtask
 
 // An RMII reset of S0's primary opens the ring, and the primary comes back Blocking and marked
 // returned while S3's port stays up and never held. The urgent round of the return loses both
-// frames to two outages, with no port Disabled, so the mark must stay until a round back both
-// ways closes the ring. Until then S0 must never forward on both ring ports.
+// frames to two outages, 11 us on cable 0 in the frame's direction and 5 us on cable 2 both ways.
+// No port is Disabled, so the mark must stay until a round back both ways closes the ring, and
+// until then S0 must never forward on both ring ports.
 task automatic test_ring_outage_return();
   realtime reset_at, back_at, at, closed_at;
   int caught[2];
@@ -456,8 +468,8 @@ task automatic test_ring_outage_return();
   case_wait_cnt(RingManager, RCNT_OPENED, 1, 10.0, "after the reset of S0 port 0", at);
 
   fork
-    loss_outage_on_test(0, 0, -1, 8'h02, 8'h02, back_at, 10.0, 400.0, caught[0]);
-    loss_outage_on_test(2, 1, -1, 8'h02, 8'h02, back_at, 8.0, 400.0, caught[1]);
+    loss_outage_on_test(0, 0, 0, -1, 8'h02, 8'h02, back_at, 11.0, 400.0, caught[0]);
+    loss_outage_on_test(2, 1, 1, -1, 8'h02, 8'h02, back_at, 5.0, 400.0, caught[1]);
   join
   if (caught[0] < 0 || caught[0] != caught[1]) begin
     tb_error($sformatf("the outages caught rounds %0d and %0d, not both frames of one round",
@@ -501,7 +513,7 @@ endtask
 task automatic test_ring_restarted_ends();
   realtime passed_at, enabled_at, cut_at, heal, at;
   realtime reached[NumSwitches];
-  real delay_us = $urandom_range(200, 20);
+  real delay_us;
   int unsigned stale, opened;
   case_sent report[2], next_round;
   bit usable[NumSwitches];
@@ -511,6 +523,7 @@ task automatic test_ring_restarted_ends();
   rule_enable(1000, 3, 3, 124, 16);
   case_watch_start();
   passed_at = $realtime;
+  delay_us = 20.0 + $urandom_range(180);
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
 
   // clients restarted, then the cut
