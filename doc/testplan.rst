@@ -99,11 +99,11 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_duplicates``
    * - Bit errors that cost an urgent round its frames (P = 100 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). Round k loses its frame from S0 port 1 to one bit error on cable 0, and the urgent round k + 1 loses both frames to one bit error each on cable 1, no later than 30 µs after its start. The manager must enter the loss state (``RegRingStatus`` 0x03, ``RegRingMiss`` 0x213, ``RegRingCnt`` 15 at 1, the test-loss cause) with its secondary Blocking, and round k + 2 must close it again without a topology change. Every station sends a 64-byte broadcast 90 and 102 µs after the urgent round started, and each must reach every other station and every CPU exactly once. The flags of rounds k to k + 3 are checked, and no port may be Disabled and no client may report.
      - ``ring_urgent_bit_errors``
-   * - Ten outages of 6 to 15 µs on all four cables, under light broadcast traffic, each started while the test frame of a chosen round crosses the cable, with both links up. Rounds 0 and 1 lose both frames (loss state), rounds 2 and 3 one frame each in it, and round 4 closes the ring. Rounds 5 to 8 then lose direction 1 (one-way loss after round 8, ``RegRingStatus`` 0x0B) and round 9 closes it. The flags of rounds 0 to 10 are checked, the manager must never open or forward on its secondary, no port may be Disabled and no client may report, and broadcasts reach every station once afterwards.
+   * - Ten outages on all four cables, under light broadcast traffic, each started while the test frame of a chosen round crosses the cable, with both links up. An outage of L µs can leave a port without a word for about L + 20 µs when it breaks both directions and L + 14 µs when it breaks the frame's direction only, so the outages last 4 to 7 µs both ways and 8 to 12 µs one way, and no end sees them. Rounds 0 and 1 lose both frames (loss state), rounds 2 and 3 one frame each in it, and round 4 closes the ring. Rounds 5 to 8 then lose direction 1 (one-way loss after round 8, ``RegRingStatus`` 0x0B) and round 9 closes it. The flags of rounds 0 to 10 are checked, the manager must never open or forward on its secondary, no port may be Disabled and no client may report, and broadcasts reach every station once afterwards.
      - ``ring_short_outages``
-   * - Cable 1 fails with its links, the ring opens, and cable 1 comes back 45 µs into a normal round. The urgent round that the link-up reports ask for loses both frames to outages of 10 and 13 µs on cables 2 and 3. No port is Disabled, so the manager must send no release, the ends of cable 1 stay held, and the next round closes the ring. No ring port may forward all the way round at any time.
+   * - Cable 1 fails with its links, the ring opens, and cable 1 comes back 45 µs into a normal round. The urgent round that the link-up reports ask for loses both frames to outages on cables 2 (10 µs, one way) and 3 (6 µs, both ways). No port is Disabled, so the manager must send no release, the ends of cable 1 stay held, and the next round closes the ring. No ring port may forward all the way round at any time.
      - ``ring_outage_link_up``
-   * - An RMII reset of S0's primary opens the ring, and the primary returns marked while S3's port never leaves Forwarding. The urgent round of the return loses both frames to outages of 10 and 8 µs on cables 0 and 2. The mark must stay and the primary Blocking until the next round closes the ring, so S0 never forwards on both ring ports.
+   * - An RMII reset of S0's primary opens the ring, and the primary returns marked while S3's port never leaves Forwarding. The urgent round of the return loses both frames to outages on cables 0 (11 µs, one way) and 2 (5 µs, both ways). The mark must stay and the primary Blocking until the next round closes the ring, so S0 never forwards on both ring ports.
      - ``ring_outage_return``
    * - Clients restarted on a running ring (P = 1,000 µs). S2 and S3 are disabled 60 µs after round 1 has passed every switch and enabled 5 µs later, and cable 2 goes down at both ends 20 to 200 µs after that (drawn from the seed). The first report of each end must carry flag bit 3 and sequences 0, none may be taken as stale, and the opening change must reach every switch within 200 µs of the cut, measured as in ``ring_link_down_heal``. The ring is then repaired and closes, and the held ends are released.
      - ``ring_restarted_ends``
