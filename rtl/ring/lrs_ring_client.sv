@@ -272,24 +272,29 @@ module lrs_ring_client
   assign change_newest = change && newer_topo_q;
   assign seq_known = client_q.test_seen || rx_test;
 
-  // A locate frame asks for the port that is Disabled while the other one is up.
+  // A locate frame that arrives on an up port asks for the other port if that one is Disabled. One
+  // that arrives on the Disabled port itself is not answered, because its end may bring the port
+  // back, and the round could then close the ring ahead of the answer.
   assign rx_locate = rx_test && in_flags_q[FlagLocate];
 
   // A test frame marked closed releases whether or not it is a newer change, so a port whose
   // closing change was lost is freed even after the client took that sequence from an open frame.
+  // Before the first test frame nothing is released or stopped, because the sequences noted then
+  // are those of the reset, and an old change marked closed would compare newer than them.
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
-      release_port[p] = client_q.held[p] &&
+      release_port[p] = client_q.test_seen && client_q.held[p] &&
           ((rx_closed && newer_noted_topo_q[p]) ||
            (rx_topo && in_flags_q[FlagRelease] &&
             (newer_noted_test_q[p] || client_q.held_age[p] == AgeMax)));
       tx_back[p] = client_q.tx_valid && tx_gated && busy[p] && (tx_port == 1'(p));
       down_active[p] = client_q.down_left[p] != '0 || client_q.down_pend[p] != '0
           || (client_q.tx_valid && client_q.tx.flags[FlagUnknown] && tx_port == 1'(p));
-      stop_down[p] = change && change_open && down_active[p] && newer_down_topo_q[p];
+      stop_down[p] = client_q.test_seen && change && change_open && down_active[p]
+          && newer_down_topo_q[p];
       held_kept[p] = client_q.held[p] && !release_port[p];
       down_kept[p] = down_active[p] && !stop_down[p];
-      locate_answer[p] = rx_locate && !link_i[p] && link_i[1-p];
+      locate_answer[p] = rx_locate && !link_i[p] && link_i[1-p] && (in_port_q == 1'(1 - p));
     end
   end
 
@@ -655,7 +660,11 @@ module lrs_ring_client
   ring_seq_t answer_test_q;
   ring_seq_t answer_topo_q;
   ports_t    busy_before_q;
+  logic      request_flags_ok;
 
+  // Only a link-down report in the request register carries a flag, and only bit 3.
+  assign request_flags_ok = client_q.tx.flags == '0
+      || (client_q.tx.kind == RING_LINK_DOWN && client_q.tx.flags == UnknownFlags);
   assign tx_flagged = tx_valid_o && tx_o.flags[FlagUnknown];
   assign load_flagged = enable_i && client_d.tx_valid && !client_q.tx_valid
       && client_d.tx.flags[FlagUnknown];
@@ -688,7 +697,7 @@ module lrs_ring_client
       (tx_o)), clk_i, rst_ni)
   `LRS_ASSERT(TxKind, tx_valid_o |-> tx_o.kind inside {RING_LINK_DOWN, RING_LINK_UP}, clk_i, rst_ni)
   `LRS_ASSERT(TxMask, tx_valid_o |-> tx_o.mask != '0, clk_i, rst_ni)
-  `LRS_ASSERT(TxFlags, tx_valid_o |-> tx_o.flags inside {8'h00, UnknownFlags}, clk_i, rst_ni)
+  `LRS_ASSERT(TxFlags, request_flags_ok, clk_i, rst_ni)
   `LRS_ASSERT(FlaggedTakenWhileDisabled,
               tx_flagged && tx_ready_i |-> !link_i[tx_port] && !rx_busy_i[tx_port], clk_i, rst_ni)
   `LRS_ASSERT(GateCoversPort, client_q.tx_valid && tx_gated |-> tx_blocked, clk_i, rst_ni)
@@ -698,12 +707,21 @@ module lrs_ring_client
   `LRS_ASSERT(AnswerFlushesNothing,
               enable_i && locate_answer != '0 && !change && down_edge == '0 |=> !flush_o, clk_i,
               rst_ni)
+  `LRS_ASSERT(NothingFreedBeforeFirstTest,
+              !client_q.test_seen |-> release_port == '0 && stop_down == '0, clk_i, rst_ni)
   for (genvar p = 0; p < NumRingPorts; p++) begin : gen_check
+    `LRS_ASSERT(
+        HeldUntilFirstTest,
+        enable_i && !client_q.test_seen && client_q.held[p] && !down_edge[p] |=> client_q.held[p],
+        clk_i, rst_ni)
     `LRS_ASSERT(BusyOnReturn, enable_i && link_i[p] && !client_q.link[p] |-> rx_busy_i[p], clk_i,
                 rst_ni)
     `LRS_ASSERT(FlaggedWaitsOnlyWhileDisabled,
                 client_q.down_unknown[p] && client_q.down_pend[p] != '0
                 |-> !client_q.link[p] || busy_before_q[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(AnswerOnlyFromUpPort,
+                enable_i && locate_answer[p] |-> in_port_q != 1'(p) && link_i[1-p] && !link_i[p],
                 clk_i, rst_ni)
     `LRS_ASSERT(AnswerCarriesFrameSequences,
                 answered_q[p] |-> client_q.down_test[p] == answer_test_q
