@@ -49,7 +49,7 @@ endfunction
 // just after its SFD delivers no word, and the first frame after the outage can start up to one
 // continuity interval late, so an outage of L us can leave a port without a word for about L + 20
 // us both ways, and for about L + 14 us in the direction of the caught test frame. Callers keep L
-// at 7 and 12 us at most, so that no end sees the outage.
+// to 7 us both ways and 12 us one way, so that no end sees the outage.
 task automatic loss_outage_on_test(int k, int direction, bit both_ways, int seq, int flags_mask,
                                    int flags_value, realtime since, real length_us,
                                    real timeout_us, output int caught);
@@ -81,9 +81,19 @@ task automatic loss_outage_on_test(int k, int direction, bit both_ways, int seq,
            entry.to / 1000.0, caught, rec.frame.data[OffsetFlags], (entry.from - rec.sfd) / 1000.0);
 endtask
 
-// Every ring port of every switch stayed out of Disabled since a time, so no end saw an outage
-task automatic loss_expect_unseen(realtime since, string when);
-  int unsigned reports;
+// Start of the earliest outage logged
+function automatic realtime loss_first_outage();
+  realtime first = -1.0;
+  foreach (loss_outages[i])
+    if (first < 0.0 || loss_outages[i].from < first) first = loss_outages[i].from;
+  return first;
+endfunction
+
+// Every ring port of every switch stayed out of Disabled since a time, so no end saw an outage.
+// With reports set, no client sent a link-down report either, counted since the counters were
+// cleared.
+task automatic loss_expect_unseen(realtime since, string when, bit reports = 1);
+  int unsigned sent;
   for (int s = 0; s < NumSwitches; s++) begin
     for (int p = 0; p < 2; p++) begin
       realtime at = case_seen(s, p, CaseDisabled, since);
@@ -91,9 +101,9 @@ task automatic loss_expect_unseen(realtime since, string when);
         tb_error($sformatf("S%0d port %0d was Disabled at %0.3f us %s, although no outage reached 29 us",
                            s, p, at / 1000.0, when));
     end
-    if (s != RingManager) begin
-      case_get_cnt(s, RCNT_DOWN_SENT, reports);
-      if (reports != 0) tb_error($sformatf("S%0d sent %0d link-down reports %s", s, reports, when));
+    if (reports && s != RingManager) begin
+      case_get_cnt(s, RCNT_DOWN_SENT, sent);
+      if (sent != 0) tb_error($sformatf("S%0d sent %0d link-down reports %s", s, sent, when));
     end
   end
 endtask
@@ -267,13 +277,13 @@ endtask
 
 // short outages
 
-// Ten rounds on the closed ring with light broadcast traffic. Two rounds lose both frames to four
-// outages of 6 to 12 us on the four cables, which puts the manager into the loss state, two more each lose one
-// frame in it, and a round back both ways closes the ring. Then four rounds lose direction 1, the
-// second and fourth of them urgent, which gives one-way loss, and the next round closes again.
+// Ten rounds on the closed ring with light broadcast traffic. Rounds 0 and 1 lose both frames to
+// four outages on the four cables, which puts the manager into the loss state, rounds 2 and 3
+// each lose one frame in it, and round 4, back both ways, closes the ring. Rounds 5 to 8 then lose
+// direction 1, and rounds 6 and 8 are urgent, which gives one-way loss, closed again by round 9.
 // No outage is long enough for an end to see it, so no port may be Disabled, no client reports
-// and the manager must never open. The outages run in two lanes, because two of them fall in the
-// same round on rounds 0 and 1.
+// and the manager must never open. The outages run in two lanes, because rounds 0 and 1 each
+// have two.
 task automatic test_ring_short_outages();
   loss_outage_t lane_a[8] = '{
     '{round: 0, cable: 1, direction: 0, both_ways: 1, length_us: 6.0},
@@ -290,7 +300,7 @@ task automatic test_ring_short_outages();
     '{round: 1, cable: 0, direction: 1, both_ways: 1, length_us: 6.0}
   };
   case_sent last, round_start;
-  realtime started_at, at;
+  realtime started_at;
   int first;
   int unsigned lost;
 
@@ -368,7 +378,7 @@ endtask
 // No port is Disabled then, so the manager must send no release and the held ends stay held until
 // a round back both ways closes the ring.
 task automatic test_ring_outage_link_up();
-  realtime cut_at, restored_at, since, at, closed_at;
+  realtime restored_at, since, at, closed_at;
   case_sent round, report, closing;
   int caught[2];
   logic [31:0] status;
@@ -379,7 +389,6 @@ task automatic test_ring_outage_link_up();
   case_traffic(1, 2, 40.0, $realtime + 1_100_000.0, 128);
   case_traffic(3, 3, 40.0, $realtime + 1_100_000.0, 128);
 
-  cut_at = $realtime;
   case_cut(1, 0.0, 0.0);
   case_wait_state(RingManager, CaseOpen, 300.0, "after cable 1 went down", at);
   wait_us(300.0);
@@ -400,6 +409,7 @@ task automatic test_ring_outage_link_up();
   end
   if (report == null) $fatal(1, "S1 sent no link-up report toward S0 after cable 1 came back");
   since = report.at + 7_000.0;
+  loss_outages.delete();
   fork
     loss_outage_on_test(2, 0, 0, -1, 8'h02, 8'h02, since, 10.0, 400.0, caught[0]);
     loss_outage_on_test(3, 1, 1, -1, 8'h02, 8'h02, since, 6.0, 400.0, caught[1]);
@@ -418,6 +428,7 @@ task automatic test_ring_outage_link_up();
     if (!status[RingStatusHeld]) tb_error("S2 released port 0 after the lost link-up round");
     case_expect_ports(1, CaseForwarding, CaseBlocking, "after the lost link-up round");
     case_expect_ports(2, CaseBlocking, CaseForwarding, "after the lost link-up round");
+    loss_expect_unseen(loss_first_outage(), "after the outages of the link-up round", 0);
   end
 
   // a later round closes, and its change releases the ends
@@ -467,6 +478,7 @@ task automatic test_ring_outage_return();
     env[RingManager].skip_counter[lrs_model_pkg::mac_cnt_addr(0, CaseRxCounters[k])] = 1;
   case_wait_cnt(RingManager, RCNT_OPENED, 1, 10.0, "after the reset of S0 port 0", at);
 
+  loss_outages.delete();
   fork
     loss_outage_on_test(0, 0, 0, -1, 8'h02, 8'h02, back_at, 11.0, 400.0, caught[0]);
     loss_outage_on_test(2, 1, 1, -1, 8'h02, 8'h02, back_at, 5.0, 400.0, caught[1]);
@@ -485,6 +497,7 @@ task automatic test_ring_outage_return();
                          status[7:0]));
     case_expect_ports(RingManager, CaseBlocking, CaseForwarding, "after the lost urgent round");
     case_expect_ports(3, CaseForwarding, CaseForwarding, "after the lost urgent round");
+    loss_expect_unseen(loss_first_outage(), "after the outages of the urgent round", 0);
   end
 
   case_wait_state(RingManager, CaseClosed, 400.0, "after the lost urgent round", closed_at);
