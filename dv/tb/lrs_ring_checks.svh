@@ -445,8 +445,8 @@ class lrs_ring_watch;
       error($sformatf("data frame entered through the blocking secondary: %s", rec.describe()));
   endfunction
 
-  // Register view of invariant (a): whenever the manager reads closed or one-way loss, its
-  // primary forwards and its secondary blocks. The state is read before and after the port
+  // Register view of invariant (a): whenever the manager reads closed or loss, its primary
+  // forwards and its secondary blocks. The state is read before and after the port
   // status, and a poll near a link change of the manager's ring ports is not judged.
   task poll_manager();
     logic [31:0] state_first, status, state_second;
@@ -461,14 +461,14 @@ class lrs_ring_watch;
       for (int i = 0; i < link_events[manager][p].size(); i++)
         if (link_events[manager][p][i] > started - 20_000.0) recent = 1;
     if (recent || state_first[1:0] != state_second[1:0] || state_first[2] != state_second[2]) return;
-    if (!(state_first[1:0] inside {RING_CLOSED, RING_ONE_WAY}) && !state_first[2]) return;
+    if (!(state_first[1:0] inside {RING_CLOSED, RING_LOSS}) && !state_first[2]) return;
     polls_judged++;
     // A secondary whose link is down is Disabled, which blocks as well. A silent primary is
-    // Disabled too. In one-way loss it is only one end of the fault, and while another manager
-    // is seen the ring does not open, so in these two cases the ring may keep its state. Both
-    // status reads must show the port silent.
+    // Disabled too. In the loss state it may be the one end of a one-way fault found so far,
+    // and while another manager is seen the ring does not open, so in these two cases the ring
+    // may keep its state. Both status reads must show the port silent.
     primary_silent = state_first[7+primary] && state_second[7+primary] &&
-                     (state_first[1:0] == RING_ONE_WAY || state_first[2]);
+                     (state_first[1:0] == RING_LOSS || state_first[2]);
     if (!(status[2*primary+:2] == lrs_pkg::PORT_FORWARDING ||
           (primary_silent && status[2*primary+:2] == lrs_pkg::PORT_DISABLED)) ||
         !(status[2*secondary()+:2] inside {lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_DISABLED}))

@@ -1,8 +1,9 @@
 // Ring cases that no other ring test reaches, included in tb_ring
 
 // Direction 1 loses four test frames on cable 1, so S0 enters one-way loss at the end of the
-// second urgent round. Nothing is lost after that, and the next round comes back both ways,
-// which ends one-way loss without a topology change.
+// second urgent round. Nothing is lost after that, and the next round, which carries the locate
+// flag, comes back both ways. That ends the loss state without a topology change, and the rounds
+// after it carry the flag no more.
 task automatic test_ring_one_way_heals();
   localparam int Spoiled = 4;
   realtime found_at, closed_at;
@@ -15,7 +16,8 @@ task automatic test_ring_one_way_heals();
   case_watch_start();
 
   case_spoil(2, 0, CaseTest, 0, 0, $realtime + 1_000_000.0, Spoiled);
-  case_wait_state(0, CaseOneWay, 700.0, "with direction 1 spoiled", found_at);
+  case_wait_state(0, CaseLoss, 700.0, "with direction 1 spoiled", found_at);
+  case_expect_status(0, 8'h0B, 8'h3F, "with direction 1 spoiled");
   case_irq(0, causes);
   if (!causes[IrqTestLoss]) tb_error("S0 did not raise the test-loss cause at one-way loss");
   case_expect_ports(0, CaseForwarding, CaseBlocking, "during one-way loss");
@@ -24,14 +26,21 @@ task automatic test_ring_one_way_heals();
            closed_at / 1000.0);
 
   wait_us(250.0);
+  case_check_loss_rounds(found_at, closed_at, 1, "during one-way loss");
+  foreach (case_log[0][0].frames[i]) begin
+    case_sent entry = case_log[0][0].frames[i];
+    if (case_match(entry, CaseTest, 0, closed_at + 2_000.0, 0, 0) && entry.flags != 0)
+      tb_error($sformatf("round %0d after one-way loss ended has flags 0x%02h", entry.seq,
+                         entry.flags));
+  end
   case_expect_status(0, 8'h01, 8'h3F, "after one-way loss ended");
   case_expect_ports(0, CaseForwarding, CaseBlocking, "after one-way loss ended");
   case_read(0, RegRingMiss, miss);
   if (miss[11:0] != 0) tb_error($sformatf("S0 miss counts 0x%03h after one-way loss ended", miss[11:0]));
   case_counts(0, counts);
-  if (counts[RCNT_ONE_WAY] != 1 || counts[RCNT_OPENED] != 0 || counts[RCNT_TOPO_SENT] != 0)
+  if (counts[RCNT_LOSS] != 1 || counts[RCNT_OPENED] != 0 || counts[RCNT_TOPO_SENT] != 0)
     tb_error($sformatf("S0 counts %0d one-way losses, %0d openings and %0d changes sent, expected 1, 0 and 0",
-                       counts[RCNT_ONE_WAY], counts[RCNT_OPENED], counts[RCNT_TOPO_SENT]));
+                       counts[RCNT_LOSS], counts[RCNT_OPENED], counts[RCNT_TOPO_SENT]));
   if (case_count(0, 0, CaseChange) + case_count(0, 1, CaseChange) != 0)
     tb_error("S0 sent a topology change when one-way loss ended");
   for (int s = 1; s < NumSwitches; s++) case_expect_ports(s, CaseForwarding, CaseForwarding, "at the end");

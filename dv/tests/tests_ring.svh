@@ -518,17 +518,17 @@ endfunction
 
 // The manager's opening after a cable cut between two clients. The link indication of both ends
 // drops 1.1 ms after the cut, so the cut shows first as the silence of both ends, which then
-// report it, or as lost test frames, whichever the manager learns of first. Full-size
-// frames fill every ring link that carries data. The cut falls at several instants across one
-// test interval, on cables 1 and 2 in turn. The figure runs from the cut to the SFD at the
-// manager's pins of its first topology change marked open. That frame is urgent and is written
-// in the cycle of the decision, so it leaves after at most one MAC transmit FIFO and one gap,
-// and the figure bounds the decision time from above.
+// report it. The manager opens only at a port known to be Disabled, so every opening must follow
+// a link-down report of an end of the cut cable, whether sent at the silence or in answer to a
+// locate flag. Full-size frames fill every ring link that carries data. The cut falls at several
+// instants across one test interval, on cables 1 and 2 in turn. The figure runs from the cut to
+// the SFD at the manager's pins of its first topology change marked open. That frame is urgent
+// and is written in the cycle of the decision, so it leaves after at most one MAC transmit FIFO
+// and one gap, and the figure bounds the decision time from above.
 task automatic test_ring_cut_timing();
   localparam realtime LinkDelay = 1_100_000.0;
   realtime offsets[4] = '{5_000.0, 30_000.0, 55_000.0, 80_000.0};
   realtime worst = 0.0;
-  int by_report = 0;
   logic [31:0] openings_before, openings;
   start_test(2_000_000);
   ring_target_setup();
@@ -566,14 +566,13 @@ task automatic test_ring_cut_timing();
     if (figure > worst) worst = figure;
     $display("ring_cut_timing: cable %0d cut at %.1f us, %.1f us after test round %0d, opened after %.1f us",
              k, cut_at / 1000.0, (cut_at - round.sfd) / 1000.0, round.seq, figure);
-    // The links stay up, so the ends find the cut by their silence and report it, unless the
-    // test frames were lost first
     report = report_at_manager(k, cut_at, opened.sfd);
-    if (report != null) begin
-      by_report++;
-      $display("ring_cut_timing: a link-down report of S%0d, sent %.1f us after the cut, reached the manager before it opened",
-               watch.home_of(report.origin), (report.sfd - cut_at) / 1000.0);
-    end else $display("ring_cut_timing: no link-down report reached the manager before it opened");
+    if (report == null)
+      tb_error($sformatf("ring_cut_timing: the manager opened after the cut of cable %0d with no link-down report of its ends",
+                         k));
+    else
+      $display("ring_cut_timing: a link-down report of S%0d with test sequence %0d, sent %.1f us after the cut, reached the manager before it opened",
+               watch.home_of(report.origin), report.seq, (report.sfd - cut_at) / 1000.0);
 
     wait_ring_state(RingManager, int'(RING_OPEN), 20_000.0);
     ring.engine_ports(0);
@@ -588,8 +587,6 @@ task automatic test_ring_cut_timing();
   stop_line_traffic();
   sb.change_end();
   ring_broadcast_check();
-  $display("ring_cut_timing: %0d of %0d openings came after a link-down report of an end of the cut cable",
-           by_report, $size(offsets));
   $display("FIGURE ring_cut_timing %.1f us", worst);
   if (worst == 0.0 || worst > 320.0)
     tb_error($sformatf("ring_cut_timing: worst opening %.1f us after a cut, limit 320 us", worst));

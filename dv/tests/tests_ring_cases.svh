@@ -2,7 +2,7 @@
 
 localparam int CaseClosed = 1;
 localparam int CaseOpen = 2;
-localparam int CaseOneWay = 3;
+localparam int CaseLoss = 3;
 localparam int CaseDisabled = 0;
 localparam int CaseBlocking = 1;
 localparam int CaseForwarding = 2;
@@ -655,6 +655,29 @@ task automatic case_check_round_balance(int unsigned earlier[NumRingCnt], realti
                        settled));
 endtask
 
+// Test frames that S0 sent on its primary in the loss state, between two times: at least
+// min_rounds, each marked not closed and carrying the locate flag. No client has a Disabled ring
+// port then, so none sends a link-down report.
+task automatic case_check_loss_rounds(realtime from, realtime to, int min_rounds, string when);
+  int rounds = 0;
+  foreach (case_log[0][0].frames[i]) begin
+    case_sent entry = case_log[0][0].frames[i];
+    if (!case_match(entry, CaseTest, 0, from, 0, 0) || entry.at > to) continue;
+    rounds++;
+    if (!entry.flags[FlagOpen] || !entry.flags[FlagLocate])
+      tb_error($sformatf("round %0d %s has flags 0x%02h, expected bit 0 and the locate flag",
+                         entry.seq, when, entry.flags));
+  end
+  if (rounds < min_rounds)
+    tb_error($sformatf("S0 sent %0d rounds %s, from %0.2f to %0.2f us, expected at least %0d",
+                       rounds, when, from / 1000.0, to / 1000.0, min_rounds));
+  for (int s = 1; s < NumSwitches; s++)
+    for (int p = 0; p < 2; p++)
+      if (case_count(s, p, CaseDown, s, from) != 0)
+        tb_error($sformatf("S%0d sent a link-down report on port %0d %s with both ring ports up", s,
+                           p, when));
+endtask
+
 // Waits until no topology change or link report has left a ring port for 160 us, longer than
 // the repeat spacing, so that every drop window has closed
 task automatic case_settle(real timeout_us, string when);
@@ -738,8 +761,9 @@ endtask
 
 // block 1: corner cases of the requirements
 
-// One test frame lost below the threshold. The next round is urgent, its return clears the
-// counts, and nothing opens.
+// One test frame lost below the threshold. The next round is urgent and carries the locate flag,
+// which no client answers because none has a Disabled ring port. Its return clears the counts,
+// and nothing opens.
 task automatic test_ring_single_loss();
   int unsigned earlier[NumRingCnt];
   bit usable[NumSwitches];
@@ -772,14 +796,21 @@ task automatic test_ring_single_loss();
     if (after.flags[1]) tb_error($sformatf("round %0d after a full return is still urgent", after.seq));
     if (lost.flags[0] || urgent.flags[0] || after.flags[0])
       tb_error("a test frame says the ring is not closed");
+    if (lost.flags[FlagLocate] || !urgent.flags[FlagLocate] || after.flags[FlagLocate])
+      tb_error($sformatf("rounds %0d to %0d have flags 0x%02h, 0x%02h and 0x%02h, expected the locate flag on the urgent round only",
+                         lost.seq, after.seq, lost.flags, urgent.flags, after.flags));
   end
+  for (int s = 1; s < NumSwitches; s++)
+    for (int p = 0; p < 2; p++)
+      if (case_count(s, p, CaseDown, s, counted_at) != 0)
+        tb_error($sformatf("S%0d sent a link-down report on port %0d with both ring ports up", s, p));
 
   case_check_spoiled(1, 0, 1);
   case_cnt_is(0, RCNT_TEST_LOST, earlier[RCNT_TEST_LOST] + 1, "after one spoiled frame");
   case_cnt_is(0, RCNT_TEST_LATE, earlier[RCNT_TEST_LATE], "after one spoiled frame");
   case_cnt_is(0, RCNT_OPENED, 0, "after one spoiled frame");
   case_cnt_is(0, RCNT_TOPO_SENT, earlier[RCNT_TOPO_SENT], "after one spoiled frame");
-  case_cnt_is(0, RCNT_ONE_WAY, 0, "after one spoiled frame");
+  case_cnt_is(0, RCNT_LOSS, 0, "after one spoiled frame");
   case_check_round_balance(earlier, counted_at, "around one spoiled frame");
   case_read(0, RegRingMiss, miss);
   if (miss[11:0] != 0) tb_error($sformatf("S0 miss counts 0x%03h after the urgent round returned", miss[11:0]));
@@ -798,8 +829,10 @@ task automatic test_ring_single_loss();
 endtask
 
 // Cables 1 and 2 fail together, which cuts S2 off. When cable 1 is repaired, the manager's
-// release round cannot return, so its release frees the held ports and S2 is reached again.
-// The second repair closes the ring.
+// release round cannot return. It carries the locate flag, and S2 and S3, the ends of cable 2,
+// answer it with link-down reports that carry its sequences. That shows the manager a Disabled
+// port, so its release frees the held ports and S2 is reached again. The second repair closes
+// the ring.
 task automatic test_ring_two_cuts();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
@@ -845,6 +878,10 @@ task automatic test_ring_two_cuts();
     else if (release_frame.at < failed.at + 45_000.0)
       tb_error($sformatf("the release left %0.1f us after its round started, before the round ended",
                          (release_frame.at - failed.at) / 1000.0));
+    if (failed != null && !failed.flags[FlagLocate])
+      tb_error($sformatf("round %0d, asked for by a link-up report, has flags 0x%02h without the locate flag",
+                         failed.seq, failed.flags));
+    if (failed != null) case_check_answers(failed, release_frame.at);
   end
   case_cnt_range(0, RCNT_UP_RECEIVED, 1, 20, "after cable 1 was repaired");
   case_cnt_range(1, RCNT_UP_SENT, 1, 20, "after cable 1 was repaired");
@@ -872,6 +909,36 @@ task automatic test_ring_two_cuts();
   for (int s = 1; s < NumSwitches; s++) case_expect_status(s, 8'h00, 8'h30, "after both repairs");
   usable = '{0, 1, 1, 1};
   case_probe_all(usable, "after both repairs");
+endtask
+
+// Link-down reports with which S2 and S3, the ends of cable 2, answer a round's locate flag:
+// S2 reports its port 1 on port 0, through S1 to S0's secondary, and S3 its port 0 on port 1,
+// straight to S0's primary. At least one must have reached S0 by the time given, and each
+// carries the round's test and topology-change sequences.
+task automatic case_check_answers(case_sent round, realtime by);
+  int ends[2][2] = '{'{2, 1}, '{3, 0}};  // origin and failed port
+  int answers = 0;
+  foreach (ends[e]) begin
+    int last_sw = (ends[e][0] == 2) ? 1 : 3;
+    int last_port = (ends[e][0] == 2) ? 0 : 1;
+    foreach (case_log[last_sw][last_port].frames[i]) begin
+      case_sent entry = case_log[last_sw][last_port].frames[i];
+      realtime ends_at = entry.at + (entry.data.size() + 8) * 80.0;
+      if (!case_match(entry, CaseDown, ends[e][0], round.at, 0, 0) || !entry.good ||
+          entry.seq != round.seq)
+        continue;
+      $display("case: S%0d answered round %0d, its report ends at S0 by %0.2f us", ends[e][0],
+               round.seq, ends_at / 1000.0);
+      if (entry.topo != round.topo || entry.data[20] != 8'(ends[e][1]) || entry.flags != 0)
+        tb_error($sformatf("S%0d answered round %0d with topology-change sequence %0d, port %0d and flags 0x%02h, expected %0d, %0d and 0",
+                           ends[e][0], round.seq, entry.topo, entry.data[20], entry.flags,
+                           round.topo, ends[e][1]));
+      if (ends_at < by) answers++;
+    end
+  end
+  if (answers == 0)
+    tb_error($sformatf("no end of cable 2 answered the locate flag of round %0d by %0.2f us",
+                       round.seq, by / 1000.0));
 endtask
 
 // Cable 1 drops for 6 us and is back before the opening topology change reaches S2. The held
@@ -938,8 +1005,9 @@ endtask
 
 // P = 50 us. S1's CPU fills the shared buffer with directed full-size frames, first for all four
 // MAC ports, so the ring links out of S1 are busy with 1514-byte frames, then for its local ports
-// only, which keeps the buffer full for milliseconds. If the busy links have opened the ring, we
-// wait for it to close, and then S0's primary cable is cut. Every topology change that S0 sends
+// only, which keeps the buffer full for milliseconds. The busy links may cost test frames and put
+// the manager into the loss state, but no port is Disabled, so the ring must not open. We wait
+// for it to be closed, and then S0's primary cable is cut. Every topology change that S0 sends
 // towards S1 while the buffer is full must still be relayed by S1.
 task automatic test_ring_reserve();
   bit usable[NumSwitches];
@@ -968,10 +1036,6 @@ task automatic test_ring_reserve();
   join_none
   case_wait_free_cells(1, 0, 8, 900.0, "while S1's CPU fills the buffer");
   full_at = $realtime;
-  case_get_cnt(0, RCNT_OPENED, opened_before_cut);
-  if (opened_before_cut != 0)
-    $display("ring_reserve: the ring opened %0d times before the cut, with P = 50 us and full-size frames",
-             opened_before_cut);
 
   // Frames already on their way in from the CPU keep the old mask, so the cut waits for them.
   fill_mask = 5'b01100;
@@ -980,11 +1044,13 @@ task automatic test_ring_reserve();
   if (status[1:0] != 2'(CaseClosed)) case_wait_state(0, CaseClosed, 1_500.0, "with S1's buffer full", at);
   env[1].read(RegCntNoCell, value);
   no_cell_before = value;
-  case_status(0, status);
+  case_get_cnt(0, RCNT_OPENED, opened_before_cut);
+  if (opened_before_cut != 0)
+    tb_error($sformatf("the ring opened %0d times before the cut, with every cable intact and P = 50 us",
+                       opened_before_cut));
   cut_at = $realtime;
   cut_ring_cable(3, 1000.0);
-  if (status[1:0] == 2'(CaseClosed))
-    case_wait_cnt(0, RCNT_OPENED, opened_before_cut + 1, 300.0, "after cable 3 was cut", at);
+  case_wait_cnt(0, RCNT_OPENED, opened_before_cut + 1, 300.0, "after cable 3 was cut", at);
   wait_us(420.0);
   env[1].read(RegCntNoCell, value);
   no_cell_after = value;
@@ -1157,8 +1223,9 @@ endtask
 // block 2: review cases
 
 // A second switch set up as manager. Both see the other's test frames, raise the interrupt,
-// keep their secondaries blocking and never open. Protocol registers refuse writes while the
-// engine runs.
+// keep their secondaries blocking and never open. Each consumes the other's test frames, so
+// neither gets its own back and each enters the loss state once. Protocol registers refuse
+// writes while the engine runs.
 task automatic test_ring_two_managers();
   bit usable[NumSwitches];
   bit slverr;
@@ -1203,6 +1270,8 @@ task automatic test_ring_two_managers();
     if (!causes[IrqOtherManager]) tb_error($sformatf("S%0d did not raise the other-manager cause", s));
     case_cnt_range(s, RCNT_OTHER_MANAGER, 2, 1000, "with two managers");
     case_cnt_is(s, RCNT_OPENED, 0, "with two managers");
+    case_cnt_is(s, RCNT_LOSS, 1, "with two managers");
+    case_expect_status(s, 8'h07, 8'h0F, "with two managers");
   end
   case_expect_ports(1, CaseForwarding, CaseForwarding, "with two managers");
   case_expect_ports(3, CaseForwarding, CaseForwarding, "with two managers");
@@ -1226,7 +1295,8 @@ task automatic test_ring_two_managers();
 endtask
 
 // Every test frame from S1 to S2 is spoiled while both links stay up. Direction 1 alone reaches
-// the threshold, so S0 goes to one-way loss and keeps its secondary blocking. Cable 1 is then
+// the threshold, so S0 goes to one-way loss and keeps its secondary blocking. Its test frames
+// carry the locate flag, which no client answers while every ring port is up. Cable 1 is then
 // taken down at S1's end, which is one indication, and at S2's end, the second, which opens.
 task automatic test_ring_one_way();
   bit usable[NumSwitches];
@@ -1240,7 +1310,7 @@ task automatic test_ring_one_way();
   case_watch_start();
 
   case_spoil(2, 0, CaseTest, 0, 0, $realtime + 1_200_000.0);
-  case_wait_state(0, CaseOneWay, 700.0, "with direction 1 spoiled", found_at);
+  case_wait_state(0, CaseLoss, 700.0, "with direction 1 spoiled", found_at);
   case_expect_status(0, 8'h0B, 8'h3F, "at one-way loss");
   case_read(0, RegRingMiss, miss);
   if (miss[11:8] < 3 || miss[3:0] >= 3)
@@ -1248,24 +1318,25 @@ task automatic test_ring_one_way();
                        miss[11:0]));
   case_irq(0, causes);
   if (!causes[IrqTestLoss]) tb_error("S0 did not raise the test-loss cause at one-way loss");
-  case_cnt_is(0, RCNT_ONE_WAY, 1, "at one-way loss");
+  case_cnt_is(0, RCNT_LOSS, 1, "at one-way loss");
 
   // it stays there, blocking, for as long as the fault lasts
   for (int i = 0; i < 15; i++) begin
     case_status(0, status);
-    if (status[1:0] != 2'(CaseOneWay))
+    if (status[1:0] != 2'(CaseLoss) || !status[3])
       tb_error($sformatf("S0 left one-way loss (RegRingStatus 0x%02h) while the fault lasts", status[7:0]));
     case_expect_ports(0, CaseForwarding, CaseBlocking, "during one-way loss");
     wait_us(20.0);
   end
   case_cnt_is(0, RCNT_OPENED, 0, "during one-way loss");
   case_cnt_is(0, RCNT_CLOSED, 0, "during one-way loss");
-  case_cnt_is(0, RCNT_ONE_WAY, 1, "during one-way loss");
+  case_cnt_is(0, RCNT_LOSS, 1, "during one-way loss");
+  case_check_loss_rounds(found_at, $realtime, 2, "during one-way loss");
 
   sb.change_begin();
   case_cut(1, 1000.0, -1.0);
   wait_us(40.0);
-  case_expect_state(0, CaseOneWay, "with one end of cable 1 down");
+  case_expect_state(0, CaseLoss, "with one end of cable 1 down");
   case_expect_ports(0, CaseForwarding, CaseBlocking, "with one end of cable 1 down");
   phy[2][0].set_link(0);
   watch.link_event(2, 0);
@@ -1297,7 +1368,8 @@ task automatic test_ring_one_way();
   case_probe_all(usable, "after the repair");
 endtask
 
-// Full-size unicast on every hop in both directions of an intact ring must not open it
+// Full-size unicast on every hop in both directions of an intact ring must neither open it nor
+// put the manager into the loss state
 task automatic case_false_open(int interval_us, int run_us);
   int unsigned lost, late;
   int aborts, by_test, by_flush, urgent;
@@ -1317,7 +1389,7 @@ task automatic case_false_open(int interval_us, int run_us);
   case_check_place_refusals(started);
 
   case_cnt_is(0, RCNT_OPENED, 0, $sformatf("under full-size traffic at P = %0d us", interval_us));
-  case_cnt_is(0, RCNT_ONE_WAY, 0, $sformatf("under full-size traffic at P = %0d us", interval_us));
+  case_cnt_is(0, RCNT_LOSS, 0, $sformatf("under full-size traffic at P = %0d us", interval_us));
   case_expect_status(0, 8'h01, 8'h3F, "after full-size traffic");
   for (int s = 0; s < NumSwitches; s++)
     case_expect_ports(s, CaseForwarding, s == 0 ? CaseBlocking : CaseForwarding,
@@ -2169,8 +2241,10 @@ endtask
 
 // One-way loss on direction 1, then cable 3 breaks with both links staying up, so direction 0
 // stops too. Both ends of cable 3 hear nothing and are silent within 31 us: S0's primary is one
-// end, and S3's link-down report is the second. S0 opens on the report, or on an urgent round
-// that loses both directions if that ends first.
+// end, and S3's link-down report is the second, which opens the ring whether or not an urgent
+// round has turned one-way loss into loss in both directions by then. No locate frame reaches
+// S3, because direction 1 is spoiled before S2 and direction 0 is not sent on a silent primary,
+// so S3 sends its R reports and no more.
 task automatic test_ring_one_way_second_break();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
@@ -2181,7 +2255,8 @@ task automatic test_ring_one_way_second_break();
   case_watch_start();
   stop_at = $realtime + 1_000_000.0;
   case_spoil(2, 0, CaseTest, 0, 0, stop_at);
-  case_wait_state(0, CaseOneWay, 700.0, "with direction 1 spoiled", at);
+  case_wait_state(0, CaseLoss, 700.0, "with direction 1 spoiled", at);
+  case_expect_status(0, 8'h0B, 8'h3F, "with direction 1 spoiled");
 
   sb.change_begin();
   case_cut(3, -1.0, -1.0);

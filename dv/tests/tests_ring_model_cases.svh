@@ -585,6 +585,17 @@ task automatic test_ring_model_restart_reports();
       back_at = model_frame_end(3, 1, first_round[1]);
   end
 
+  // Until round 1 is back, a report counts only if its test sequence lies between the first
+  // round since the start that carried the locate flag and the current round, so the case needs
+  // no such round before then.
+  foreach (case_log[0][0].frames[i]) begin
+    case_sent entry = case_log[0][0].frames[i];
+    if (back_at >= 0.0 && entry.at < back_at &&
+        case_match(entry, CaseTest, 0, started_at, 1 << FlagLocate, 1 << FlagLocate))
+      tb_error($sformatf("round %0d carried the locate flag before round 1 was back, so the case was not reached",
+                         entry.seq));
+  end
+
   // Every report that reaches S0 after its start counts as received and as stale. One that was
   // written before the restart and arrives before round 1 is back is the case of the model.
   expected_reports = 0;

@@ -115,7 +115,7 @@ endfunction
 
 // Every ring-control frame of the switches follows the layout: 60 bytes, zero outside the fields,
 // a timestamp in test frames only, the change sequence again in bytes 18 and 19 of a topology
-// change that is not a release, and no port byte but in reports.
+// change that is not a release, no port byte but in reports, and only the flags of its type.
 function automatic int rule_check_layout(realtime since);
   int checked = 0;
   for (int s = 0; s < NumSwitches; s++)
@@ -141,7 +141,7 @@ function automatic int rule_check_layout(realtime since);
         end
         case (entry.kind)
           CaseTest: begin
-            if ((entry.flags & 8'hF4) != 0 || entry.data[20] != 0)
+            if ((entry.flags & 8'hF0) != 0 || entry.data[20] != 0)
               tb_error($sformatf("%s: flags 0x%02h, port byte %0d", where, entry.flags,
                                  entry.data[20]));
           end
@@ -154,7 +154,7 @@ function automatic int rule_check_layout(realtime since);
                                  where, entry.topo));
           end
           CaseDown, CaseUp: begin
-            if (entry.flags != 0 || entry.data[20] > 1)
+            if ((entry.flags & (entry.kind == CaseDown ? 8'hF7 : 8'hFF)) != 0 || entry.data[20] > 1)
               tb_error($sformatf("%s: flags 0x%02h, port byte %0d", where, entry.flags,
                                  entry.data[20]));
           end
@@ -854,7 +854,8 @@ task automatic test_ring_one_way_own_port();
   case_watch_start();
   stop_at = $realtime + 1_100_000.0;
   case_spoil(2, 0, CaseTest, 0, 0, stop_at);
-  case_wait_state(0, CaseOneWay, 700.0, "with direction 1 spoiled", at);
+  case_wait_state(0, CaseLoss, 700.0, "with direction 1 spoiled", at);
+  case_expect_status(0, 8'h0B, 8'h3F, "with direction 1 spoiled");
   rule_expect_fdb(0, station_mac(2, 3), 0, "in one-way loss");
 
   // The manager's own port is one end. The register poller takes a Disabled secondary in
@@ -866,7 +867,7 @@ task automatic test_ring_one_way_own_port();
   down_at = $realtime;
   case_cut(0, 0.0, -1.0);
   wait_us(OneEndUs);
-  case_expect_state(0, CaseOneWay, "with its secondary down");
+  case_expect_status(0, 8'h0B, 8'h0F, "with its secondary down");
   rule_expect_fdb(0, station_mac(2, 3), 0, "after its secondary went down in one-way loss");
   rule_frames(0, 0, CaseChange, switch_mac(0), down_at, $realtime, found);
   if (found.size() != 0) tb_error("S0 sent a topology change when one end went down in one-way loss");
