@@ -65,27 +65,27 @@ A test never passes without the check it names. Every wait with a limit (for a s
 
    * - Case
      - Test
-   * - Cable cut opens the ring within 320 µs (P = 100 µs, N = 3), link indication delayed past 1 ms, full-size traffic on every ring link. The ends of the cable find the cut by their silence, and the run reports for each cut whether a link-down report reached the manager before it opened or the test frames were lost first.
+   * - Cable cut opens the ring within 320 µs (P = 100 µs, N = 3), link indication delayed past 1 ms, full-size traffic on every ring link. The ends of the cable find the cut by their silence, and every opening must follow a link-down report of one of them at the manager.
      - ``ring_cut_timing``
    * - Link-down report heals the ring within 200 µs with full-size frames on every ring link
      - ``ring_link_down_heal``
    * - Round trip within ±2 core cycles of the testbench's SFD-to-SFD measurement, several cable delays
      - ``ring_rtt``
-   * - A single lost test frame below the threshold
+   * - A single lost test frame below the threshold. Only the urgent round after it carries the locate flag, and no client answers it.
      - ``ring_single_loss``
-   * - Two segments failing at once, then one repaired (R2)
+   * - Two segments failing at once, then one repaired (R2). The release round carries the locate flag, the ends of the segment still cut answer it with its sequences, and the release follows.
      - ``ring_two_cuts``
    * - A link flap during a flush (R1)
      - ``ring_flap_flush``
-   * - A full buffer while topology changes must leave, P = 50 µs (R11)
+   * - A full buffer while topology changes must leave, P = 50 µs (R11). The intact ring must not open before the cut.
      - ``ring_reserve``
    * - A MAC relearned on the other ring port mid-flush (R5)
      - ``ring_relearn``
-   * - Two managers configured (R7)
+   * - Two managers configured (R7). Each consumes the other's test frames, so each enters the loss state once, and neither opens.
      - ``ring_two_managers``
-   * - Bit errors in one direction only (R8, S3)
+   * - Bit errors in one direction only (R8, S3). The test frames of one-way loss are marked not closed and carry the locate flag.
      - ``ring_one_way``
-   * - Full-size traffic on an intact ring at P = 100 µs must not open it (S1, R4), and the fast profile at P = 50 µs. No ring-control place refuses a frame: the tail-drop counters of every ring port stay at 0, and the run reports how many test frames were replaced or cut at a client.
+   * - Full-size traffic on an intact ring at P = 100 µs must neither open it nor put the manager into the loss state (S1, R4), and the fast profile at P = 50 µs. No ring-control place refuses a frame: the tail-drop counters of every ring port stay at 0, and the run reports how many test frames were replaced or cut at a client.
      - ``ring_false_open``, ``ring_false_open_fast``
    * - An old test frame arriving after the ring opened (S2)
      - ``ring_late_test``
@@ -98,7 +98,7 @@ A test never passes without the check it names. Every wait with a limit (for a s
    * - Flooded traffic across cuts, flaps and repairs (R6)
      - ``ring_duplicates``
 
-The tests below check single rules of the ring engine at the pins and registers, with values other than the reset ones where a rule names a register. Each also checks the layout of every ring-control frame it sees (60 bytes, zero outside the fields, a timestamp in test frames only) and that every relayed frame leaves its client byte for byte as it arrived, while the manager relays none.
+The tests below check single rules of the ring engine at the pins and registers, with values other than the reset ones where a rule names a register. Each also checks the layout of every ring-control frame it sees (60 bytes, zero outside the fields, a timestamp in test frames only, no flag that its type does not define) and that every relayed frame leaves its client byte for byte as it arrived, while the manager relays none.
 
 .. list-table::
    :header-rows: 1
@@ -183,7 +183,7 @@ Two more ring tests reach rules that the tests above pass by:
 
    * - Rule
      - Test
-   * - Four lost test frames of direction 1 put the manager into one-way loss at the end of the second urgent round, and the next round, which returns both ways, closes the ring again without a topology change
+   * - Four lost test frames of direction 1 put the manager into one-way loss at the end of the second urgent round, and the next round, which carries the locate flag and returns both ways, ends the loss state without a topology change. The rounds after it carry no flag.
      - ``ring_one_way_heals``
    * - A client port held after a repair whose link fails again stops being held, without an interrupt, and the next repair closes the ring
      - ``ring_held_port_fails``
@@ -219,7 +219,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_model_lost_change``
    * - A test frame sent before a manager restart releases a held port at a client
      - ``ring_model_restart_hold``
-   * - A link-down report written before a manager restart opens the restarted ring. Cable 2 flaps 5 µs after the manager is disabled, before its neighbours find it silent, so both ends report it, and the neighbours then report their own silent ports. The manager is enabled 400 µs after the disable with a hold of 500 µs, so its continuity frames bring the neighbours back held before it starts, and the second copies of the cable 2 reports, written before the restart, reach it between its start and the return of round 1. Every report received after the start must be stale, the third copies must carry the restart frame's sequences with the test sequence one less, and the ring stays closed.
+   * - A link-down report written before a manager restart opens the restarted ring. Cable 2 flaps 5 µs after the manager is disabled, before its neighbours find it silent, so both ends report it, and the neighbours then report their own silent ports. The manager is enabled 400 µs after the disable with a hold of 500 µs, so its continuity frames bring the neighbours back held before it starts, and the second copies of the cable 2 reports, written before the restart, reach it between its start and the return of round 1. No round before the return of round 1 may carry the locate flag. Every report received after the start must be stale, the third copies must carry the restart frame's sequences with the test sequence one less, and the ring stays closed.
      - ``ring_model_restart_reports``
 
 ``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event.
