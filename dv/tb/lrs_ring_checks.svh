@@ -464,11 +464,12 @@ class lrs_ring_watch;
     if (!(state_first[1:0] inside {RING_CLOSED, RING_LOSS}) && !state_first[2]) return;
     polls_judged++;
     // A secondary whose link is down is Disabled, which blocks as well. A silent primary is
-    // Disabled too. In the loss state it may be the one end of a one-way fault found so far,
-    // and while another manager is seen the ring does not open, so in these two cases the ring
-    // may keep its state. Both status reads must show the port silent.
+    // Disabled too. In one-way loss it is only one end of the fault, and while another manager
+    // is seen the ring does not open, so in these two cases the ring may keep its state. Both
+    // status reads must show the port silent.
     primary_silent = state_first[7+primary] && state_second[7+primary] &&
-                     (state_first[1:0] == RING_LOSS || state_first[2]);
+                     ((state_first[1:0] == RING_LOSS && state_first[3] && state_second[3]) ||
+                      state_first[2]);
     if (!(status[2*primary+:2] == lrs_pkg::PORT_FORWARDING ||
           (primary_silent && status[2*primary+:2] == lrs_pkg::PORT_DISABLED)) ||
         !(status[2*secondary()+:2] inside {lrs_pkg::PORT_BLOCKING, lrs_pkg::PORT_DISABLED}))

@@ -1301,6 +1301,7 @@ endtask
 task automatic test_ring_one_way();
   bit usable[NumSwitches];
   bit cut[NumSwitches];
+  case_sent round;
   realtime found_at, at;
   logic [31:0] miss, status;
   logic [7:0] causes;
@@ -1333,10 +1334,15 @@ task automatic test_ring_one_way();
   case_cnt_is(0, RCNT_LOSS, 1, "during one-way loss");
   case_check_loss_rounds(found_at, $realtime, 2, "during one-way loss");
 
+  // The cut falls 20 us into a normal round, so no round ends before S1's report is judged.
+  // S2's end hears nothing from the cut on, and its report can reach S0 from 31 us after it.
+  case_next_round(0, round);
+  if (round.flags[FlagUrgent]) case_next_round(0, round);
+  case_wait_until(round.at + 20_000.0);
   sb.change_begin();
   case_cut(1, 1000.0, -1.0);
-  wait_us(40.0);
-  case_expect_state(0, CaseLoss, "with one end of cable 1 down");
+  case_wait_cnt(0, RCNT_DOWN_RECEIVED, 1, 25.0, "after S1's end of cable 1 went down", at);
+  case_expect_status(0, 8'h0B, 8'h0F, "with one end of cable 1 down");
   case_expect_ports(0, CaseForwarding, CaseBlocking, "with one end of cable 1 down");
   phy[2][0].set_link(0);
   watch.link_event(2, 0);

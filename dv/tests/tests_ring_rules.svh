@@ -860,8 +860,15 @@ task automatic test_ring_one_way_own_port();
 
   // The manager's own port is one end. The register poller takes a Disabled secondary in
   // one-way loss for a fault, so it pauses until the ring has opened.
+  // The cut falls 20 us into a normal round. An urgent round would end 40 us after the cut with
+  // both frames lost, which turns one-way loss into loss in both directions, and the secondary,
+  // already Disabled, would open the ring then, ahead of S1's report.
   sb.change_begin();
   case_next_round(0, round);
+  if (round.flags[FlagUrgent]) case_next_round(0, round);
+  if (round.flags[FlagUrgent])
+    tb_error($sformatf("rounds %0d and %0d of one-way loss are both urgent at P = 100 us",
+                       round.seq - 1, round.seq));
   watch.polling = 0;
   case_wait_until(round.at + 20_000.0);
   down_at = $realtime;
