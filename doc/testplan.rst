@@ -280,23 +280,23 @@ The cases of this plan that a few RTL signals can show have a cover property, an
    * - ``ChangeWaitsPastWindow``
      - A manager's topology change is offered to the generator and not taken for longer than W
      - ``held_change_windows``
-   * - ``OpenedOnTestLoss``
-     - A closed manager opens because an urgent round brought the shared count to N
-     - ``ring_cut_timing``
    * - ``OpenedOnLinkReport``
      - A closed manager opens on a link-down report that is not stale
      - ``ring_link_down_heal``
    * - ``OpenedOnOwnLink``
      - A closed manager opens because one of its own ring ports became Disabled
      - ``ring_manager_port_reset``
-   * - ``OneWayEntered``
+   * - ``LossEntered``
+     - A closed manager enters the loss state in both directions
+     - ``ring_two_managers``
+   * - ``OneWayLossEntered``
      - A closed manager enters one-way loss
      - ``ring_one_way``
-   * - ``OneWayOpened``
-     - A manager in one-way loss opens, on a second end or on shared loss
+   * - ``OneWayOpenedOnTwoEnds``
+     - A manager in one-way loss opens on the indication of a second end
      - ``ring_one_way``
-   * - ``OneWayClosed``
-     - A round returns both ways and ends one-way loss
+   * - ``LossEnded``
+     - A round returns both ways and ends the loss state
      - ``ring_one_way_heals``
    * - ``ClosedAfterOpen``
      - An open manager closes after a round started after the opening returned both ways
