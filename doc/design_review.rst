@@ -272,7 +272,7 @@ The cases below came from the ring engine's known issues after its first top-lev
 Ring-control place held for the generator
 -----------------------------------------
 
-The case below came from the top-level test ``ring_queued_copies`` after release 1.0. Its fix was worked through against the specification's rules for the ring-control places before the RTL changed, and it had no separate review.
+The case below came from the top-level test ``ring_queued_copies``. Its fix was worked through against the specification's rules for the ring-control places before the RTL changed, and it had no separate review.
 
 .. list-table::
    :header-rows: 1
@@ -326,13 +326,13 @@ A ring link that stopped carrying frames while both PHY links stayed up was foun
    * - L5
      - An outage shorter than 30 µs is not seen at the link's ends. If it destroys both frames of an urgent round that follows a round lost for another reason, the manager opens a ring whose link is already back, and the ring loops until the next round returns, at most 140 µs plus U.
      - medium
-     - None in this change. Opening on test-frame loss alone only after a second lost urgent round would close it, at the cost of a slower loss-based opening. Listed in the README's known issues.
-     - not covered
+     - Test-frame loss no longer opens the ring (N1 below).
+     - see N1
    * - L6
      - Link-down reports that a client sends after its enable and before its first test frame carry sequence 0, which the manager can take as stale. With P = 1,000 µs every copy of a report was ignored, and the ring healed only by test-frame loss after about 2,400 µs.
      - medium
-     - None in this change. Listed in the README's known issues.
-     - not covered
+     - Such reports carry flag bit 3 and are current (N5 below).
+     - see N5
    * - L7
      - A data frame cut by an urgent frame before 64 bytes is counted as a runt, so one FCS error followed by such a cut made a port silent.
      - low
@@ -393,3 +393,63 @@ A ring link that stopped carrying frames while both PHY links stayed up was foun
      - low
      - The specification states both as the design does them.
      - ``link_errors``; the hold case is documentation only
+
+Opening only at a Disabled port
+-------------------------------
+
+Two cases remained after the continuity change (L5 and L6 above). An outage shorter than the silence check could still cost the manager its threshold of test frames and open a ring whose links all carried frames again, and a client enabled on a running ring wrote link-down reports that the manager took as stale. The manager now opens only at a ring port known to be Disabled, test-frame loss leads to the loss state and its locate rounds, and a client's reports before its first test frame carry a flag that makes them current (see "Opening and closing" and "Clients" in the interface specification). The rules were written into the specification first and checked in the protocol model, which found N4, N6 and N7 and the two open cases at the end. Each row was then shown by a directed test on the RTL before and after its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - With P = 100 µs and N = 3, a bit error on one test frame and one on each frame of the next urgent round, all on working links, opened the ring 60 µs after that round started. Every ring port forwarded, and a station on switch 0 received the broadcast of a station on switch 2 twice. Any number of outages shorter than 30 µs did the same.
+     - high
+     - Test-frame loss never opens the ring. It leads to the loss state, in which the secondary stays Blocking until a link-down report that is not stale or one of the manager's own ports shows a Disabled port. A round back both ways with both manager ports up ends the state without a change.
+     - ``ring_urgent_bit_errors``, ``ring_short_outages``, ``tb_ring_engine`` ``loss_both_ways``, ``loss_one_way`` and the ring of four with short and random outages
+   * - N2
+     - The release after a failed link-up round on an open ring, and the clearing of a manager port's returned mark after a failed urgent round, took the loss of both frames as a break elsewhere. An outage that was already over freed the last blocked port and closed a loop.
+     - high
+     - Both need an indication: one of the manager's own ring ports Disabled at the round's end, or a current link-down report written after the round's frame passed its sender.
+     - ``ring_outage_link_up``, ``ring_outage_return``, ``tb_ring_engine`` ``release_needs_indication``, ``manager_own_port``, ``link_up_opening_release``
+   * - N3
+     - Without the opening on loss, a link whose reports were lost or taken as stale, or a link down at a manager's enable, would never open the ring.
+     - medium
+     - Urgent rounds of a closed manager, every round of the loss state and the urgent rounds that a link-up report or a return asks for carry the locate flag, and a client with a Disabled port answers with link-down reports that carry the round's sequences. In the restart period a report counts when its sequence lies between the first locate round and the current one.
+     - ``tb_ring_engine`` ``locate_finds_link``, ``client_locate``, ``restart_range``, ``manager_cut``, ``link_flagged``, ``ring_interval_max``
+   * - N4
+     - Protocol model: a locate frame that arrived on the Disabled (silent) port itself was answered. The frame ended the silence, the round passed the port and closed the ring, and the answer, which carried that round's sequence, then opened the closed ring with every port forwarding.
+     - high
+     - A client answers a locate frame only when it arrives on its up port. The relay of that frame toward the Disabled port is discarded, so its round cannot close the ring.
+     - ``tb_ring_engine`` ``client_locate``, ``link_flagged``
+   * - N5
+     - L6: with P = 1,000 µs and switches 2 and 3 restarted, every link-down report for the link between them carried sequence 0 and was stale, and the ring opened only on test-frame loss after about 2,300 µs.
+     - medium
+     - Reports written before the client's first test frame carry flag bit 3 and are current. The generator takes such a copy only while its port is Disabled and no frame arrives on it, so it reaches the manager ahead of any round that crosses the failed link later. The manager takes no flagged report as an indication for a release.
+     - ``ring_restarted_ends``, ``tb_ring_engine`` ``flagged_report_manager``, ``flagged_report_client``, ``flagged_report_gate``, ``link_silence``
+   * - N6
+     - Protocol model: a port that came back held after a client's enable noted sequence 0, and a repeat of an old change marked closed compared newer and freed it while the ring was open at that link.
+     - high
+     - Before its first test frame a client releases no held port and stops no reports on a change.
+     - ``tb_ring_engine`` ``change_before_first_test``
+   * - N7
+     - Protocol model: in one-way loss the manager's port 0 went down, a round already in flight came back both ways, and the ring closed with port 0 Disabled and the secondary Blocking, which cut the manager off.
+     - medium
+     - A round back both ways ends the loss state only while both manager ring ports are up.
+     - ``tb_ring_engine`` ``loss_return_port_down``
+   * - N8
+     - Protocol model, open: two clients at the ends of a held link whose engines are disabled and enabled again while the ring is open forget the hold, and the ring is a loop until a later round closes it.
+     - medium
+     - None in this change. Listed in the README's known issues.
+     - not covered
+   * - N9
+     - Protocol model, open: a client enabled again after it lost every copy of a topology change takes its sequences from its next test frame without a flush, so a stale forwarding entry toward the old path stays until it ages out.
+     - low
+     - None in this change. Listed in the README's known issues.
+     - not covered
