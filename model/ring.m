@@ -7,8 +7,10 @@ const
   Ahead: 3;
   MaxLinkEvents: 1;
   MaxRestarts: 0;
+  MaxClientRestarts: 0;
   MaxFaults: 1;
   SilentFaults: true;
+  FrameLosses: true;
   MaxRepairs: 0;
   DataFrames: 1;
 
@@ -41,6 +43,12 @@ const
   FaultSentTestStays: false;
   FaultClosedTestNeedsChange: false;
   FaultNoContinuity: false;
+  FaultLossOpens: false;
+  FaultReleaseWithoutIndication: false;
+  FaultNoLocate: false;
+  FaultAnswerOnDisabled: false;
+  FaultFlaggedAnyTime: false;
+  FaultFirstTestNoFlush: false;
 
 type
   Station: 0..2;
@@ -55,19 +63,24 @@ type
   Kind: enum { Test, Change, LinkDown, LinkUp };
   Place: enum { TestPlace, OtherPlace };
   PortState: enum { Disabled, Blocking, Forwarding };
-  Mode: enum { Closed, OneWay, Open };
+  -- Loss and OneWay make up the loss state, in both directions and in one
+  Mode: enum { Closed, Loss, OneWay, Open };
   Comeback: enum { Steady, Waiting, Armed };
   Copy: enum { NoCopy, Queued, OnWire };
 
-  -- test: tseq, cseq, open (ring state not closed), urgent, restart
+  -- test: tseq, cseq, open (ring state not closed), urgent, restart, locate
   -- change: cseq, open, round (release only)
   -- link reports: origin, concerned, tseq (last test seen at the event),
-  -- and for a link-up report cseq (the change noted at the return)
+  -- and for a link-up report cseq (the change noted at the return); a
+  -- link-down report is unknown when sent before the client's first test
+  -- frame, and then carries no sequences
   Frame: record
     kind: Kind;
     open: boolean;
     urgent: boolean;
     restart: boolean;
+    locate: boolean;
+    unknown: boolean;
     tseq: Seq;
     cseq: Seq;
     round: Seq;
@@ -101,6 +114,7 @@ var
   faults: 0..MaxFaults;
   events: 0..MaxLinkEvents;
   restarts: 0..MaxRestarts;
+  clientRestarts: 0..MaxClientRestarts;
   repairs: 0..MaxRepairs;
 
   -- manager
@@ -115,6 +129,8 @@ var
   fresh: boolean;
   probe: boolean;
   probeWanted: boolean;
+  indicated: boolean;
+  firstLocate: Seq;
   closeRound: Seq;
   changeRound: Seq;
   changePend: array[Port] of Pending;
@@ -131,6 +147,7 @@ var
   downTest: array[Client] of array[Port] of Seq;
   downChange: array[Client] of array[Port] of Seq;
   upPend: array[Client] of array[Port] of Pending;
+  known: array[Client] of boolean;
 
   -- the flooded data frame and its source address in each table
   injected: boolean;
@@ -180,6 +197,7 @@ end;
 function PortEventsLeft(): boolean;
 begin
   return events < MaxLinkEvents | (SilentFaults & faults < MaxFaults) |
+         clientRestarts < MaxClientRestarts |
          exists st: Station do exists p: Port do
            (Deaf(st, p) & !unheard[st][p]) | FlagComing(st, p) |
            (Silent(st, p) & (!Deaf(st, p) | repairs < MaxRepairs))
@@ -236,6 +254,7 @@ begin
   end;
   Older(closeRound);
   Older(changeRound);
+  Older(firstLocate);
 end;
 
 procedure AgeChanges();
@@ -399,9 +418,12 @@ end;
 -- states differing only in them are stored once. An open manager writes its
 -- miss counts at the end of a round that returned both ways before any
 -- closed mode reads them, and writes its close round when it closes. The
--- close round is read only by link-down reports, the round of a release
--- only by the change that carries it, and the fresh and probe flags only
--- when a round comes back both ways. A client's last test sequence matters
+-- close round is read only by link-down reports, which a client with a
+-- Disabled port can still send in answer to a locate frame. The round of a
+-- release is read only by the change that carries it, and the fresh and
+-- probe flags only when a round comes back both ways. An indication matters only to an
+-- urgent round that can release or clear a mark, and the first locate round
+-- only until the restart ends. A client's last test sequence matters
 -- only when one of its ports fails or returns, and the round-start flag of a
 -- direction only while it carries nothing. Once the data frame has left
 -- every link, the receipts, the waiver for a lost change and the drop
@@ -422,7 +444,9 @@ begin
   end;
   if !PortEventsLeft() &
      !exists st: Station do exists p: Port do HoldsKind(chan[st][p], LinkDown) end end &
-     !exists c: Client do exists p: Port do downPend[c][p] > 0 end end then
+     !exists c: Client do exists p: Port do
+        downPend[c][p] > 0 | (port[c][p] = Disabled & port[c][1 - p] != Disabled)
+      end end then
     undefine closeRound;
   end;
   if changePend[0] = 0 & changePend[1] = 0 then undefine changeRound; end;
@@ -430,8 +454,12 @@ begin
     fresh := false;
     probe := false;
   end;
+  if !urgent | (!probe & forall p: Port do back[p] != Armed end) then indicated := false; end;
+  if !restarting then undefine firstLocate; end;
   if !PortEventsLeft() then
-    for c: Client do lastTest[c] := 0; end;
+    for c: Client do
+      if known[c] then lastTest[c] := 0; end;
+    end;
   end;
   if DataFrames = 0 |
      (injected & forall st: Station do forall p: Port do chan[st][p].data = NoCopy end end) then
@@ -535,14 +563,16 @@ begin
       for pl: Place do
         if chan[st][p].full[pl] then
           f := chan[st][p].slot[pl];
-          if (f.kind = Test | f.kind = LinkDown) & Aged(f.tseq) then return true; end;
+          if (f.kind = Test | f.kind = LinkDown) & !isundefined(f.tseq) then
+            if Aged(f.tseq) then return true; end;
+          end;
         end;
       end;
     end;
   end;
   for c: Client do
     for p: Port do
-      if downPend[c][p] > 0 then
+      if downPend[c][p] > 0 & !isundefined(downTest[c][p]) then
         if Aged(downTest[c][p]) then return true; end;
       end;
     end;
@@ -564,6 +594,22 @@ begin
     end;
   end;
   return false;
+end;
+
+-- A report from before a restart cannot be judged by the restarted
+-- sequences. Until a round has come back, only an answer to one of the
+-- restarted manager's locate rounds counts. An open manager has no close
+-- round, and the reports it takes must carry the round under way, which is
+-- never older than the closing.
+function ReportCounts(f: Frame): boolean;
+begin
+  if restarting & !FaultNoRestartFlag then
+    return !f.unknown & !isundefined(firstLocate) & f.tseq != Ahead &
+           !Newer(firstLocate, f.tseq);
+  end;
+  if f.unknown then return true; end;
+  if mode = Open then return true; end;
+  return !Newer(closeRound, f.tseq) | FaultAcceptStaleReports;
 end;
 
 procedure ManagerReceive(p: Port; f: Frame);
@@ -591,16 +637,17 @@ begin
   case Change:
     Flush(0);
 
-  -- A report from before a restart cannot be judged by the restarted
-  -- sequences, so every report is stale until a round has come back.
+  -- A current report that carries the round under way, or a newer one,
+  -- shows a Disabled port to a failed round.
   case LinkDown:
-    if mode = Open then return; end;
-    if (Newer(closeRound, f.tseq) & !FaultAcceptStaleReports) |
-       (restarting & !FaultNoRestartFlag) then
-      return;
+    if !ReportCounts(f) then return; end;
+    if f.unknown then
+      indicated := true;
+    elsif !Newer(0, f.tseq) then
+      indicated := true;
     end;
     switch mode
-    case Closed:
+    case Closed, Loss:
       OpenRing();
     case OneWay:
       EndSeen(f.origin * 2 + f.concerned);
@@ -609,8 +656,13 @@ begin
 
   -- A closed manager answers a report once. One noted before its latest
   -- change is released by that change or by the test frames carrying it.
+  -- A report from a client that has no sequences yet always asks for a round.
   case LinkUp:
-    if !FaultNoProbe & !(mode = Closed & Newer(0, f.cseq)) then probeWanted := true; end;
+    if isundefined(f.cseq) then
+      if !FaultNoProbe then probeWanted := true; end;
+    elsif !FaultNoProbe & !(mode = Closed & Newer(0, f.cseq)) then
+      probeWanted := true;
+    end;
   end;
 end;
 
@@ -621,7 +673,7 @@ begin
   changePend[p] := 0;
   window[0][p] := false;
   switch mode
-  case Closed:
+  case Closed, Loss:
     OpenRing();
   case OneWay:
     EndSeen(p);
@@ -686,6 +738,8 @@ begin
   fresh := false;
   probe := false;
   probeWanted := false;
+  indicated := false;
+  undefine firstLocate;
   closeRound := 0;
   undefine changeRound;
   undefine oneEnd;
@@ -719,6 +773,7 @@ end;
 
 procedure StopReports(c: Client; f: Frame);
 begin
+  if !known[c] then return; end;
   for q: Port do
     if downPend[c][q] > 0 then
       if FaultAnyChangeStopsReports | (f.open & Newer(f.cseq, downChange[c][q])) then
@@ -749,21 +804,29 @@ begin
   Relay(c, 1 - p, f, busy, relayed);
 
   switch f.kind
+  -- The first test frame after the client's enable gives it the manager's
+  -- sequences. The client cannot tell whether the frame carries a change
+  -- that it missed, so the frame flushes and opens the drop window as a
+  -- change would, and releases nothing.
   case Test:
-    acts := Newer(f.cseq, lastChange[c]);
-    if acts & !FaultTestCarryNoFlush then
-      TakeChange(c, p, f, relayed);
-    end;
-    -- a closed test frame releases whether or not it acts as a change,
-    -- because the client may have taken its change from an open frame
-    if !f.open & !FaultNoTestRelease & (acts | !FaultClosedTestNeedsChange) then
-      for q: Port do
-        if held[c][q] then
-          if Newer(f.cseq, notedChange[c][q]) then Release(c, q); end;
+    if !known[c] & !FaultFirstTestNoFlush then TakeChange(c, p, f, relayed); end;
+    if known[c] then
+      acts := Newer(f.cseq, lastChange[c]);
+      if acts & !FaultTestCarryNoFlush then
+        TakeChange(c, p, f, relayed);
+      end;
+      -- a closed test frame releases whether or not it acts as a change,
+      -- because the client may have taken its change from an open frame
+      if !f.open & !FaultNoTestRelease & (acts | !FaultClosedTestNeedsChange) then
+        for q: Port do
+          if held[c][q] then
+            if Newer(f.cseq, notedChange[c][q]) then Release(c, q); end;
+          end;
         end;
       end;
     end;
-    if f.restart & !FaultNoRestartFlag then
+    if (f.restart & !FaultNoRestartFlag) | !known[c] then
+      known[c] := true;
       lastTest[c] := f.tseq;
       lastChange[c] := f.cseq;
       for q: Port do
@@ -785,8 +848,27 @@ begin
       lastChange[c] := Latest(f.cseq, lastChange[c]);
     end;
 
+    -- Answer a locate frame for a Disabled port, with the frame's sequences,
+    -- only when the frame came in on the port that is up. One that came in
+    -- on the Disabled port can be followed out through it by the round's
+    -- other frame once the port returns, and that round can then close the
+    -- ring before the answer arrives with the closing round's sequence.
+    if f.locate & !FaultNoLocate then
+      for q: Port do
+        if port[c][q] = Disabled & port[c][1 - q] != Disabled &
+           (q != p | FaultAnswerOnDisabled) then
+          downPend[c][q] := Repeats;
+          downTest[c][q] := f.tseq;
+          downChange[c][q] := f.cseq;
+        end;
+      end;
+    end;
+
+  -- Before its first test frame a client cannot compare sequences, so a
+  -- change there releases nothing and stops no report.
   case Change:
     TakeChange(c, p, f, relayed);
+    if !known[c] then return; end;
     lastChange[c] := Latest(f.cseq, lastChange[c]);
     for q: Port do
       if held[c][q] then
@@ -820,8 +902,13 @@ begin
   upPend[c][p] := 0;
   if port[c][1 - p] != Disabled then
     downPend[c][p] := Repeats;
-    downTest[c][p] := lastTest[c];
-    downChange[c][p] := lastChange[c];
+    if known[c] then
+      downTest[c][p] := lastTest[c];
+      downChange[c][p] := lastChange[c];
+    else
+      undefine downTest[c][p];
+      undefine downChange[c][p];
+    end;
   end;
   downPend[c][1 - p] := 0;
   undefine downTest[c][1 - p];
@@ -835,8 +922,10 @@ procedure ClientLinkUp(c: Client; p: Port);
 begin
   port[c][p] := Blocking;
   held[c][p] := true;
-  notedTest[c][p] := lastTest[c];
-  notedChange[c][p] := lastChange[c];
+  if known[c] then
+    notedTest[c][p] := lastTest[c];
+    notedChange[c][p] := lastChange[c];
+  end;
   upPend[c][p] := Repeats;
 end;
 
@@ -878,6 +967,7 @@ begin
   f.kind := LinkDown;
   f.origin := c;
   f.concerned := p;
+  f.unknown := !known[c];
   if !isundefined(downTest[c][p]) then f.tseq := downTest[c][p]; end;
   return f;
 end;
@@ -1134,7 +1224,7 @@ end;
 ruleset st: Station; p: Port do
   ruleset pl: Place do
     rule "frame lost"
-      chan[st][p].full[pl] & faults < MaxFaults
+      FrameLosses & chan[st][p].full[pl] & faults < MaxFaults
     ==>
     begin
       if chan[st][p].slot[pl].kind = Change then changeLost := true; end;
@@ -1142,6 +1232,18 @@ ruleset st: Station; p: Port do
       faults := faults + 1;
       Watch();
     end;
+  end;
+
+  -- a data frame lost on the wire, as a control frame lost in its queue
+  rule "data frame lost"
+    FrameLosses & chan[st][p].data = OnWire & faults < MaxFaults
+  ==>
+  begin
+    chan[st][p].data := NoCopy;
+    undefine chan[st][p].spoiled;
+    undefine chan[st][p].stale;
+    faults := faults + 1;
+    Watch();
   end;
 
   rule "one-way fault"
@@ -1329,17 +1431,30 @@ end;
 function IntervalOver(): boolean;
 begin
   return !Handing() & !OldInFlight() & !Overdue() &
-         (!CurrentInFlight() | ((!urgent | FaultShortUrgentRound) & faults < MaxFaults)) &
+         (!CurrentInFlight() |
+          ((!urgent | FaultShortUrgentRound) & FrameLosses & faults < MaxFaults)) &
          (forall p: Port do changePend[p] < Repeats end);
 end;
 
+-- A port is known to be Disabled when one of the manager's own is at the
+-- round's end, or a current report that carries the round has arrived.
+function KnownDisabled(): boolean;
+begin
+  return indicated | port[0][0] = Disabled | port[0][1] = Disabled |
+         FaultReleaseWithoutIndication;
+end;
+
 -- passed: 140 us have gone by since the last urgent round started
-ruleset passed: boolean do
+-- remember: whether an end seen in one-way loss counts as the first
+-- indication once the loss is found in both directions, which the
+-- specification leaves open, so both are checked
+ruleset passed: boolean; remember: boolean do
   rule "test interval"
-    IntervalOver() & (passed | spacing)
+    IntervalOver() & (passed | spacing) &
+    (!remember | (mode = OneWay & !isundefined(oneEnd)))
   ==>
   var lost: array[Port] of boolean; lostAny: boolean; none: boolean; both: boolean;
-      wanted: boolean; f: Frame;
+      wanted: boolean; arming: boolean; f: Frame;
   begin
     if CurrentInFlight() then faults := faults + 1; end;
     for st: Station do
@@ -1360,24 +1475,31 @@ ruleset passed: boolean do
       if lost[d] & missAll < Threshold then missAll := missAll + 1; end;
     end;
 
+    -- Test-frame loss alone never opens the ring, because the outage that
+    -- caused it may already be over.
     switch mode
     case Closed:
       if missAll >= Threshold & urgent & lostAny then
-        OpenRing();
+        if FaultLossOpens then OpenRing(); else mode := Loss; end;
       elsif !FaultSharedCountOnly & urgent &
             exists d: Port do missDir[d] >= Threshold & lost[d] end then
         mode := OneWay;
         undefine oneEnd;
       end;
-    case OneWay:
+    case Loss, OneWay:
       if both then
         mode := Closed;
         undefine oneEnd;
-      elsif missAll >= Threshold & urgent & lostAny & !FaultOneWayStaysShut then
-        OpenRing();
+      elsif mode = OneWay & missAll >= Threshold & urgent & lostAny & !FaultOneWayStaysShut then
+        if FaultLossOpens | remember then
+          OpenRing();
+        else
+          mode := Loss;
+          undefine oneEnd;
+        end;
       end;
     case Open:
-      if urgent & none then
+      if urgent & none & KnownDisabled() then
         if probe then
           AnnounceChange();
           changeRound := 0;
@@ -1397,10 +1519,14 @@ ruleset passed: boolean do
     wanted := lostAny | exists p: Port do back[p] = Waiting end;
     if !FaultProbeNotUrgent then wanted := wanted | probeWanted; end;
     urgent := wanted & !spacing;
+    arming := false;
     if urgent then
       spacing := true;
       for p: Port do
-        if back[p] = Waiting then back[p] := Armed; end;
+        if back[p] = Waiting then
+          back[p] := Armed;
+          arming := true;
+        end;
       end;
     end;
     if urgent | FaultProbeNotUrgent then
@@ -1410,6 +1536,7 @@ ruleset passed: boolean do
       probe := false;
     end;
     fresh := mode = Open;
+    indicated := false;
 
     undefine f;
     f.kind := Test;
@@ -1418,6 +1545,8 @@ ruleset passed: boolean do
     f.open := mode != Closed;
     f.urgent := urgent;
     f.restart := restarting;
+    f.locate := mode = Loss | mode = OneWay | (urgent & (mode = Closed | probe | arming));
+    if f.locate & restarting & isundefined(firstLocate) then firstLocate := 0; end;
     for p: Port do
       returned[p] := false;
       sent[p] := port[0][p] != Disabled;
@@ -1444,15 +1573,58 @@ begin
   Watch();
 end;
 
+-- A client enabled again starts with no held port, no report and no
+-- sequences until its first test frame. A port that is down counts as
+-- failing, and a silent one as heard. A client that holds a port forgets
+-- the hold, which loops the ring when both ends of a returned link are
+-- enabled again while it is open, so only a client without a held port is
+-- enabled again here.
+ruleset c: Client do
+  rule "client enabled again"
+    clientRestarts < MaxClientRestarts & !held[c][0] & !held[c][1]
+  ==>
+  begin
+    clientRestarts := clientRestarts + 1;
+    known[c] := false;
+    undefine lastTest[c];
+    undefine lastChange[c];
+    for p: Port do
+      held[c][p] := false;
+      upPend[c][p] := 0;
+      downPend[c][p] := 0;
+      undefine notedTest[c][p];
+      undefine notedChange[c][p];
+      undefine downTest[c][p];
+      undefine downChange[c][p];
+      window[c][p] := false;
+      if Silent(c, p) then
+        unheard[c][p] := false;
+        flagged[c][p] := false;
+      end;
+      if linkUp[LinkOf(c, p)] then port[c][p] := Forwarding; end;
+    end;
+    for p: Port do
+      if port[c][p] = Disabled then ClientLinkDown(c, p); end;
+    end;
+    Watch();
+  end;
+end;
+
 -- client timers
 
 ruleset c: Client; p: Port do
+  -- A report without sequences is never stale, so it is taken only while
+  -- its port is still Disabled, and is otherwise dropped. A frame that
+  -- crosses the link after it comes back is then relayed behind the report.
   rule "link-down report sent"
     downPend[c][p] > 0 & port[c][1 - p] != Disabled &
-    Accepts(chan[c][1 - p], DownFrame(c, p))
+    (Accepts(chan[c][1 - p], DownFrame(c, p)) |
+     (!known[c] & port[c][p] != Disabled & !FaultFlaggedAnyTime))
   ==>
   begin
-    Enqueue(chan[c][1 - p], DownFrame(c, p));
+    if known[c] | port[c][p] = Disabled | FaultFlaggedAnyTime then
+      Enqueue(chan[c][1 - p], DownFrame(c, p));
+    end;
     downPend[c][p] := downPend[c][p] - 1;
     if downPend[c][p] = 0 then
       undefine downTest[c][p];
@@ -1513,6 +1685,8 @@ begin
   fresh := false;
   probe := false;
   probeWanted := false;
+  indicated := false;
+  undefine firstLocate;
   closeRound := 0;
   undefine changeRound;
   undefine oneEnd;
@@ -1529,7 +1703,9 @@ begin
     end;
     lastTest[c] := 0;
     lastChange[c] := 0;
+    known[c] := true;
   end;
+  clientRestarts := 0;
 
   injected := false;
   changeLost := false;
@@ -1546,7 +1722,7 @@ invariant "no data loop"
 
 invariant "closed ring blocks at the secondary only"
   (mode != Closed | (port[0][1] = Blocking & port[0][0] = Forwarding)) &
-  (mode != OneWay | port[0][1] != Forwarding);
+  ((mode != Loss & mode != OneWay) | port[0][1] != Forwarding);
 
 invariant "held ports block"
   forall c: Client do forall p: Port do !held[c][p] | port[c][p] = Blocking end end;
@@ -1557,4 +1733,5 @@ invariant "no stale entry once settled"
 -- checked once every link event and restart has been used, so each size
 -- checks its own number of events
 liveness "ring settles after the last link event"
-  events < MaxLinkEvents | restarts < MaxRestarts | Settled();
+  events < MaxLinkEvents | restarts < MaxRestarts | clientRestarts < MaxClientRestarts |
+  Settled();
