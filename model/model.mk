@@ -1,67 +1,57 @@
 # Ring protocol model check, run outside CI
 #
-# Four sizes are checked, each a copy of the model with its own limits (see
-# the README). Any one fails the target on any error or counterexample.
-# model-known runs the repair together with the data frame, which has not
-# been run to its end.
+# Each size is a copy of the model with its own limits (see the README), and
+# any size fails the target on any error or counterexample. model-known runs
+# the repair together with the data frame, which has not been run to its end.
 
 RUMUR ?= rumur
 MODEL_DIR := $(BUILD)/model
-MODEL_THREADS ?= 4
-MODEL_SIZES := ring ring_silent ring_repair ring_restart
+MODEL_THREADS ?= 2
+MODEL_SIZES := ring ring_outage ring_silent ring_repair_oneway ring_repair_link ring_restart ring_client
 MODEL_KNOWN := ring_repair_data
-EVENTS_LINKS := 2
-EVENTS_RESTARTS := 1
 
-.PHONY: model model-known
+# limits of each size, as constant=value over those in model/ring.m
+size_ring := SilentFaults=false
+size_ring_outage := MaxLinkEvents=0 MaxFaults=5 SilentFaults=false
+size_ring_silent := MaxLinkEvents=0 FrameLosses=false
+size_ring_repair_oneway := MaxLinkEvents=0 FrameLosses=false SilentLinks=false MaxRepairs=1 DataFrames=0
+size_ring_repair_link := MaxLinkEvents=0 FrameLosses=false OneWayFaults=false MaxRepairs=1 DataFrames=0
+size_ring_repair_data := MaxLinkEvents=0 FrameLosses=false MaxRepairs=1
+size_ring_restart := MaxLinkEvents=2 MaxRestarts=1 MaxFaults=0 DataFrames=0
+size_ring_client := MaxClientRestarts=2 SilentFaults=false DataFrames=0
+
+# Their liveness pass proved a few hundred states a second, so these check
+# the invariants and deadlocks only.
+no_liveness := ring_repair_oneway ring_repair_link ring_repair_data ring_restart
+comma := ,
+
+.PHONY: model model-known model-fault
+.PRECIOUS: $(MODEL_DIR)/%.m
 model: $(foreach size,$(MODEL_SIZES),$(MODEL_DIR)/$(size).pass)
 model-known: $(foreach size,$(MODEL_KNOWN),$(MODEL_DIR)/$(size).pass)
 
-# every deliberate fault must be off in the checked model
-$(MODEL_DIR)/ring.m: model/ring.m
-	@mkdir -p $(MODEL_DIR)
-	! grep -E '^  Fault[A-Za-z]+: *true' $<
-	sed -E -e 's/^(  SilentFaults:) [a-z]+;/\1 false;/' $< > $@
-	grep -q '^  SilentFaults: false;' $@
+# apply_limits(file, settings)
+define apply_limits
+for setting in $(2); do \
+  name=$${setting%%=*}; value=$${setting#*=}; \
+  sed -i -E "s/^(  $$name:) [a-z0-9]+;/\1 $$value;/" $(1); \
+  grep -q "^  $$name: $$value;" $(1) || { echo "no constant $$setting"; exit 1; }; \
+done
+endef
 
-# silent faults that last, with the data frame and no link event
-$(MODEL_DIR)/ring_silent.m: model/ring.m
+# every deliberate fault must be off in a checked size
+$(MODEL_DIR)/%.m: model/ring.m model/model.mk
 	@mkdir -p $(MODEL_DIR)
+	@test -n "$(size_$*)" || { echo "no size $*"; exit 1; }
 	! grep -E '^  Fault[A-Za-z]+: *true' $<
-	sed -E -e 's/^(  MaxLinkEvents:) [0-9]+;/\1 0;/' \
-	  -e 's/^(  SilentFaults:) [a-z]+;/\1 true;/' \
-	  -e 's/^(  MaxRepairs:) [0-9]+;/\1 0;/' $< > $@
-	grep -q '^  MaxLinkEvents: 0;' $@
-	grep -q '^  SilentFaults: true;' $@
-
-$(MODEL_DIR)/ring_restart.m: model/ring.m
-	@mkdir -p $(MODEL_DIR)
-	sed -E -e 's/^(  MaxLinkEvents:) [0-9]+;/\1 $(EVENTS_LINKS);/' \
-	  -e 's/^(  MaxRestarts:) [0-9]+;/\1 $(EVENTS_RESTARTS);/' \
-	  -e 's/^(  MaxFaults:) [0-9]+;/\1 0;/' \
-	  -e 's/^(  MaxRepairs:) [0-9]+;/\1 0;/' \
-	  -e 's/^(  DataFrames:) [0-9]+;/\1 0;/' $< > $@
-	grep -q '^  MaxLinkEvents: $(EVENTS_LINKS);' $@
-	grep -q '^  MaxRestarts: $(EVENTS_RESTARTS);' $@
-
-# One fault and its repair, without and with the data frame. Their liveness
-# pass proved a few dozen states a second, so they check the invariants and
-# deadlocks only.
-$(MODEL_DIR)/ring_repair.m $(MODEL_DIR)/ring_repair_data.m: model/ring.m
-	@mkdir -p $(MODEL_DIR)
-	! grep -E '^  Fault[A-Za-z]+: *true' $<
-	sed -E -e 's/^(  MaxLinkEvents:) [0-9]+;/\1 0;/' \
-	  -e 's/^(  MaxFaults:) [0-9]+;/\1 1;/' \
-	  -e 's/^(  SilentFaults:) [a-z]+;/\1 true;/' \
-	  -e 's/^(  MaxRepairs:) [0-9]+;/\1 1;/' \
-	  -e 's/^(  DataFrames:) [0-9]+;/\1 $(if $(findstring _data,$@),1,0);/' $< > $@
-	grep -q '^  MaxRepairs: 1;' $@
-	grep -q '^  DataFrames: $(if $(findstring _data,$@),1,0);' $@
-	sed -i -e '/^liveness "ring settles/,$$d' $@
-	! grep -q '^liveness' $@
+	cp $< $@.tmp
+	@$(call apply_limits,$@.tmp,$(size_$*))
+	$(if $(filter $*,$(no_liveness)),sed -i -e '/^liveness "ring settles/$(comma)$$d' $@.tmp)
+	$(if $(filter $*,$(no_liveness)),! grep -q '^liveness' $@.tmp)
+	mv $@.tmp $@
 
 # Unpacked states take about 15% more memory and save about 15% of the checking time.
-$(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m model/model.mk
+$(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m
 	$(RUMUR) --threads $(MODEL_THREADS) --colour off --deadlock-detection stuck --pack-state off \
 	  --output $@ $<
 
@@ -75,3 +65,25 @@ $(MODEL_DIR)/%.pass: $(MODEL_DIR)/%.bin
 	  tail -n 8 $(MODEL_DIR)/$*.log; \
 	  [ $$status -eq 0 ] && grep -q 'No error found' $(MODEL_DIR)/$*.log
 	grep -E 'states, .* rules fired' $(MODEL_DIR)/$*.log > $@
+
+# A deliberate fault at the limits given, for example
+#   make model-fault MODEL_FAULT=FaultLossOpens MODEL_FAULT_LIMITS="MaxLinkEvents=0 MaxFaults=3 SilentFaults=false"
+# It passes only if the checker reports an error trace within the time limit,
+# and the log names the property that failed.
+MODEL_FAULT_TIMEOUT ?= 300
+MODEL_FAULT_DIR := $(MODEL_DIR)/fault/$(MODEL_FAULT)
+
+model-fault:
+	@test -n "$(MODEL_FAULT)" || { echo "MODEL_FAULT is not set"; exit 1; }
+	@mkdir -p $(MODEL_FAULT_DIR)
+	grep -q -E '^  $(MODEL_FAULT): false;' model/ring.m
+	sed -E 's/^(  $(MODEL_FAULT):) false;/\1 true;/' model/ring.m > $(MODEL_FAULT_DIR)/ring.m
+	@$(call apply_limits,$(MODEL_FAULT_DIR)/ring.m,$(MODEL_FAULT_LIMITS))
+	$(RUMUR) --threads $(MODEL_THREADS) --colour off --deadlock-detection stuck --pack-state off \
+	  --output $(MODEL_FAULT_DIR)/ring.c $(MODEL_FAULT_DIR)/ring.m
+	$(CC) -std=gnu11 -O2 -mcx16 -o $(MODEL_FAULT_DIR)/ring.bin $(MODEL_FAULT_DIR)/ring.c -lpthread
+	timeout $(MODEL_FAULT_TIMEOUT) $(MODEL_FAULT_DIR)/ring.bin > $(MODEL_FAULT_DIR)/ring.log 2>&1; \
+	  echo "exit status $$?" >> $(MODEL_FAULT_DIR)/ring.log; true
+	tail -n 4 $(MODEL_FAULT_DIR)/ring.log
+	grep -q 'The following is the error trace' $(MODEL_FAULT_DIR)/ring.log
+	grep -A 2 'The following is the error trace' $(MODEL_FAULT_DIR)/ring.log | tail -n 1

@@ -10,6 +10,8 @@ const
   MaxClientRestarts: 0;
   MaxFaults: 1;
   SilentFaults: true;
+  OneWayFaults: true;
+  SilentLinks: true;
   FrameLosses: true;
   MaxRepairs: 0;
   DataFrames: 1;
@@ -1178,7 +1180,7 @@ ruleset l: Link do
 
   -- both directions stop carrying frames while the PHY links stay up
   rule "link silent"
-    SilentFaults & linkUp[l] & faults < MaxFaults
+    SilentFaults & SilentLinks & linkUp[l] & faults < MaxFaults
   ==>
   begin
     faulty[l][0] := true;
@@ -1247,7 +1249,7 @@ ruleset st: Station; p: Port do
   end;
 
   rule "one-way fault"
-    SilentFaults & linkUp[LinkOf(st, p)] & faults < MaxFaults
+    SilentFaults & OneWayFaults & linkUp[LinkOf(st, p)] & faults < MaxFaults
   ==>
   begin
     faulty[st][p] := true;
