@@ -51,6 +51,7 @@ const
   FaultAnswerOnDisabled: false;
   FaultFlaggedAnyTime: false;
   FaultFirstTestNoFlush: false;
+  FaultLossEndsPortDown: false;
 
 type
   Station: 0..2;
@@ -1488,8 +1489,11 @@ ruleset passed: boolean; remember: boolean do
         mode := OneWay;
         undefine oneEnd;
       end;
+    -- A round back both ways ends the loss state only while both of the
+    -- manager's ring ports are up. Its frames can pass a port that goes
+    -- down behind them, and in one-way loss that port was only one end.
     case Loss, OneWay:
-      if both then
+      if both & ((port[0][0] != Disabled & port[0][1] != Disabled) | FaultLossEndsPortDown) then
         mode := Closed;
         undefine oneEnd;
       elsif mode = OneWay & missAll >= Threshold & urgent & lostAny & !FaultOneWayStaysShut then
