@@ -68,8 +68,8 @@ $(MODEL_DIR)/%.pass: $(MODEL_DIR)/%.bin
 
 # A deliberate fault at the limits given, for example
 #   make model-fault MODEL_FAULT=FaultLossOpens MODEL_FAULT_LIMITS="MaxLinkEvents=0 MaxFaults=3 SilentFaults=false"
-# It passes only if the checker reports an error trace within the time limit,
-# and the log names the property that failed.
+# It passes only if the checker reports an error trace or a liveness
+# violation within the time limit, and the log names the property that failed.
 MODEL_FAULT_TIMEOUT ?= 300
 MODEL_FAULT_DIR := $(MODEL_DIR)/fault/$(MODEL_FAULT)
 
@@ -85,5 +85,6 @@ model-fault:
 	timeout $(MODEL_FAULT_TIMEOUT) $(MODEL_FAULT_DIR)/ring.bin > $(MODEL_FAULT_DIR)/ring.log 2>&1; \
 	  echo "exit status $$?" >> $(MODEL_FAULT_DIR)/ring.log; true
 	tail -n 4 $(MODEL_FAULT_DIR)/ring.log
-	grep -q 'The following is the error trace' $(MODEL_FAULT_DIR)/ring.log
+	grep -q -E 'The following is the error trace|liveness property .* violated' $(MODEL_FAULT_DIR)/ring.log
 	grep -A 2 'The following is the error trace' $(MODEL_FAULT_DIR)/ring.log | tail -n 1
+	grep -E 'liveness property .* violated' $(MODEL_FAULT_DIR)/ring.log || true
