@@ -641,12 +641,11 @@ begin
     Flush(0);
 
   -- A current report that carries the round under way, or a newer one,
-  -- shows a Disabled port to a failed round.
+  -- shows a Disabled port to a failed round. A flagged report does not,
+  -- because its port may have come back before the round.
   case LinkDown:
     if !ReportCounts(f) then return; end;
-    if f.unknown then
-      indicated := true;
-    elsif !Newer(0, f.tseq) then
+    if !f.unknown & !Newer(0, f.tseq) then
       indicated := true;
     end;
     switch mode
