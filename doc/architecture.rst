@@ -93,7 +93,7 @@ Timers count the 1 µs tick. Every comparison of 16-bit sequences is serial. The
 
 The restart hold sits in ``lrs_ring`` in front of the two roles. A 16-bit count of microsecond ticks restarts at a core reset and at every falling edge of the enable, and the manager role gets its enable only once the count has reached ``RegRingHold``. A flag remembers that the engine has started, so raising the hold while the engine runs stops nothing. While the manager waits, ``lrs_ring`` shows the disabled status with the hold bit and blocks both ring ports itself, because the register file already follows the engine's port states from the enable on.
 
-Each ring port has an ``lrs_ring_link`` between its egress unit and its MAC. It counts the microseconds since a word was last handed to the MAC and, after 10 of them, hands over a 15-word continuity frame of its own between two queued frames, so the frame never touches the buffer or the queues and a queued frame simply waits behind it. The same unit watches the words of its port where they reach the ingress writer. While the engine runs, the port hears nothing after 30 µs without a word, or after two frames in a row with an FCS, alignment or RX_ER error. Any word counts, not only a frame end, because a full-size frame takes 121 µs to arrive. A port that hears nothing sets flag bit 0 of its continuity frames, and the unit picks the group address, EtherType, type and flag out of the first four words of each received frame, so a flagged continuity frame from the neighbour makes the port silent as well until an unflagged one arrives. That way a link that stops in one direction fails at both ends. The silent bit is ANDed out of the engine's link input and forces Disabled in the register file, so the engine, the egress units and the generator treat a silent port exactly as a port whose link has dropped. For example, a client whose port 1 hears nothing for 30 µs flushes and sends link-down reports on port 0, and when a good frame arrives on port 1 again the port comes back held, as after a link-up. The classifier drops continuity frames at the decision, so they are neither relayed nor given to the engine.
+Each ring port has an ``lrs_ring_link`` between its egress unit and its MAC. It counts the microseconds since a word was last handed to the MAC and, after 10 of them, hands over a 15-word continuity frame of its own between two queued frames, so the frame never touches the buffer or the queues and a queued frame simply waits behind it. The same unit watches the words of its port where they reach the ingress writer. While the engine runs, the port hears nothing after 30 µs without a word, or after two frames in a row with an FCS, alignment or RX_ER error. Any word counts, not only a frame end, because a full-size frame takes 121 µs to arrive. A port that hears nothing sets flag bit 0 of its continuity frames, and the unit picks the group address, EtherType, type and flag out of the first four words of each received frame, so a flagged continuity frame from the neighbour makes the port silent as well until an unflagged one arrives. That way a link that stops in one direction fails at both ends. The silent bit is ANDed out of the engine's link input and forces Disabled in the register file, so the engine, the egress units and the generator treat a silent port exactly as a port whose link has dropped. For example, a client whose port 1 hears nothing for 30 µs flushes and sends link-down reports on port 0, and when a good frame arrives on port 1 again the port comes back held, as after a link-up. The classifier drops continuity frames at the decision, so they are neither relayed nor given to the engine. The unit also tells the engine while a frame is arriving on its port, from the first word until the classifier takes the frame's record, and in the cycle in which the port's link returns. A client uses it to take a link-down report that it wrote before its first test frame only while no frame is arriving on the failed port.
 
 Each ring-control place keeps its replaced frames in a two-entry queue of head cells until the port's release register takes them, so a replacement is refused only when two replaced frames of one place still wait. The two places share one copy of that logic, indexed by place.
 
