@@ -3,7 +3,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 LAYPNR_EXE ?= /usr/local/bin/laypnr
 PNR_CONFIG ?= syn/pnr/config.mk
-PNR_DIR ?= build/pnr
+PNR_DIR ?= $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_LOG = $(PNR_DIR)/pnr.log
 PNR_RESULTS = $(PNR_DIR)/results/ihp-sg13g2/$(SYNTH_TOP)/base
