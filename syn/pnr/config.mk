@@ -65,6 +65,9 @@ export HOLD_SLACK_MARGIN = 0.35
 # final extraction, so the repairs keep a fifth of each capacitance limit in hand.
 export CAP_MARGIN = 20
 
+# second slew and capacitance repair after the timing repair of global route
+export POST_GLOBAL_ROUTE_TCL = $(layout_dir)/grt_repair.tcl
+
 # Decap cells break rule M1.b of the PDK's DRC deck, so the rows are filled with fill cells alone.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
