@@ -62,31 +62,31 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Ring protocol model, three stations, one silent or one-way link fault and its repair (invariants and deadlocks only) | 3,332,893 states, no error, 231 s | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, two link events and a manager restart | 1,430,051 states, no error, 264 s | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one silent or one-way link fault, its repair and a data frame (invariants and deadlocks only) | stopped after 75 minutes, 58.9 million states searched without an error and 14.4 million still queued, no verdict | no error, at most 5 minutes | `make model-known` |
-| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +1.19 ns and +5.72 ns, clock crossings +8.11 ns or more against their one-period bound | ≥ 0 | `make synth` |
-| Cells (registers), standard-cell and macro area | 105,601 (21,565), 1.84 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
-| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 68.9% used (cells and macros), standard cells 2.29 mm² after layout | | `make pnr` |
-| Routed nets, router DRC violations | 143,011 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
-| Worst setup slack after routing, slow corner (1.08 V) | core +3.62 ns, RMII +6.37 ns | ≥ 0 | `make pnr` |
-| Worst setup slack after routing, fast corner (1.32 V) | core +7.93 ns, RMII +6.22 ns | ≥ 0 | `make pnr` |
-| Worst hold slack after routing, slow and fast corner | core +0.56 and +0.27 ns, RMII +0.81 and +0.34 ns | ≥ 0 | `make pnr` |
-| Clock crossings after routing, setup against the one-period bound and hold, slow and fast corner | setup +9.38 and +13.06 ns, hold +0.82 and +0.37 ns | ≥ 0 | `make pnr` |
-| SRAM read paths, slow corner | 6.3 ns (512 deep) to 9.4 ns (8192 × 32) clock to data, +5.1 ns or more to the read register | ≥ 0 | `make pnr` |
+| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +0.28 ns and +5.72 ns, clock crossings +7.64 ns or more against their one-period bound | ≥ 0 | `make synth` |
+| Cells (registers), standard-cell and macro area | 105,956 (21,583), 1.84 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
+| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 69.0% used (cells and macros), standard cells 2.30 mm² after layout | | `make pnr` |
+| Routed nets, router DRC violations | 141,367 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
+| Worst setup slack after routing, slow corner (1.08 V) | core +4.22 ns, RMII +6.49 ns | ≥ 0 | `make pnr` |
+| Worst setup slack after routing, fast corner (1.32 V) | core +8.24 ns, RMII +6.28 ns | ≥ 0 | `make pnr` |
+| Worst hold slack after routing, slow and fast corner | core +0.51 and +0.21 ns, RMII +0.80 and +0.34 ns | ≥ 0 | `make pnr` |
+| Clock crossings after routing, setup against the one-period bound and hold, slow and fast corner | setup +9.48 and +13.08 ns, hold +0.71 and +0.33 ns | ≥ 0 | `make pnr` |
+| SRAM read paths, slow corner | 6.3 ns (512 deep) to 9.4 ns (8192 × 32) clock to data, +5.6 ns or more to the read register | ≥ 0 | `make pnr` |
 | Max slew, capacitance and fanout violations | 0, 0, 0 | 0 | `make pnr` |
-| Power at the flow's default activity, slow and fast corner | 78.8 mW and 123.0 mW | | `make pnr` |
+| Power at the flow's default activity, slow and fast corner | 76.0 mW and 119.0 mW | | `make pnr` |
 | PDK DRC of one window of 600 × 600 µm, rule tables without density | 0 violations, 8 markers inside the PDK's SRAM cell waived (see known issues) | 0 | `make pnr` |
-| PDK DRC and LVS of the whole die | no result: DRC stopped after 25 minutes at the 8 GB cap in its rule tables, LVS without a verdict after 2 hours (see known issues) | 0 | `make pnr-drc`, `make pnr-lvs` |
+| PDK DRC and LVS of the whole die | not run on this layout (neither finished on the layout of commit 3569cf6, see known issues) | 0 | `make pnr-drc`, `make pnr-lvs` |
 | Routed and synthesized netlists against the RTL | equal (exit 0), 86 outputs and the pins of 15 macros compared | exit 0 | `make equiv-pnr`, `make equiv` |
 | Gate-level runs of `smoke`, `learn_forward`, `core_reset` and `random_single`, routed and synthesized netlist | pass | pass | `make gls-pnr`, `make gls` |
 | Netlist started from X, every control output known after reset, routed and synthesized netlist | pass | pass | `make gls-reset-pnr`, `make gls-reset` |
 
 The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 604766c, with all 161 Verilator runs merged. In `ring_cut_timing` the PHYs keep their links up for 1.1 ms after the cut, and every cut is found by the two ends of the cut link, which hear nothing for 30 µs, become silent and report it, so the opening follows the first of those reports. The figure therefore does not measure an opening on test-frame loss alone, which from the test-round rules comes about 150 to 260 µs after the loss begins and which a cut no longer causes.
 
-The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on the RTL and constraints of commit 3569cf6, whose RTL, constraints and layout settings are those of this release. The flow took 4 min 41 s on 4 cores and the DRC of the window 7 min 45 s in one process, on a machine that test runs shared. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,793 to 148,818 frames/s and 8,127 frames/s per port and no drops.
+The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit d328f0d, whose RTL (that of commit fdaf95d), constraints and layout settings are those of this release. The flow took 4 min 0 s on 2 cores and the DRC of the window 8 min 10 s in one process, on a machine that test runs shared. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,793 to 148,818 frames/s and 8,127 frames/s per port and no drops.
 
 ## Known issues
 
 - The clean-clone run of `.ci/run` on commit 604766c took 35 minutes on an 8-core machine that a whole-die LVS run shared, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 231 CPU-minutes, most of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
-- The PDK's DRC of the whole die and its LVS do not finish on this machine, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. On this release's layout the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On the layout of the RTL before the last changes the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on this machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,739 in this release's run).
+- The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,762 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
 - The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, one silent link fault with the data frame or with its repair, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, outages shorter than the silence check and a silent fault together with a link event). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring. Of its deliberate faults, 12 are caught (among them the ring without the silence check, which loops after a silent link is repaired) and 14 ran for 120 s on one thread, on an earlier version of the model, without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. The repair sizes check no settling, because their liveness pass was too slow. With two threads and one size at a time, each size of `make model` takes 54 s to 264 s with the generation and compilation of its checker, and the four take 11 minutes. The repair together with the data frame (`make model-known`) runs past five minutes, so it is not a checked size. On two threads it was stopped after 75 minutes with 58.9 million states searched without an error and 14.4 million still queued, so it has no verdict. Before the continuity flag was modelled it gave a duplicate, which model/README.rst describes, and whether that case is gone with the flag is not shown. The model runs outside CI with `make model`, which needs the Debian package rumur.
