@@ -65,27 +65,27 @@ A test never passes without the check it names. Every wait with a limit (for a s
 
    * - Case
      - Test
-   * - Cable cut opens the ring within 320 µs (P = 100 µs, N = 3), link indication delayed past 1 ms, full-size traffic on every ring link. The ends of the cable find the cut by their silence, and the run reports for each cut whether a link-down report reached the manager before it opened or the test frames were lost first.
+   * - Cable cut opens the ring within 320 µs (P = 100 µs, N = 3), link indication delayed past 1 ms, full-size traffic on every ring link. The ends of the cable find the cut by their silence, and every opening must follow a link-down report of one of them at the manager.
      - ``ring_cut_timing``
    * - Link-down report heals the ring within 200 µs with full-size frames on every ring link
      - ``ring_link_down_heal``
    * - Round trip within ±2 core cycles of the testbench's SFD-to-SFD measurement, several cable delays
      - ``ring_rtt``
-   * - A single lost test frame below the threshold
+   * - A single lost test frame below the threshold. Only the urgent round after it carries the locate flag, and no client answers it.
      - ``ring_single_loss``
-   * - Two segments failing at once, then one repaired (R2)
+   * - Two segments failing at once, then one repaired (R2). The release round carries the locate flag, the ends of the segment still cut answer it with its sequences, and the release follows.
      - ``ring_two_cuts``
    * - A link flap during a flush (R1)
      - ``ring_flap_flush``
-   * - A full buffer while topology changes must leave, P = 50 µs (R11)
+   * - A full buffer while topology changes must leave, P = 50 µs (R11). The intact ring must not open before the cut.
      - ``ring_reserve``
    * - A MAC relearned on the other ring port mid-flush (R5)
      - ``ring_relearn``
-   * - Two managers configured (R7)
+   * - Two managers configured (R7). Each consumes the other's test frames, so each enters the loss state once, and neither opens.
      - ``ring_two_managers``
-   * - Bit errors in one direction only (R8, S3)
+   * - Bit errors in one direction only (R8, S3). The test frames of one-way loss are marked not closed and carry the locate flag.
      - ``ring_one_way``
-   * - Full-size traffic on an intact ring at P = 100 µs must not open it (S1, R4), and the fast profile at P = 50 µs. No ring-control place refuses a frame: the tail-drop counters of every ring port stay at 0, and the run reports how many test frames were replaced or cut at a client.
+   * - Full-size traffic on an intact ring at P = 100 µs must neither open it nor put the manager into the loss state (S1, R4), and the fast profile at P = 50 µs. No ring-control place refuses a frame: the tail-drop counters of every ring port stay at 0, and the run reports how many test frames were replaced or cut at a client.
      - ``ring_false_open``, ``ring_false_open_fast``
    * - An old test frame arriving after the ring opened (S2)
      - ``ring_late_test``
@@ -97,8 +97,18 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_lost_changes``
    * - Flooded traffic across cuts, flaps and repairs (R6)
      - ``ring_duplicates``
+   * - Bit errors that cost an urgent round its frames (P = 100 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). Round k loses its frame from S0 port 1 to one bit error on cable 0, and the urgent round k + 1 loses both frames to one bit error each on cable 1, no later than 30 µs after its start. The manager must enter the loss state (``RegRingStatus`` 0x03, ``RegRingMiss`` 0x213, ``RegRingCnt`` 15 at 1, the test-loss cause) with its secondary Blocking, and round k + 2 must close it again without a topology change. Every station sends a 64-byte broadcast 90 and 102 µs after the urgent round started, and each must reach every other station and every CPU exactly once. The flags of rounds k to k + 3 are checked, and no port may be Disabled and no client may report.
+     - ``ring_urgent_bit_errors``
+   * - Ten outages on all four cables, under light broadcast traffic, each started while the test frame of a chosen round crosses the cable, with both links up. An outage of L µs can leave a port without a word for about L + 20 µs when it breaks both directions and L + 14 µs when it breaks the frame's direction only, so the outages last 4 to 7 µs both ways and 8 to 12 µs one way, and no end sees them. Rounds 0 and 1 lose both frames (loss state), rounds 2 and 3 one frame each in it, and round 4 closes the ring. Rounds 5 to 8 then lose direction 1 (one-way loss after round 8, ``RegRingStatus`` 0x0B) and round 9 closes it. The flags of rounds 0 to 10 are checked, the manager must never open or forward on its secondary, no port may be Disabled and no client may report, and broadcasts reach every station once afterwards.
+     - ``ring_short_outages``
+   * - Cable 1 fails with its links, the ring opens, and cable 1 comes back 45 µs into a normal round. The urgent round that the link-up reports ask for loses both frames to outages on cables 2 (10 µs, one way) and 3 (6 µs, both ways). No port is Disabled, so the manager must send no release, the ends of cable 1 stay held, and the next round closes the ring. No ring port may forward all the way round at any time.
+     - ``ring_outage_link_up``
+   * - An RMII reset of S0's primary opens the ring, and the primary returns marked while S3's port never leaves Forwarding. The urgent round of the return loses both frames to outages on cables 0 (11 µs, one way) and 2 (5 µs, both ways). The mark must stay and the primary Blocking until the next round closes the ring, so S0 never forwards on both ring ports.
+     - ``ring_outage_return``
+   * - Clients restarted on a running ring (P = 1,000 µs). S2 and S3 are disabled 60 µs after round 1 has passed every switch and enabled 5 µs later, and cable 2 goes down at both ends 20 to 200 µs after that (drawn from the seed). The first report of each end must carry flag bit 3 and sequences 0, none may be taken as stale, and the opening change must reach every switch within 200 µs of the cut, measured as in ``ring_link_down_heal``. The ring is then repaired and closes, and the held ends are released.
+     - ``ring_restarted_ends``
 
-The tests below check single rules of the ring engine at the pins and registers, with values other than the reset ones where a rule names a register. Each also checks the layout of every ring-control frame it sees (60 bytes, zero outside the fields, a timestamp in test frames only) and that every relayed frame leaves its client byte for byte as it arrived, while the manager relays none.
+The tests below check single rules of the ring engine at the pins and registers, with values other than the reset ones where a rule names a register. Each also checks the layout of every ring-control frame it sees (60 bytes, zero outside the fields, a timestamp in test frames only, no flag that its type does not define) and that every relayed frame leaves its client byte for byte as it arrived, while the manager relays none.
 
 .. list-table::
    :header-rows: 1
@@ -142,16 +152,16 @@ The tests below check single rules of the ring engine at the pins and registers,
 
 Two rules are not reached by any ring test. The limit of 16,384 rounds after which no link-down report is stale needs about 0.8 s of rounds at the shortest interval. A manager that holds its windows while a change it has decided waits for the generator is seen at the pins only when the change waits behind the manager's own previous copy while that copy is handed to the MAC, at most one 64-byte frame time, because an urgent change replaces a waiting copy that is not urgent and test frames take their place at once. The hold then differs from none only with W below that wait and a data frame arriving in those few microseconds. ``ring_queued_copies`` reaches copies queued behind one another by a wait longer than S, not by a repeat that falls due in the same core cycle as a link failure, which the pins cannot place. The ring engine's unit testbench checks both rules instead, in ``stale_age`` and ``held_change_windows``. The generator's assertions also check in every run that no hold outlives a disable.
 
-Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency and the opening then follow from the test-round rules alone, and the tests check each round at the pins.
+Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to end stations, so no test frame comes back and every round loses both frames. The rounds, their urgency, their flags and the loss state then follow from the test-round rules alone, and the tests check each round at the pins. The ring state is polled every microsecond, and any state but closed before the loss state fails the test, because test-frame loss alone never opens the ring.
 
 .. list-table::
    :header-rows: 1
 
    * - Rule
      - Test
-   * - With N = 8 and P = 50 µs the ring opens at the end of round 5, the first urgent round that brings the shared count to N. Round 2 is urgent, rounds 3 and 4 start within 140 µs of it and are not, an urgent round lasts 60 µs, and the opening change follows 60 µs after the start of round 5.
+   * - With N = 8 and P = 50 µs the state becomes loss at the end of round 5, the first urgent round that brings the shared count to N. Round 2 is urgent, rounds 3 and 4 start within 140 µs of it and are not, and an urgent round lasts 60 µs. Every round carries the restart flag, urgent rounds carry the locate flag, and from round 6 on every round carries the locate flag and flag bit 0. For 400 µs in the loss state the secondary stays Blocking and no topology change leaves. ``RegRingStatus`` reads 0x003, the test-loss cause is set and the state-change cause is not, and ``RegRingCnt`` 15 counts one entry. Port 0's link then goes down, and the opening change leaves port 1 within 10 µs, with the secondary Forwarding.
      - ``ring_threshold_eight``
-   * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later and opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost and one opening.
+   * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later in the loss state. No round has returned, so link-down reports into port 1 with flag bit 3, with test sequence 1 and with test sequence 3 are counted as stale and leave the state as it was, and one with test sequence 2 (the first locate round and the current round) opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost, four reports received, three of them stale, one loss state and one opening.
      - ``ring_interval_max``
 
 Seven tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 10 µs and 30 µs counts of the engine, which end up to 1 µs early, with 2 µs allowed from a handover to the MAC to the SFD at the pins.
@@ -163,15 +173,15 @@ Seven tests check link continuity on ``tb_single``. There the testbench plays th
      - Test
    * - No frame leaves any port for 50 µs with the engine disabled. A client with nothing to send puts continuity frames on ports 0 and 1 only, the first 9 to 12 µs after the enable, each 64 bytes with the specified layout, at least 9 µs after the SFD of the frame before and with no idle gap at the pins over 12 µs. A manager sends them between its test frames, and a manager in its restart hold sends them alone, with ``RegRingStatus`` at 0x40 and both ring ports Blocking although nothing arrives on them. Continuity frames are not relayed and count in no ``RegRingCnt`` counter.
      - ``link_frames``
-   * - A full-size frame keeps a ring port heard while it arrives. A client ring port that then receives nothing turns silent 29 to 31 µs after the end of that frame: it shows in ``RegRingStatus``, is Disabled, and the client flushes ports 0 and 1 and sends one link-down report on port 1. A data frame into the silent port is counted as blocked and ends the silence, and the port returns held with link-up reports on both ring ports. A link-down and an RMII reset each end the silence, and after the link returns the port turns silent again 29 to 31 µs later.
+   * - A full-size frame keeps a ring port heard while it arrives. A client ring port that then receives nothing turns silent 29 to 31 µs after the end of that frame: it shows in ``RegRingStatus``, is Disabled, and the client flushes ports 0 and 1 and sends one link-down report on port 1. A data frame into the silent port is counted as blocked and ends the silence, and the port returns held with link-up reports on both ring ports. A link-down and an RMII reset each end the silence, and after the link returns the port turns silent again 29 to 31 µs later. The client never receives a test frame, so every link-down report carries flag bit 3 and sequence 0. Each of the three failures sends one report at once, and the next failure replaces its repeats. The repeats of the last one fall due while the port is back, so they are dropped, and ``RegRingCnt`` counts three reports in all.
      - ``link_silence``
    * - Bad, good, bad and good frames leave a port heard, as do two aborted frames. Bad, aborted, bad makes it silent, and so do two bad frames in a row and an RX_ER frame, a runt and a bad frame, while an RX_ER frame and a runt do not. Each time the next good frame brings it back held. The FCS and aborted counters of the MAC count the frames.
      - ``link_errors``
-   * - A port that hears nothing sends its continuity frames with flag bit 0 set, and without it again once it has heard a good frame. A flagged continuity frame makes the receiving port silent although it hears, more flagged frames and a good data frame (counted as blocked) do not end that, the port's own continuity frames stay unflagged, and the client reports the port on the other ring port. An unflagged continuity frame brings the port back held.
+   * - A port that hears nothing sends its continuity frames with flag bit 0 set, and without it again once it has heard a good frame. A flagged continuity frame makes the receiving port silent although it hears, more flagged frames and a good data frame (counted as blocked) do not end that, the port's own continuity frames stay unflagged, and the client reports the port on the other ring port with flag bit 3 and sequence 0. A test frame with the locate flag from another station that arrives on the silent port brings no report within 15 µs. One that arrives on the other port is answered within 15 µs by a report of the silent port without flag bit 3 and with the frame's two sequences, and a station learned before it is still in the table. An unflagged continuity frame brings the port back held.
      - ``link_flagged``
    * - Three CPU frames go back to back to local port 3, and its RMII domain is reset for 4 µs at an instant 0 to 426 core cycles after the first of them starts at the pins, in steps of 6 cycles (72 resets), so that some resets fall while the port holds a frame taken from its queue that has not yet reached the pins. No frame may start at the pins after a reset ends until the one queued 15 µs later, which must be the first. The same 72 resets of client ring port 0, with the engine enabled afresh before each, leave the port held (``RegRingStatus`` bit 4), and no data frame may leave it after the reset, not even the one queued later. The test takes the 4 µs of reset to be long enough for the port to discard the frames waiting in its queue, which the specification does not time.
      - ``link_reset_taken``
-   * - A manager's primary port 0, whose secondary stays Blocking because another manager's test frames arrive on port 1, gets a 64-byte CPU frame every 5 µs, more than it can send. It is made deaf eight times, and each time a good frame ends the deafness at an instant placed 0 to 10.5 µs after a flagged continuity frame started. The next frame that the port starts after the one in progress at that moment (a flagged continuity frame starting up to 2 µs after the good frame ends counts as in progress) must be an unflagged continuity frame, starting within 3 µs of the end of the good frame or of the frame in progress, and a data frame must follow it at once, or behind one ring-control frame, which shows that the queue competed with it. No data frame leaves the port while it is silent, and it is Forwarding again afterwards.
+   * - A manager's primary port 0, whose secondary stays Blocking because another manager's test frames arrive on port 1, and which enters the loss state at the end of its urgent round 2 and stays there, gets a 64-byte CPU frame every 5 µs, more than it can send. It is made deaf eight times, and each time a good frame ends the deafness at an instant placed 0 to 10.5 µs after a flagged continuity frame started. The next frame that the port starts after the one in progress at that moment (a flagged continuity frame starting up to 2 µs after the good frame ends counts as in progress) must be an unflagged continuity frame, starting within 3 µs of the end of the good frame or of the frame in progress, and a data frame must follow it at once, or behind one ring-control frame, which shows that the queue competed with it. No data frame leaves the port while it is silent, and it is Forwarding again afterwards, with the manager still in the loss state (``RegRingStatus`` 0x007).
      - ``link_unflag_busy``
    * - A client ring port 0, idle for nearly 10 µs, gets a CPU frame and an urgent frame relayed from port 1 at instants swept over 5 µs around the start of its next continuity frame (80 cases, urgent test frames and then link-down reports). Every urgent frame must go from its SFD at port 1 to its SFD at port 0 within 13.5 µs, the figure that the test-round rules give for a hop with a continuity frame ahead. When the urgent frame had ended at port 1 before that continuity frame started, no data frame ending with the complemented FCS may come between the two. Data frames cut by an urgent test frame must still arrive whole, and at least one case must have the urgent frame queued before a continuity frame just ahead of it started.
      - ``link_urgent_wait``
@@ -183,7 +193,7 @@ Two more ring tests reach rules that the tests above pass by:
 
    * - Rule
      - Test
-   * - Four lost test frames of direction 1 put the manager into one-way loss at the end of the second urgent round, and the next round, which returns both ways, closes the ring again without a topology change
+   * - Four lost test frames of direction 1 put the manager into one-way loss at the end of the second urgent round, and the next round, which carries the locate flag and returns both ways, ends the loss state without a topology change. The rounds after it carry no flag.
      - ``ring_one_way_heals``
    * - A client port held after a repair whose link fails again stops being held, without an interrupt, and the next repair closes the ring
      - ``ring_held_port_fails``
@@ -219,10 +229,12 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_model_lost_change``
    * - A test frame sent before a manager restart releases a held port at a client
      - ``ring_model_restart_hold``
-   * - A link-down report written before a manager restart opens the restarted ring. Cable 2 flaps 5 µs after the manager is disabled, before its neighbours find it silent, so both ends report it, and the neighbours then report their own silent ports. The manager is enabled 400 µs after the disable with a hold of 500 µs, so its continuity frames bring the neighbours back held before it starts, and the second copies of the cable 2 reports, written before the restart, reach it between its start and the return of round 1. Every report received after the start must be stale, the third copies must carry the restart frame's sequences with the test sequence one less, and the ring stays closed.
+   * - A link-down report written before a manager restart opens the restarted ring. Cable 2 flaps 5 µs after the manager is disabled, before its neighbours find it silent, so both ends report it, and the neighbours then report their own silent ports. The manager is enabled 400 µs after the disable with a hold of 500 µs, so its continuity frames bring the neighbours back held before it starts, and the second copies of the cable 2 reports, written before the restart, reach it between its start and the return of round 1. No round before the return of round 1 may carry the locate flag. Every report received after the start must be stale, the third copies must carry the restart frame's sequences with the test sequence one less, and the ring stays closed.
      - ``ring_model_restart_reports``
 
-``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event.
+``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event. The ring fails a run when every ring port forwards while every link carries frames in one direction, and it counts one error for each time this happens.
+
+The testbench drives the engine's ``rx_busy_i`` as the switch does: high while a frame arrives on the port, up to the cycle before the engine gets it (in the ring from a frame time before), and in the cycle in which the port's link comes up. A flagged link-down report that the generator takes while its port is up or receiving fails the run at once.
 
 The directed tests below each check one rule of the ring engine section, with every request, pulse and status field compared against the model and the rule's outcome also checked directly.
 
@@ -251,14 +263,62 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``closed_test_release``
    * - A closed manager answers a link-up report once, ignores its repeats, lets the closing change withdraw a round asked for during the report's round, and answers a report that carries its new sequence
      - ``link_up_answers``
-   * - A normal round and then a link-up report's urgent round lose both frames on a closed manager (N = 3). The urgent round opens the ring, the topology-change sequence steps twice, and the release naming that round goes out R times with no opening change before it
+   * - A normal round and then a link-up report's urgent round, which carries the locate flag, lose both frames on a closed manager (N = 3). A report that answers the round opens the ring during it, and at its end the release naming the round goes out R times after the opening change, with the topology-change sequence stepped once for each. Without the answer the round ends in the loss state and no change is sent.
      - ``link_up_opening_release``
+   * - A cut elsewhere in the ring whose first reports are lost (P = 100 µs, N = 3, primary on port 0 and on port 1). The normal round after the cut loses both frames, the urgent round carries the locate flag, and its answer opens the ring within 320 µs of the cut. The opening change goes out R times S apart, and the first round back both ways closes the ring.
+     - ``manager_cut``
+   * - With P = 50 µs and N = 2, a normal round that loses both frames leaves the ring closed, and the urgent round after it enters the loss state. While every round is lost, urgent rounds come every third round, every round carries the locate flag, and the secondary stays Blocking.
+     - ``manager_urgent_only``
+   * - A primary that returns while the ring is broken elsewhere stays Blocking and marked through a failed urgent round with no port known to be Disabled, and is freed by the next failed urgent round answered by a report on it
+     - ``manager_own_port``
+   * - An open manager's link-up round carries the locate flag, and a report answering it makes the failed round send the release naming it
+     - ``manager_link_up``
+   * - Loss while another manager is seen enters the loss state, and a report then does not open the ring. The report is kept, and the ring opens when the bit clears N × P after the last such frame.
+     - ``manager_other``
+   * - Loss in both directions: the loss state with bit 3 clear, one count in ``RegRingCnt`` 15 and the test-loss cause, the secondary Blocking and every round located for 300 µs. A round back both ways ends it with no topology change, and a second entry is counted and opened by one report.
+     - ``loss_both_ways``
+   * - One-way loss stays in the loss state on two reports from one end. When both directions stop on an urgent round it turns into loss in both directions with no new entry, and it opens then if an end had reported, otherwise on the next report.
+     - ``loss_one_way``
+   * - In one-way loss a round's frame comes back on port 0, port 0 goes down, and the other frame comes back on port 1. The round is back both ways with a manager port down, so the loss state stays, and a report from a second end opens the ring.
+     - ``loss_return_port_down``
+   * - A cut's first report is older than the last close and stale. The normal round after the cut carries no locate flag, the urgent round does, and the report that answers it with the round's sequences opens the ring within 320 µs of the cut.
+     - ``locate_finds_link``
+   * - A client with port 1 Disabled answers a locate frame with R reports carrying the frame's test and topology-change sequences (a topology-change sequence older than its own here), in place of the failure's reports still repeating, and flushes nothing. A locate frame on the Disabled port itself, a frame without the flag, or both ports up, gets no report.
+     - ``client_locate``
+   * - An open manager's link-up round fails both ways with no port known to be Disabled, again with a report older than the round, and again with a flagged report on the round's own sequence: no release. With its own port Disabled at the round's end the release goes out.
+     - ``release_needs_indication``
+   * - A closed manager takes a report with flag bit 3 and sequences 0 as current, while the same report without the flag is stale, also with one such report from each end of a link.
+     - ``flagged_report_manager``
+   * - A client whose port fails before its first test frame sends flag bit 3 with sequences 0. After the first test frame its copies carry that frame's sequences, the test sequence one less, without the flag.
+     - ``flagged_report_client``
+   * - A flagged copy due while a data frame arrives on its Disabled port is taken after the frame. One due while the first test frame arrives there is taken after it with that frame's sequences and no flag. One whose port comes up while the generator is held is dropped, and so are the copies due while the port is up, none of them counted.
+     - ``flagged_report_gate``
+   * - Before its first test frame a client with a held port and a failed port gets a change marked closed and a newer one marked open. The port stays held and all R reports of the failure go out. After the first test frame a newer closed change releases the port.
+     - ``change_before_first_test``
+   * - During a manager's restart a report before any locate round, a flagged report, and reports on rounds before the first locate round and after the current one are stale. One on the first locate round opens the ring.
+     - ``restart_range``
    * - Restart hold of 300 µs: an early enable, a late one, a disable of one cycle and one during the wait, the hold raised and lowered during the wait and written 0, raised while running, a client, and an enable right after a core reset
      - ``restart_hold``
-   * - A manager decides a topology change (an opening on a port down or on a lost urgent round, and a closing) while the generator is held back, once for a wait below W and once for a wait past S = 150 µs and P = 100 µs, both drawn from the seed. Both drop windows stay open with the start of the decision until the change is taken, and the change taken is the one the model decided. The windows come from the window unit, fed by the engine and by a busy hold of 2 to 30 µs for every test frame and change taken, and are compared in every cycle with a window model that closes W µs after the last hold (W = 8 to 24 µs, R = 2)
+   * - A manager decides a topology change (an opening on a port down or on the answer to a locate round, and a closing) while the generator is held back, once for a wait below W and once for a wait past S = 150 µs and P = 100 µs, both drawn from the seed. Both drop windows stay open with the start of the decision until the change is taken, and the change taken is the one the model decided. The windows come from the window unit, fed by the engine and by a busy hold of 2 to 30 µs for every test frame and change taken, and are compared in every cycle with a window model that closes W µs after the last hold (W = 8 to 24 µs, R = 2)
      - ``held_change_windows``
    * - A closing change waits, and a port goes down during the wait, which decides an opening. The windows stay open from the closing decision to the take of the opening with the start of the first decision, the opening is taken, and no copy of the closing change other than the one already offered is taken. The specification has the offered copy sent, but the test and the model accept either outcome.
      - ``replaced_change_windows``
+
+The ring of four runs these scenarios after the cuts, flaps and one-way faults:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Scenario name
+   * - A normal round loses one frame on link 0 and the next urgent round both frames on link 1, each direction for at most 20 µs. The manager enters the loss state, never opens, and is closed again after three rounds.
+     - ``short outages cost an urgent round its test frames``
+   * - Link 2 is cut and restored, so its ends are held. Outages on link 1 lose the link-up round while every link is up, and no release may go out and both ends stay held until a later round closes the ring. With link 0 cut at the round's start instead, the release goes out and frees them.
+     - ``failed link-up round``
+   * - Clients 2 and 3 are disabled for 5 µs, 60 µs after a round has passed them, and link 2 between them goes down 20 µs after the enable. Their flagged reports open the ring within 200 µs.
+     - ``clients 2 and 3 restarted``
+   * - 30 draws of outages of 4 to 28 µs on one to three links, in one or both directions, most of them across a round's start, half of them in runs that lose whole rounds up to an urgent one, and a cut of 40 to 150 µs now and then. No loop may form, the manager must enter the loss state at least once, and the ring must settle after the last fault with no port held or blocked.
+     - ``random outages``
 
 Holding the generator past the end of a round reaches two more cases, which the finer points of the ring engine section settle: a round's test frame that the engine offered to the generator before the round ended is still sent late, one that it had not offered is left out, and a test frame carries the ring state and topology-change sequence of the moment it is offered. The model still accepts a late frame sent or left out, and either its round's state or that of its take, so these tests do not check the two rules. In the runs made so far, the engine left such a frame out and wrote the state of the take.
 
@@ -280,23 +340,23 @@ The cases of this plan that a few RTL signals can show have a cover property, an
    * - ``ChangeWaitsPastWindow``
      - A manager's topology change is offered to the generator and not taken for longer than W
      - ``held_change_windows``
-   * - ``OpenedOnTestLoss``
-     - A closed manager opens because an urgent round brought the shared count to N
-     - ``ring_cut_timing``
    * - ``OpenedOnLinkReport``
      - A closed manager opens on a link-down report that is not stale
      - ``ring_link_down_heal``
    * - ``OpenedOnOwnLink``
      - A closed manager opens because one of its own ring ports became Disabled
      - ``ring_manager_port_reset``
-   * - ``OneWayEntered``
+   * - ``LossEntered``
+     - A closed manager enters the loss state in both directions
+     - ``ring_two_managers``
+   * - ``OneWayLossEntered``
      - A closed manager enters one-way loss
      - ``ring_one_way``
-   * - ``OneWayOpened``
-     - A manager in one-way loss opens, on a second end or on shared loss
+   * - ``OneWayOpenedOnTwoEnds``
+     - A manager in one-way loss opens on the indication of a second end
      - ``ring_one_way``
-   * - ``OneWayClosed``
-     - A round returns both ways and ends one-way loss
+   * - ``LossEnded``
+     - A round returns both ways and ends the loss state
      - ``ring_one_way_heals``
    * - ``ClosedAfterOpen``
      - An open manager closes after a round started after the opening returned both ways
