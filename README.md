@@ -26,7 +26,7 @@ The design is described in [doc/architecture.rst](doc/architecture.rst), the pin
 - Forwarding database of 2,048 entries in four SRAM ways: learning at the end of each frame, full-set refusal, static entries, software add, delete and read, aging with a programmable period, flush by port through epochs with a background scrub.
 - Four data queues per port with strict priority and per-queue tail-drop thresholds, plus a ring-control queue on the ring ports. Frames for ports that are not forwarding, or that were flushed since their lookup, are discarded at dequeue.
 - VLAN PCP to queue mapping, port default priority, ring-control frame recognition and relay on clients, 64-bin multicast hash filter for the CPU port, promiscuous mode.
-- Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum); a restart hold that keeps a manager from starting until the ring has been quiet for `RegRingHold` µs (2,400 by default, for a ring of 16 switches) after a disable or core reset; a closed manager answers each link-up report once; a held client port is released safely however long it is held; a client enabled on a running ring takes its sequences from its first test frame.
+- Hardware ring engine, manager or client by register: test frames on both ring ports every 50 µs to 20 ms carrying sequence, ring state, topology-change sequence and the MAC's transmit timestamp; loss detection over both ports and per direction with a threshold of 2 to 8, urgent test rounds after a miss; the manager opens only at a ring port known to be Disabled, and test-frame loss puts it into a loss state whose locate rounds ask the clients to report their Disabled ports; link-down and link-up reports; repeated topology changes that flush and purge the ring ports; held ports and their release rules, a release only while a port is known to be Disabled; one-way loss; a second manager; round-trip time per direction (last, minimum, maximum); a restart hold that keeps a manager from starting until the ring has been quiet for `RegRingHold` µs (2,400 by default, for a ring of 16 switches) after a disable or core reset; a closed manager answers each link-up report once; a held client port is released safely however long it is held; a client enabled on a running ring takes its sequences from its first test frame, and the link-down reports it sends before that frame are flagged and taken as current.
 - Urgent ring-control frames (link-down reports, topology changes marked open, urgent test frames) cut the data frame in progress on their port, which is sent again from its head cell if its port still forwards and has not been flushed, and a newer test frame cuts an older one being sent. Each ring-control place keeps two replaced frames for release, so a replacement is never refused in the switch, and the ring engine's own frame keeps its place from the moment the generator takes it until it is queued. Drop windows discard data frames that a neighbour started before it purged.
 - Link continuity on the ring ports: each ring port sends a continuity frame after 10 µs with nothing to send, and a port that receives nothing for 30 µs, or two bad frames in a row, or a continuity frame flagged by a neighbour that hears nothing, is taken as failed at both ends of its link, exactly as if its link had gone down. A ring link that stops carrying frames with its PHY links up is therefore reported within about 30 µs and comes back held.
 - CPU transmit on `s_axis` (looked up, or directed by `tuser`). CPU receive through a 16 KiB paged receive ring streamed on `m_axis`, header first, with overflow dropping and counting whole frames so that a slow CPU never holds the shared buffer.
@@ -90,10 +90,10 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
 - The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, one silent link fault with the data frame or with its repair, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, outages shorter than the silence check and a silent fault together with a link event). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring. Of its deliberate faults, 12 are caught (among them the ring without the silence check, which loops after a silent link is repaired) and 14 ran for 120 s on one thread, on an earlier version of the model, without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. The repair sizes check no settling, because their liveness pass was too slow. With two threads and one size at a time, each size of `make model` takes 54 s to 264 s with the generation and compilation of its checker, and the four take 11 minutes. The repair together with the data frame (`make model-known`) runs past five minutes, so it is not a checked size. On two threads it was stopped after 75 minutes with 58.9 million states searched without an error and 14.4 million still queued, so it has no verdict. Before the continuity flag was modelled it gave a duplicate, which model/README.rst describes, and whether that case is gone with the flag is not shown. The model runs outside CI with `make model`, which needs the Debian package rumur.
-- Beyond its checked sizes the model finds two cases that the specification does not settle. A one-way fault from the manager's primary and one lost urgent test frame from its secondary in the same round reach the shared threshold, and the manager opens while the other direction still circulates, which is a loop until the fault is found. One-way loss ends on a round that came back both ways although a manager ring port went down meanwhile, which leaves the manager closed with that port down. The manager's RTL ends one-way loss on the same condition. Neither case was simulated.
+- The protocol model finds two cases that this release does not mend, both after a client's engine is disabled and enabled again. Two clients at the ends of a held link that are restarted while the ring is open forget the hold, and the ring is a loop until a later round closes it (so the model enables again only a client that holds no port). A client restarted after it lost every copy of a topology change takes its sequences from its next test frame without a flush, so a forwarding entry toward the old path stays until it ages out. Neither case was simulated on the RTL. The specification's rule that a client's enable starts it with no port held, and the rule that its first test frame acts as no topology change, are unchanged.
 - When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
-- A ring link outage shorter than the 30 µs silence is not seen at its ends. If it destroys both frames of an urgent round that follows a round lost for another reason (a late frame under load, or a fault elsewhere), the manager opens a ring whose link is already back, and the ring is a loop until the next round returns in both directions, at most 140 µs plus U later. Opening on test-frame loss alone only after a second lost urgent round would close this, at the cost of a slower loss-based opening, and was not done. No test makes this case.
-- Link-down reports that a client sends after its enable and before its first test frame carry test sequence 0, which the manager takes as stale when the ring last closed fewer than 16,384 rounds before and in the older half of the sequence space. With a long interval every copy can fall before that frame (with P = 1,000 µs the ring healed by test-frame loss after about 2,400 µs, worked through by hand, not simulated). Later copies carry the first frame's sequence one less.
+- Because test-frame loss no longer opens the ring, a break that its ends do not report and that the locate rounds do not find keeps the ring closed in the loss state, with the segment behind the break cut off. Every lasting outage on a ring link makes its ends silent within about 30 µs, so such a break needs a fault that passes continuity frames but loses every test frame, or a client that cannot send its report (both of its ring ports down). Software sees the loss state in `RegRingStatus` and the test-loss interrupt.
+- A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
 - Two continuity frames lost in a row on an idle ring link leave about 31 µs without a frame, at the edge of the 29 to 31 µs silence, so the port may or may not be taken as failed. One lost frame never is, and three always are.
 - With the engine enabled, test frames take about 6.7% of each ring port at P = 100 µs (13% at 50 µs), so a ring port offered 64-byte data at full line rate is oversubscribed and tail-drops. The line-rate test runs with the engine disabled.
 - At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds in an earlier release). The ring stayed closed in both.
