@@ -50,8 +50,11 @@ const
   FaultNoLocate: false;
   FaultAnswerOnDisabled: false;
   FaultFlaggedAnyTime: false;
-  FaultFirstTestNoFlush: false;
-  FaultLossEndsPortDown: false;
+    FaultLossEndsPortDown: false;
+
+  -- A rule proposed for an open case and not in the specification: the first
+  -- test frame after a client's enable flushes and opens the drop window.
+  FirstTestFlushes: false;
 
 type
   Station: 0..2;
@@ -807,11 +810,10 @@ begin
 
   switch f.kind
   -- The first test frame after the client's enable gives it the manager's
-  -- sequences. The client cannot tell whether the frame carries a change
-  -- that it missed, so the frame flushes and opens the drop window as a
-  -- change would, and releases nothing.
+  -- sequences and acts as no change. The client cannot tell whether the
+  -- frame carries a change that it missed (an open case, see README.rst).
   case Test:
-    if !known[c] & !FaultFirstTestNoFlush then TakeChange(c, p, f, relayed); end;
+    if !known[c] & FirstTestFlushes then TakeChange(c, p, f, relayed); end;
     if known[c] then
       acts := Newer(f.cseq, lastChange[c]);
       if acts & !FaultTestCarryNoFlush then

@@ -57,11 +57,14 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Line and branch coverage of the RTL over every Verilator run of `make test` | 99.4% of lines (3,421 of 3,440) and 98.4% of branches (1,326 of 1,348), every unit folder 91.3% or more, 40 of 40 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
 | Formal properties | 46 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
-| Ring protocol model, three stations, one link event, one fault and a data frame | 244,652 states, no error, 54 s | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, one silent or one-way link fault that lasts and a data frame | 880,361 states, no error, 105 s | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, one silent or one-way link fault and its repair (invariants and deadlocks only) | 3,332,893 states, no error, 231 s | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, two link events and a manager restart | 1,430,051 states, no error, 264 s | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, one silent or one-way link fault, its repair and a data frame (invariants and deadlocks only) | stopped after 75 minutes, 58.9 million states searched without an error and 14.4 million still queued, no verdict | no error, at most 5 minutes | `make model-known` |
+| Ring protocol model, three stations, one link event, one lost frame or late round, and a data frame | 330,051 states, no error, 93 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, short outages that lose up to five frames on any link, and a data frame | 329,649 states, no error, 93 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one silent or one-way link fault that lasts and a data frame | 1,003,076 states, no error, 173 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one one-way link fault and its repair (invariants and deadlocks only) | 2,877,768 states, no error, 259 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one silent link fault and its repair (invariants and deadlocks only) | 2,913,153 states, no error, 255 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, two link events and a manager restart (invariants and deadlocks only) | 2,476,933 states, no error, 229 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one link event, two client restarts and one lost frame | 177,098 states, no error, 54 s | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one silent or one-way link fault, its repair and a data frame (invariants and deadlocks only) | not run with this release's rules, no verdict | no error, at most 5 minutes | `make model-known` |
 | Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +0.28 ns and +5.72 ns, clock crossings +7.64 ns or more against their one-period bound | ≥ 0 | `make synth` |
 | Cells (registers), standard-cell and macro area | 105,956 (21,583), 1.84 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
 | Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 69.0% used (cells and macros), standard cells 2.30 mm² after layout | | `make pnr` |
@@ -89,7 +92,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,762 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
-- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, one link event with one fault and the data frame, one silent link fault with the data frame or with its repair, or two link events and a manager restart. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, outages shorter than the silence check and a silent fault together with a link event). It does not yet hold the release that a link-up round sends when its own loss opens a closed or one-way ring. Of its deliberate faults, 12 are caught (among them the ring without the silence check, which loops after a silent link is repaired) and 14 ran for 120 s on one thread, on an earlier version of the model, without a counterexample. The fault on the release by a closed test frame first makes a difference at three link events and one fault, where the model without it already fails, so it is neither caught nor cleared. The repair sizes check no settling, because their liveness pass was too slow. With two threads and one size at a time, each size of `make model` takes 54 s to 264 s with the generation and compilation of its checker, and the four take 11 minutes. The repair together with the data frame (`make model-known`) runs past five minutes, so it is not a checked size. On two threads it was stopped after 75 minutes with 58.9 million states searched without an error and 14.4 million still queued, so it has no verdict. Before the continuity flag was modelled it gave a duplicate, which model/README.rst describes, and whether that case is gone with the flag is not shown. The model runs outside CI with `make model`, which needs the Debian package rumur.
+- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, with one link event and one lost frame, with short outages that lose up to five frames, with one silent or one-way fault that lasts or is repaired, with two link events and a manager restart, or with two client restarts. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, a client restart together with the data frame, the 30 to 45 cycles between the generator's take and the queue, and faults that pass continuity frames but lose every test frame). Its sizes were run one at a time on two threads on a shared machine, 54 s to 259 s each with the generation and compilation of the checker, 19 minutes for all seven. The two repair sizes and the restart size check no settling, because their liveness pass was too slow. Of its deliberate faults, the old rule that opens on test-frame loss, a release without an indication, rounds without the locate flag, an answer to a locate frame that arrived on the Disabled port and a loss state that ends with a manager port down are caught, with five older ones. Five older faults are no longer caught, because they concern openings on test-frame loss, which the rules no longer make. `FaultNoFreshCheck` and `FaultNoContinuity` ran out of time without a counterexample, and `FaultFlaggedAnyTime` (a flagged report taken at any time) is not caught, because the model has no delay between the generator's take and the queue, which is what that rule guards. The repair together with the data frame (`make model-known`) was not run with this release's rules and has no verdict. In the previous release it was stopped after 75 minutes without an error. The model runs outside CI with `make model`, which needs the Debian package rumur.
 - The protocol model finds two cases that this release does not mend, both after a client's engine is disabled and enabled again. Two clients at the ends of a held link that are restarted while the ring is open forget the hold, and the ring is a loop until a later round closes it (so the model enables again only a client that holds no port). A client restarted after it lost every copy of a topology change takes its sequences from its next test frame without a flush, so a forwarding entry toward the old path stays until it ages out. Neither case was simulated on the RTL. The specification's rule that a client's enable starts it with no port held, and the rule that its first test frame acts as no topology change, are unchanged.
 - When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
 - Because test-frame loss no longer opens the ring, a break that its ends do not report and that the locate rounds do not find keeps the ring closed in the loss state, with the segment behind the break cut off. Every lasting outage on a ring link makes its ends silent within about 30 µs, so such a break needs a fault that passes continuity frames but loses every test frame, or a client that cannot send its report (both of its ring ports down). Software sees the loss state in `RegRingStatus` and the test-loss interrupt.
