@@ -51,6 +51,7 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 |---|---|---|---|
 | Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 48.2 µs (47.3 to 48.3 over both seeds in both simulators), found by the silence at both ends of the cut link | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
 | Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 36.1 µs (34.7 to 36.1 over both seeds in both simulators) | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
+| Link-down of the cable between two clients whose engines were restarted 20 to 200 µs before, P = 1,000 µs, to the opening change reaching every switch | 31.7 µs worst (21.6 to 31.7 over both seeds in both simulators) | ≤ 200 µs | `make run-top-tb_ring_ring_restarted_ends_s1` |
 | Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.96 core cycles worst (0.71 to 0.96 over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
