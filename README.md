@@ -98,6 +98,9 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
 - Because test-frame loss no longer opens the ring, a break that its ends do not report and that the locate rounds do not find keeps the ring closed in the loss state, with the segment behind the break cut off. Every lasting outage on a ring link makes its ends silent within about 30 µs, so such a break needs a fault that passes continuity frames but loses every test frame, or a client that cannot send its report (both of its ring ports down). Software sees the loss state in `RegRingStatus` and the test-loss interrupt.
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
+- The ring tests of short outages (`ring_urgent_bit_errors`, `ring_short_outages`, `ring_outage_link_up`, `ring_outage_return`) keep their outages to 4 to 7 µs both ways and 8 to 12 µs one way, well below the silence. Outages of about 10 to 30 µs, which an end may or may not find, are covered only by the ring of engines in the unit testbench, which has no link continuity. In every cut of `ring_cut_timing` a report from an end of the cable reached the manager first, so the path on which every report is lost and only a locate round finds the break is measured only in the unit testbench (`locate_finds_link`, opening within 320 µs of the cut).
+- The manager's formal properties for the new rules (`mgr_open_indicated`, `mgr_secondary_indicated`, `mgr_release_indicated`, `mgr_mark_indicated`) are a bounded check of depth 130 on a constrained harness (P = 50 µs, N = 2, a tick every cycle), and they are weaker than the specification: any link-down report counts as an indication for 4 cycles. The client's formal shadow takes the client's own count of waiting copies in the stretches where a flagged copy may be withdrawn or dropped, so the number of copies kept across them is not checked.
+- The synthesis slack of the core fell from +1.19 ns to +0.28 ns with this release's ring engine, on a path from the control register to the egress queues through the generator's take that was already the worst. The routed slack is +4.22 ns at the slow corner.
 - Two continuity frames lost in a row on an idle ring link leave about 31 µs without a frame, at the edge of the 29 to 31 µs silence, so the port may or may not be taken as failed. One lost frame never is, and three always are.
 - With the engine enabled, test frames take about 6.7% of each ring port at P = 100 µs (13% at 50 µs), so a ring port offered 64-byte data at full line rate is oversubscribed and tail-drops. The line-rate test runs with the engine disabled.
 - At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds in an earlier release). The ring stayed closed in both.
