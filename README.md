@@ -55,9 +55,9 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.96 core cycles worst (0.71 to 0.96 over both seeds in both simulators) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
-| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.4% of lines (3,421 of 3,440) and 98.4% of branches (1,326 of 1,348), every unit folder 91.3% or more, 40 of 40 cover points in one run | ≥ 90% in total and per unit, every cover point | `make coverage` |
+| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.5% of lines (3,538 of 3,557) and 98.4% of branches (1,375 of 1,397), every unit folder 91.3% or more, 46 of 46 cover points over 168 runs | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
-| Formal properties | 46 proved by k-induction (unbounded), 1 cover reached | every property proved or bounded with its depth | `make formal` |
+| Formal properties | 47 proved by k-induction (unbounded), 4 bounded to depth 130, 1 cover reached | every property proved or bounded with its depth | `make formal` |
 | Ring protocol model, three stations, one link event, one lost frame or late round, and a data frame | 330,051 states, no error, 93 s | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, short outages that lose up to five frames on any link, and a data frame | 329,649 states, no error, 93 s | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one silent or one-way link fault that lasts and a data frame | 1,003,076 states, no error, 173 s | no error, at most 5 minutes | `make model` |
@@ -89,7 +89,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 
 ## Known issues
 
-- The clean-clone run of `.ci/run` on commit 604766c took 35 minutes on an 8-core machine that a whole-die LVS run shared, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 231 CPU-minutes, most of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
+- The clean-clone run of `.ci/run` on commit 340a7ea with an empty HOME took 35 minutes on an 8-core machine that other test runs shared for its first part, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 226 CPU-minutes, most of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
 - The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,762 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
