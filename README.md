@@ -93,10 +93,10 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,762 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
-- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, with one link event and one lost frame, with short outages that lose up to five frames, with one silent or one-way fault that lasts or is repaired, with two link events and a manager restart, or with two client restarts. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, a client restart together with the data frame, the 30 to 45 cycles between the generator's take and the queue, and faults that pass continuity frames but lose every test frame). Its sizes were run one at a time on two threads on a shared machine, 54 s to 259 s each with the generation and compilation of the checker, 19 minutes for all seven. The two repair sizes and the restart size check no settling, because their liveness pass was too slow. Of its deliberate faults, the old rule that opens on test-frame loss, a release without an indication, rounds without the locate flag, an answer to a locate frame that arrived on the Disabled port and a loss state that ends with a manager port down are caught, with five older ones. Five older faults are no longer caught, because they concern openings on test-frame loss, which the rules no longer make. `FaultNoFreshCheck` and `FaultNoContinuity` ran out of time without a counterexample, and `FaultFlaggedAnyTime` (a flagged report taken at any time) is not caught, because the model has no delay between the generator's take and the queue, which is what that rule guards. The repair together with the data frame (`make model-known`) was not run with this release's rules and has no verdict. In the previous release it was stopped after 75 minutes without an error. The model runs outside CI with `make model`, which needs the Debian package rumur.
+- The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, with one link event and one lost frame, with short outages that lose up to five frames, with one silent or one-way fault that lasts or is repaired, with two link events and a manager restart, or with two client restarts. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, a client restart together with the data frame, the 30 to 45 cycles between the generator's take and the queue, and faults that pass continuity frames but lose every test frame). Its sizes were run one at a time on two threads on a shared machine, 54 s to 259 s each with the generation and compilation of the checker, 19 minutes for all seven. The two repair sizes and the restart size check no settling, because their liveness pass was too slow. Of its deliberate faults, the old rule that opens on test-frame loss, a release without an indication, rounds without the locate flag, an answer to a locate frame that arrived on the Disabled port and a loss state that ends with a manager port down are caught, with five older ones. Five older faults are not caught, because they concern openings on test-frame loss, which the rules do not make. `FaultNoFreshCheck` and `FaultNoContinuity` ran out of time without a counterexample, and `FaultFlaggedAnyTime` (a flagged report taken at any time) is not caught, because the model has no delay between the generator's take and the queue, which is what that rule guards. The repair together with the data frame (`make model-known`) was not run with this release's rules and has no verdict. In the previous release it was stopped after 75 minutes without an error. The model runs outside CI with `make model`, which needs the Debian package rumur.
 - The protocol model finds two cases that this release does not mend, both after a client's engine is disabled and enabled again. Two clients at the ends of a held link that are restarted while the ring is open forget the hold, and the ring is a loop until a later round closes it (so the model enables again only a client that holds no port). A client restarted after it lost every copy of a topology change takes its sequences from its next test frame without a flush, so a forwarding entry toward the old path stays until it ages out. Neither case was simulated on the RTL. The specification's rule that a client's enable starts it with no port held, and the rule that its first test frame acts as no topology change, are unchanged.
 - When the first copy of a topology change marked open is lost (a bit error, or a one-way fault not yet found), a data frame that the neighbour queued before the change can come back to its source once through the secondary, before a repeat purges the neighbour. The specification accepts this, because drop windows held over all R repeats would stop the ring's data traffic for R × S µs after every change. The scoreboard accepts exactly that one copy at the stations where it can occur, and fails any other second copy.
-- Because test-frame loss no longer opens the ring, a break that its ends do not report and that the locate rounds do not find keeps the ring closed in the loss state, with the segment behind the break cut off. Every lasting outage on a ring link makes its ends silent within about 30 µs, so such a break needs a fault that passes continuity frames but loses every test frame, or a client that cannot send its report (both of its ring ports down). Software sees the loss state in `RegRingStatus` and the test-loss interrupt.
+- Test-frame loss never opens the ring, so a break that its ends do not report and that the locate rounds do not find keeps the ring closed in the loss state, with the segment behind the break cut off. Every lasting outage on a ring link makes its ends silent within about 30 µs, so such a break needs a fault that passes continuity frames but loses every test frame, or a client that cannot send its report (both of its ring ports down). Software sees the loss state in `RegRingStatus` and the test-loss interrupt.
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
 - The ring tests of short outages (`ring_urgent_bit_errors`, `ring_short_outages`, `ring_outage_link_up`, `ring_outage_return`) keep their outages to 4 to 7 µs both ways and 8 to 12 µs one way, well below the silence. Outages of about 10 to 30 µs, which an end may or may not find, are covered only by the ring of engines in the unit testbench, which has no link continuity. In every cut of `ring_cut_timing` a report from an end of the cable reached the manager first, so the path on which every report is lost and only a locate round finds the break is measured only in the unit testbench (`locate_finds_link`, opening within 320 µs of the cut).
 - The manager's formal properties for the new rules (`mgr_open_indicated`, `mgr_secondary_indicated`, `mgr_release_indicated`, `mgr_mark_indicated`) are a bounded check of depth 130 on a constrained harness (P = 50 µs, N = 2, a tick every cycle), and they are weaker than the specification: any link-down report counts as an indication for 4 cycles. The client's formal shadow takes the client's own count of waiting copies in the stretches where a flagged copy may be withdrawn or dropped, so the number of copies kept across them is not checked.
