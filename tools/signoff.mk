@@ -100,7 +100,7 @@ endef
 
 .PHONY: gls-run
 gls-run:
-	$(call poppy_test,$(GLS_TB_FILES),tb_single,$(GLS_SEED),$(SIGNOFF_DIR)/gls-$(GLS_NAME)/$(GLS_TEST)/sim.log,$(GLS_FLAGS) $(GLS_MODELS) $(GLS_NETLIST) +TEST=$(GLS_TEST) +RUN_DIR=$(SIGNOFF_DIR)/gls-$(GLS_NAME)/$(GLS_TEST))
+	$(call sim_test,$(GLS_TB_FILES),tb_single,$(GLS_SEED),$(SIGNOFF_DIR)/gls-$(GLS_NAME)/$(GLS_TEST)/sim.log,$(GLS_FLAGS) $(GLS_MODELS) $(GLS_NETLIST) +TEST=$(GLS_TEST) +RUN_DIR=$(SIGNOFF_DIR)/gls-$(GLS_NAME)/$(GLS_TEST))
 	@$(PCAP_CHECK) $(SIGNOFF_DIR)/gls-$(GLS_NAME)/$(GLS_TEST) > $(SIGNOFF_DIR)/gls-$(GLS_NAME)/$(GLS_TEST)/pcap.log 2>&1 \
 	  || { cat $(SIGNOFF_DIR)/gls-$(GLS_NAME)/$(GLS_TEST)/pcap.log; echo "FAIL pcap check gls $(GLS_TEST)"; exit 1; }
 	@echo "gls $(GLS_NAME) $(GLS_TEST): PASS"
@@ -116,8 +116,8 @@ gls-pnr:
 # once with every link up and once with every link down.
 # $(call reset_runs,NAME,FILELIST,EXTRA FILES)
 define reset_runs
-	$(call poppy_test,$(2),tb_reset_x,1,$(SIGNOFF_DIR)/reset-$(1)/links_up.log,$(3))
-	$(call poppy_test,$(2),tb_reset_x,1,$(SIGNOFF_DIR)/reset-$(1)/links_down.log,$(3) +LINK_DOWN)
+	$(call sim_test,$(2),tb_reset_x,1,$(SIGNOFF_DIR)/reset-$(1)/links_up.log,$(3))
+	$(call sim_test,$(2),tb_reset_x,1,$(SIGNOFF_DIR)/reset-$(1)/links_down.log,$(3) +LINK_DOWN)
 	@echo "gls-reset $(1): PASS"
 endef
 

@@ -11,10 +11,10 @@ POPPY_BUILD_THREADS ?= 2
 POPPY_SIM = $(POPPY) sim --threads $(POPPY_THREADS) --build-threads $(POPPY_BUILD_THREADS) \
 	--timescale 1ns/1ps
 
-# One test: $(call poppy_test,FILELIST,TOP,SEED,LOG[,EXTRA ARGS])
+# One test: $(call sim_test,FILELIST,TOP,SEED,LOG[,EXTRA ARGS])
 # The simulator exits 1 on $error, $fatal or a failed assertion. The log must also hold the
 # testbench's PASSED line, so a run that stops early without an error still fails.
-define poppy_test
+define sim_test
 	@mkdir -p $(dir $(4))
 	@echo "sim $(2) seed $(3)"
 	@$(POPPY_SIM) -f $(1) --top $(2) --seed $(3) $(5) > $(4) 2>&1; status=$$?; \
@@ -95,7 +95,7 @@ synth:
 	  $(addprefix --clock ,$(SYNTH_CLOCKS)) --output $(SYNTH_DIR)/summary.txt
 
 # random two-state start of every register of the switch, for the random-init test runs
-POPPY_RANDOM_INIT = --two-state=random:7 --two-state-module lrs_switch
+SIM_RANDOM_INIT = --two-state=random:7 --two-state-module lrs_switch
 include tools/signoff.mk
 
 # layout
