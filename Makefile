@@ -57,7 +57,7 @@ UNIT_TESTS := \
 
 define unit_seed_rule
 test-unit-$(call field,$(1),1)-$(2):
-	$$(call poppy_test,$(call field,$(1),2),$(call field,$(1),3),$(2),$$(BUILD)/unit/$(call field,$(1),1)/seed$(2).log,+seed=$(2))
+	$$(call sim_test,$(call field,$(1),2),$(call field,$(1),3),$(2),$$(BUILD)/unit/$(call field,$(1),1)/seed$(2).log,+seed=$(2))
 test-unit: test-unit-$(call field,$(1),1)-$(2)
 test-unit-$(call field,$(1),1): test-unit-$(call field,$(1),1)-$(2)
 endef
@@ -127,7 +127,7 @@ known = $(filter ki,$(call field,$(1),5))
 define top_rule
 run-top-$(call run_name,$(1)): $$(DPI_LIB)
 	@mkdir -p $$(BUILD)/top/$(call run_name,$(1))
-	$$(call poppy_test,$$(RTL_F) -f dv/model/model.f -f dv/tb/tb.f -sv_lib $$(basename $$(DPI_LIB)),$(call field,$(1),1),$(call field,$(1),3),$$(BUILD)/top/$(call run_name,$(1))/sim.log,+TEST=$(call field,$(1),2) +RUN_DIR=$$(BUILD)/top/$(call run_name,$(1)) $(if $(filter ri,$(call field,$(1),4)),$$(POPPY_RANDOM_INIT)))
+	$$(call sim_test,$$(RTL_F) -f dv/model/model.f -f dv/tb/tb.f -sv_lib $$(basename $$(DPI_LIB)),$(call field,$(1),1),$(call field,$(1),3),$$(BUILD)/top/$(call run_name,$(1))/sim.log,+TEST=$(call field,$(1),2) +RUN_DIR=$$(BUILD)/top/$(call run_name,$(1)) $(if $(filter ri,$(call field,$(1),4)),$$(SIM_RANDOM_INIT)))
 	@$$(PCAP_CHECK) $$(BUILD)/top/$(call run_name,$(1)) > $$(BUILD)/top/$(call run_name,$(1))/pcap.log 2>&1 \
 	  || { cat $$(BUILD)/top/$(call run_name,$(1))/pcap.log; echo "FAIL pcap check $(call run_name,$(1))"; exit 1; }
 
