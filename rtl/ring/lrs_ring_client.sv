@@ -476,13 +476,6 @@ module lrs_ring_client
         client_d.held[p] = 1'b0;
         client_d.up_pend[p] = '0;
         up_clear[p] = 1'b1;
-        client_d.down_left[p] = '0;
-        client_d.down_pend[p] = pend_t'(link_i[1-p]);
-        down_clear[p] = 1'b1;
-        if (link_i[1-p] && cfg_i.repeats > repeat_t'(1)) begin
-          client_d.down_left[p] = cfg_i.repeats - 1'b1;
-          down_start[p] = 1'b1;
-        end
 
         // The other port's reports would leave through this one. Their repeats go on and are
         // dropped while this port is down.
@@ -504,13 +497,14 @@ module lrs_ring_client
       end
     end
 
-    // locate answers, in place of the reports still repeated for the port
+    // A failure or a locate answer starts R link-down reports, in place of those still repeated
+    // for the port. An answer always has the other port up.
     for (int p = 0; p < NumRingPorts; p++) begin
-      if (locate_answer[p]) begin
+      if (down_edge[p] || locate_answer[p]) begin
         client_d.down_left[p] = '0;
-        client_d.down_pend[p] = pend_t'(1);
+        client_d.down_pend[p] = pend_t'(link_i[1-p]);
         down_clear[p] = 1'b1;
-        if (cfg_i.repeats > repeat_t'(1)) begin
+        if (link_i[1-p] && cfg_i.repeats > repeat_t'(1)) begin
           client_d.down_left[p] = cfg_i.repeats - 1'b1;
           down_start[p] = 1'b1;
         end
