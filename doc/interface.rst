@@ -799,7 +799,7 @@ A cable cut is found by its two ends within about 30 µs (see Link continuity), 
 
 The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency), or about 13.5 µs on a hop where a continuity frame is being sent ahead of it. On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
 
-The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes every link-down report as stale (and counts it so), and that round is kept as the round that last closed the ring.
+The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes a link-down report as stale (and counts it so) unless it carries no flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, and that round is kept as the round that last closed the ring. A link that is down at the enable is found in this way, through the answers to the locate flag.
 
 Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence. A round that starts in the cycle of the opening does not count as started after it.
 
@@ -844,7 +844,7 @@ When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the t
 
 A test frame from another station with the locate flag asks for failed links. A client that receives one on a ring port that is up, while its other ring port is Disabled, sends link-down reports for the Disabled port on the port the frame came in on, R times every S µs, with the frame's test and topology-change sequences, in place of any reports of that port still being repeated. It flushes nothing for them. They carry the sequence of a round that has not closed the ring, so the manager takes them as current, and they stop as other link-down reports do. A locate frame that arrives on the Disabled port itself is not answered, because its round can then pass the port once the port comes back and close the ring ahead of the answer. The frame's relay toward a Disabled port is discarded, so the round of an answered frame loses that direction and cannot close the ring.
 
-Until a client has received its first test frame after the enable it does not know the manager's sequences. In that time a topology change releases no held port and stops no link-down reports, because the sequences they would be compared with are not known, and its link-down reports carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale, except during its own restart (see the rules below). The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it (a frame arrives from its first word reaching the core to its end). A copy that falls due while the port is not Disabled is dropped and not counted. A copy that waits while a frame arrives is taken after that frame's end: with the frame's sequences (the test sequence one less) and without the flag if it was the first test frame, and otherwise only if the port is still Disabled. A flagged copy whose port leaves Disabled before it is taken is dropped and not counted. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
+Until a client has received its first test frame after the enable it does not know the manager's sequences. In that time a topology change releases no held port and stops no link-down reports, because the sequences they would be compared with are not known, and its link-down reports carry flag bit 3 and its sequences (0 after the enable), and the manager takes such a report as current, never as stale, except during its own restart (see Test rounds). The generator takes a copy with flag bit 3 only while its failed port is Disabled and no frame is arriving on it (a frame arrives from its first word reaching the core to its end). A copy that falls due while the port is not Disabled is dropped and not counted. A copy that waits while a frame arrives is taken after that frame's end: with the frame's sequences (the test sequence one less) and without the flag if it was the first test frame, and otherwise only if the port is still Disabled. A flagged copy whose port leaves Disabled before it is taken is dropped and not counted. The copy therefore leaves the other ring port ahead of every test frame that crosses the failed link after the failure, because such a frame arrives through that port and is relayed out of the other one, so it reaches the manager before the round of that frame can close the ring.
 
 When a ring port leaves Disabled, the client holds it Blocking, notes the latest test and topology-change sequences, and sends link-up reports on both ring ports, at once and then every S µs for as long as the port is held. A held port also sends one at once when the other ring port becomes Disabled. A client ignores its own frames, which its classifier does not relay.
 
@@ -901,6 +901,6 @@ The Murphi model in ``model/`` found further cases, and the ring engine follows 
 * Sequence numbers compare serially, and no frame may live for half the sequence space.
 * A test frame being handed to the MAC is cut short by a newer test frame queued behind it. An urgent test frame catches up with a late test frame of the round before, and if it arrived while that frame was being handed over it used to be dropped. Two such drops, one in each direction, end an urgent round with no frame back on an intact ring, which opens it into a loop, and one such drop does the same on a ring with a one-way fault not yet found. We keep the newer frame because test frames never overtake each other on one link, and the cut frame is late anyway.
 * The drop windows and purges rule out duplicates only when the first copy of each topology change reaches the neighbour. When that copy is lost (a bit error, or a one-way fault on that link), a data frame that the neighbour queued before the change can come back to its source through the secondary after the window has closed and before a repeat purges the neighbour. We accept this, because keeping the windows open over all R repeats would drop the ring's data traffic for R × S µs after every change.
-* A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the engine holds an enabled manager until the ring has been quiet for the restart hold. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes every link-down report as stale from the enable until a round returns in both directions, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round. During that time a report counts only if it does not carry flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, because it was then written in answer to this manager's rounds or after them. A link that is down at the enable is found in this way, through the answers to the locate flag.
+* A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the engine holds an enabled manager until the ring has been quiet for the restart hold. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes link-down reports as stale from the enable until a round returns in both directions, except the answers to its locate rounds, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round.
 * A ring link that stops carrying frames without a link event is found by its two ends within 30 µs (see Link continuity), and the link comes back held. An outage shorter than that is not seen at its ends, and it can destroy the frames of any number of rounds, as can several such outages. The manager cannot tell that loss from a lasting break, and a ring opened on it would be a loop as soon as the outage ended. The manager therefore opens only at a ring port known to be Disabled. Test-frame loss leads to the loss state, whose locate flag asks the ends of a failed link to report it, and a release or a cleared return mark after a failed round needs the same indication. Whatever the outages, the ring is then either closed or open at a port that is Disabled or held, and never forwards all the way round.
 * A client enabled on a running ring has no sequences until its first test frame, and a report it sent then with sequence 0 would be stale. Such a report carries flag bit 3 and is taken as current. The generator takes it only while its port is Disabled and no frame arrives there, so a test round that crosses the failed link later cannot close the ring before the report reaches the manager.
