@@ -85,7 +85,7 @@ Ring engine
 
 The engine is one unit with two roles, and the role bit holds the unused one in reset. It never touches frames itself. It sees every good ring-control frame of ports 0 and 1 as a set of fields from the classifier, once the frame has ended, with the receive SFD time. It asks the generator for frames as requests (type, flags, sequences, ports, urgency), and the generator writes each one into the buffer through its own ingress writer as source 5, so the engine's frames take the same path as any received frame and draw on the ring-control reserve. Test frames carry the timestamp flag, so each transmitting MAC writes its own SFD time into them, and one stored frame serves both ring ports.
 
-The engine drives the state of ports 0 and 1 through the register file, which still forces Disabled while a link is down. Its flushes are merged with software flushes at the FDB, and every flush steps the epochs of ports 0 and 1, which also purges their queued data at dequeue. The drop windows are kept beside the engine because they need only its open pulses, the egress units' report of topology changes still waiting in a ring-control queue, and the time base.
+The engine drives the state of ports 0 and 1 through the register file, which still forces Disabled while a link is down. Its flushes are merged with software flushes at the FDB, and every flush steps the epochs of ports 0 and 1, which also purges their queued data at dequeue. The drop windows are kept beside the engine because they need only its open pulses, the egress units' report of topology changes still waiting in a ring-control queue, the engine's wait per port and the time base. The engine keeps, per ring port, the newest topology-change sequence that the neighbour has shown in a continuity frame, a topology change or a test frame, and holds a port's window while that is older than the change the window was opened for. This is what stops a data frame that was looked up before a change from going all the way round when a copy of the change is lost or arrives behind it, and it costs a window of up to one full-size frame time at each end after a change instead of W alone.
 
 The classifier relays ring-control frames on a client and marks the urgent ones, so a relay never waits for the engine. Urgency is carried in the queue entry. An egress unit that gets an urgent frame while it is sending a data frame cuts the data frame short with an abort word, sends the urgent frame, and sends the data frame again from its head cell afterwards if its port is still forwarding and has not been flushed. The ring-control queue is kept in flops, because it has only two places and replacing a waiting test frame must be cheap.
 
@@ -93,11 +93,11 @@ Timers count the 1 µs tick. Every comparison of 16-bit sequences is serial. The
 
 The restart hold sits in ``lrs_ring`` in front of the two roles. A 16-bit count of microsecond ticks restarts at a core reset and at every falling edge of the enable, and the manager role gets its enable only once the count has reached ``RegRingHold``. A flag remembers that the engine has started, so raising the hold while the engine runs stops nothing. While the manager waits, ``lrs_ring`` shows the disabled status with the hold bit and blocks both ring ports itself, because the register file already follows the engine's port states from the enable on.
 
-Each ring port has an ``lrs_ring_link`` between its egress unit and its MAC. It counts the microseconds since a word was last handed to the MAC and, after 10 of them, hands over a 15-word continuity frame of its own between two queued frames, so the frame never touches the buffer or the queues and a queued frame simply waits behind it. The same unit watches the words of its port where they reach the ingress writer. While the engine runs, the port hears nothing after 30 µs without a word, or after two frames in a row with an FCS, alignment or RX_ER error. Any word counts, not only a frame end, because a full-size frame takes 121 µs to arrive. A port that hears nothing sets flag bit 0 of its continuity frames, and the unit picks the group address, EtherType, type and flag out of the first four words of each received frame, so a flagged continuity frame from the neighbour makes the port silent as well until an unflagged one arrives. That way a link that stops in one direction fails at both ends. The silent bit is ANDed out of the engine's link input and forces Disabled in the register file, so the engine, the egress units and the generator treat a silent port exactly as a port whose link has dropped. For example, a client whose port 1 hears nothing for 30 µs flushes and sends link-down reports on port 0, and when a good frame arrives on port 1 again the port comes back held, as after a link-up. The classifier drops continuity frames at the decision, so they are neither relayed nor given to the engine. The unit also tells the engine while a frame is arriving on its port, from the first word until the classifier takes the frame's record, and in the cycle in which the port's link returns. A client uses it to take a link-down report that it wrote before its first test frame only while no frame is arriving on the failed port.
+Each ring port has an ``lrs_ring_link`` between its egress unit and its MAC. It counts the microseconds since a word was last handed to the MAC and, after 10 of them, hands over a 15-word continuity frame of its own between two queued frames, so the frame never touches the buffer or the queues and a queued frame simply waits behind it. The same unit watches the words of its port where they reach the ingress writer. While the engine runs, the port hears nothing after 30 µs without a word, or after two frames in a row with an FCS, alignment or RX_ER error. Any word counts, not only a frame end, because a full-size frame takes 121 µs to arrive. A port that hears nothing sets flag bit 0 of its continuity frames, and the unit picks the group address, EtherType, type and flag out of the first four words of each received frame, so a flagged continuity frame from the neighbour makes the port silent as well until an unflagged one arrives. That way a link that stops in one direction fails at both ends. The silent bit is ANDed out of the engine's link input and forces Disabled in the register file, so the engine, the egress units and the generator treat a silent port exactly as a port whose link has dropped. For example, a client whose port 1 hears nothing for 30 µs flushes and sends link-down reports on port 0, and when a good frame arrives on port 1 again the port comes back held, as after a link-up. Each continuity frame carries the engine's topology-change sequence in bytes 16 and 17, and the unit hands the sequence of every good continuity frame it receives to the engine. The engine asks each unit for a continuity frame at once after every flush, at the earliest in the cycle in which the flush reaches the egress dequeue check, so the frame follows every data frame that was taken before the flush. The classifier drops continuity frames at the decision, so they are neither relayed nor given to the engine's frame input. The unit also tells the engine while a frame is arriving on its port, from the first word until the classifier takes the frame's record, and in the cycle in which the port's link returns. A client uses it to take a link-down report that it wrote before its first test frame only while no frame is arriving on the failed port.
 
 Each ring-control place keeps its replaced frames in a two-entry queue of head cells until the port's release register takes them, so a replacement is refused only when two replaced frames of one place still wait. The two places share one copy of that logic, indexed by place.
 
-The generator checks the ring-control places when it takes a frame, but the frame needs 30 to 45 cycles through the buffer and the classifier before it is offered to the queues. We close that gap with a hold rather than a second try. The generator raises a hold with the frame's urgency on each port of the frame from its take until the classifier reports the decision, and the classifier marks the generator's own frame at its enqueue. A held egress unit gives the place of other frames only to that frame, or to an urgent relayed frame when the held one is not urgent, and it keeps a waiting frame that the held urgent frame may replace from being started. The hold is gated by the engine's enable, so a disable drops it at once. The manager answers a link-up report only while it is not older than its own topology-change sequence, which needs no table of reports because a report written before the latest closing change is covered by it.
+The generator checks the ring-control places when it takes a frame, but the frame needs 30 to 45 cycles through the buffer and the classifier before it is offered to the queues. We close that gap with a hold rather than a second try. The generator raises a hold with the frame's urgency on each port of the frame from its take until the classifier reports the decision, and the classifier marks the generator's own frame at its enqueue. A held egress unit gives the place of other frames only to that frame, or to an urgent relayed frame when the held one is not urgent, and it keeps a waiting frame that the held urgent frame may replace from being started. The hold is gated by the engine's enable, so a disable drops it at once. The manager answers a link-up report only while its noted test sequence is not older than the closing round, which needs no table of reports because the closing round's change and test frames release every port whose note is older. Test frames and topology changes carry the closing round in bytes 22 and 23 for this reason.
 
 Memories
 --------

@@ -259,11 +259,13 @@ A ring-control frame is an untagged frame whose destination address equals ``Reg
    * - 15
      - Flags, bit 0 set when the ring is open (manager state, or the change announced), or in a continuity frame when its sending port hears nothing
    * - 16 to 17
-     - Sequence number
+     - Sequence number, or in a continuity frame the sender's topology-change sequence
    * - 18 to 19
      - Last topology-change sequence
    * - 20
      - Port concerned
+   * - 22 to 23
+     - Closing round, in test frames and topology changes
    * - 24 to 27
      - Transmit timestamp, written by the sending MAC
    * - others
@@ -698,7 +700,7 @@ Link continuity
 
 A ring link can stop carrying frames while the PHYs at both ends keep their links up, for example when every frame is lost to bit errors. The manager opens the ring only at a ring port that is known to be Disabled (see Opening and closing), so such a link has to be found at its ends. We therefore have the two ends of every ring link watch each other. A port that hears nothing from its neighbour is taken as failed, exactly as if its link had gone down, and when frames come back it returns through the usual rules for a port that leaves Disabled (held by a client, returned on a manager) until the manager has blocked its secondary again.
 
-Each ring port sends a continuity frame when no word has been handed to its MAC for 10 µs, so a working link never goes more than about 10 µs without a frame starting in each direction. Every word handed over restarts that count, so it never runs out in the middle of a frame. This happens while ``RegRingCtrl`` bit 0 is set, a manager in its restart hold included, and the port's link is up and its RMII domain out of reset, whatever the port's state. A continuity frame follows the ring-control layout with type 5, the sending port (0 or 1) in byte 20 and zero in bytes 16 to 19 and 24 to 27. Its flag bit 0 is set while the sending port hears nothing (see below), and its other flag bits are zero. It is made at the port's MAC interface, not in the buffer, so it takes no cell and no place in a queue, it is never cut, and it is counted in ``RegRingCnt`` nowhere. A frame from the queues that becomes ready while a continuity frame is being handed over waits for it, at most one 64-byte frame time. A frame from the queues that is ready in the cycle in which the count runs out goes first, and the count starts again after it. The MAC sends and counts it as any other frame, and the receiving MAC counts it as a received frame.
+Each ring port sends a continuity frame when no word has been handed to its MAC for 10 µs, so a working link never goes more than about 10 µs without a frame starting in each direction. Every word handed over restarts that count, so it never runs out in the middle of a frame. This happens while ``RegRingCtrl`` bit 0 is set, a manager in its restart hold included, and the port's link is up and its RMII domain out of reset, whatever the port's state. A continuity frame follows the ring-control layout with type 5, the sending port (0 or 1) in byte 20, the switch's topology-change sequence in bytes 16 and 17 (see Drop windows), and zero in bytes 18 and 19 and 24 to 27. Its flag bit 0 is set while the sending port hears nothing (see below), and its other flag bits are zero. It is made at the port's MAC interface, not in the buffer, so it takes no cell and no place in a queue, it is never cut, and it is counted in ``RegRingCnt`` nowhere. A frame from the queues that becomes ready while a continuity frame is being handed over waits for it, at most one 64-byte frame time. A frame from the queues that is ready in the cycle in which the count runs out goes first, and the count starts again after it. The MAC sends and counts it as any other frame, and the receiving MAC counts it as a received frame.
 
 While the engine runs (enabled, and past the restart hold on a manager), it finds a ring port silent when either holds:
 
@@ -762,7 +764,7 @@ Every frame follows the ring-control layout. Bytes 6 to 11 carry the station add
      - both
      - no
 
-The transmitting MAC writes its SFD time into bytes 24 to 27 of test frames only. A relayed frame keeps its bytes. Every flush that the engine makes covers ports 0 and 1. ``RegRingCnt`` counts each frame that the engine sends once, whatever the number of ports it goes out on, and it counts a lost test frame once per direction.
+Test frames and topology changes carry the manager's closing round in bytes 22 and 23 (see Opening and closing), and the other frames zero. The transmitting MAC writes its SFD time into bytes 24 to 27 of test frames only. A relayed frame keeps its bytes. Every flush that the engine makes covers ports 0 and 1. ``RegRingCnt`` counts each frame that the engine sends once, whatever the number of ports it goes out on, and it counts a lost test frame once per direction.
 
 Urgent frames
 ~~~~~~~~~~~~~
@@ -799,7 +801,7 @@ A cable cut is found by its two ends within about 30 µs (see Link continuity), 
 
 The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency), or about 13.5 µs on a hop where a continuity frame is being sent ahead of it. On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
 
-The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes a link-down report as stale (and counts it so) unless it carries no flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, and that round is kept as the round that last closed the ring. A link that is down at the enable is found in this way, through the answers to the locate flag.
+The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. Every drop window wait of the client ends (see Drop windows), and if the frame's topology-change sequence differs from the client's, the client flushes ports 0 and 1 and opens the drop window of the other ring port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes a link-down report as stale (and counts it so) unless it carries no flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, and that round is kept as the round that last closed the ring. A link that is down at the enable is found in this way, through the answers to the locate flag.
 
 Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence. A round that starts in the cycle of the opening does not count as started after it.
 
@@ -817,11 +819,11 @@ A test frame carries the locate flag when, at the moment the engine offers it to
 
 Opening takes one cycle. The secondary goes to Forwarding, ports 0 and 1 are flushed, both drop windows open, the topology-change sequence steps, the state becomes open, and the state-change interrupt cause is set. The topology change marked open is then sent R times, at once and then every S µs. Each repeat flushes ports 0 and 1 again and reopens both drop windows.
 
-While the ring is open, rounds go on as before. The ring closes when a round that started after the opening returns in both directions while both manager ring ports are up. If such a return and a link-down report that is not stale arrive in one cycle, the report wins and the ring stays open. The secondary goes to Blocking in that cycle, and in the next cycle ports 0 and 1 are flushed, both drop windows open, the topology-change sequence steps, the state becomes closed, and the state-change interrupt cause is set. The topology change marked closed (not urgent) is sent R times, at once and then every S µs. The sequence of that round is kept as the round that last closed the ring.
+While the ring is open, rounds go on as before. The ring closes when a round that started after the opening returns in both directions while both manager ring ports are up. If such a return and a link-down report that is not stale arrive in one cycle, the report wins and the ring stays open. The secondary goes to Blocking in that cycle, and in the next cycle ports 0 and 1 are flushed, both drop windows open, the topology-change sequence steps, the state becomes closed, and the state-change interrupt cause is set. The topology change marked closed (not urgent) is sent R times, at once and then every S µs. The sequence of that round is kept as the round that last closed the ring, the closing round, which the stale check uses and every later test frame and topology change carries in bytes 22 and 23. The closing round is 0 from the enable until a round sets it. Three events set it: this closing, the return of a link-up round on a closed ring (below), and the end of the restart period (see Test rounds). The end of the loss state does not set it.
 
-A link-up report reaching the manager makes the first round that the 140 µs spacing allows urgent. If the ring is closed, the return of that round in both directions sends a topology change marked closed with a new sequence, R times, which releases the held ports.
+A link-up report reaching the manager makes the first round that the 140 µs spacing allows urgent. If the ring is closed, the return of that round in both directions sends a topology change marked closed with a new sequence, R times, and that round becomes the closing round, so the change releases the held ports whose noted test sequence is older.
 
-A closed manager answers each report once. It ignores a link-up report whose bytes 18 and 19 (the topology-change sequence noted at the return) are older than its own topology-change sequence, and asks for no round. Such a report was written before the manager's latest topology change marked closed, which releases its port, either itself or through the test frames that carry its sequence. The repeats of a report that has been answered are ignored in this way, and so is a new report from a port that returned before that change. A report that carries the manager's sequence, or one that is not older, asks for an urgent round however many copies of it came before. The origin, bytes 16 and 17 and the port in byte 20 are not compared. When the manager decides a topology change marked closed, from the open state or on a link-up round, it also withdraws the urgent round that link-up reports have asked for and that has not started, because the change releases every port reported so far. Reports are counted as received whether or not they are ignored. An open manager and one in the loss state ask for an urgent round on every link-up report, whatever its sequence.
+A closed manager answers each report once. It ignores a link-up report whose bytes 16 and 17 (the test sequence noted at the return) are older than its closing round, while fewer than 16,384 rounds have started since the ring last closed, and asks for no round. The port of such a report is released by the closing round's topology change or by the test frames that carry it (see Clients). The repeats of a report that has been answered are ignored in this way. A report whose bytes 16 and 17 are not older than the closing round asks for an urgent round however many copies of it came before, because the closing round does not release its port. The origin, bytes 18 and 19 and the port in byte 20 are not compared. When the manager decides a topology change marked closed, from the open state or on a link-up round, it also withdraws the urgent round that link-up reports have asked for and that has not started. A port that this change does not release asks again with its next link-up report. Reports are counted as received whether or not they are ignored. An open manager and one in the loss state ask for an urgent round on every link-up report, whatever its sequence.
 
 If the ring is open and that round ends with neither frame back while a ring port is known to be Disabled, the manager sends a release: a topology change marked open with flag bit 2, a new topology-change sequence in bytes 16 and 17 and the failed round's sequence in bytes 18 and 19, R times. A ring port is known to be Disabled when one of the manager's own ring ports is Disabled at the round's end, or when a link-down report that is not stale, does not carry flag bit 3, and whose bytes 16 and 17 are not older than the round's sequence has arrived since the round started. The round carries the locate flag, so the ends of a link that is still down answer it in time. A round that loses both frames without such an indication sends no release, because an outage that is already over may have caused the loss, and freeing the held ports would then close a loop. The held ports stay held until a later round closes the ring or fails with an indication. If the round returns in both directions, the ring closes as above.
 
@@ -832,9 +834,9 @@ A manager that receives a test frame whose origin is not its station address cou
 Clients
 ~~~~~~~
 
-A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. The first test frame from another station that it receives after its enable sets both to the frame's own, whatever their values. Held ports note the two sequences again, and each link failure whose reports are still being repeated takes them too, in both cases with the test sequence one less, so that a round that closes the ring after that frame is newer than the note. That frame acts as no topology change, releases no port and leaves the client's ring state as it was. A client enabled on a running ring therefore follows the manager's sequences from its first test frame, and its reports are not taken as stale. On any later test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted topology-change sequence is older than the frame's bytes 18 and 19, whether or not it acts as a topology change. A port whose closing change was lost is then released by the next test round, even when the client has already seen that sequence in a frame marked open (a test frame sent in the loss state). On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
+A client keeps the latest test sequence and topology-change sequence it has seen, compared serially. The first test frame from another station that it receives after its enable sets both to the frame's own, whatever their values. Held ports note the two sequences again, and each link failure whose reports are still being repeated takes them too, in both cases with the test sequence one less, so that a round that closes the ring after that frame is newer than the note. That frame acts as no topology change, releases no port and leaves the client's ring state as it was. If its topology-change sequence differs from the client's, the client flushes ports 0 and 1 and opens the drop window of the other ring port, as for a topology change, so the switch's topology-change sequence never moves without a flush (see Drop windows). A client enabled on a running ring therefore follows the manager's sequences from its first test frame, and its reports are not taken as stale. On any later test frame from another station it takes the test sequence, and if the frame carries a topology-change sequence newer than the one seen, the frame acts as that topology change (it flushes, opens the drop window of the other ring port, and releases as a topology change would). A test frame marked closed (flag bit 0 clear) also releases every held port whose noted test sequence is older than the frame's closing round (bytes 22 and 23), or that has been held for 16,384 test rounds, whether or not the frame acts as a topology change. A port whose closing change was lost is then released by the next test round. On a topology change it flushes ports 0 and 1 and opens the drop window of the other ring port, whether or not the relay found room, and then:
 
-* marked closed with a sequence newer than the one noted for a held port: the port is released;
+* marked closed, with a closing round (bytes 22 and 23) newer than the test sequence noted for a held port, or once that port has been held for 16,384 test rounds: the port is released;
 * marked with the release flag and bytes 18 and 19 newer than the test sequence noted for a held port, or marked with the release flag once that port has been held for 16,384 test rounds: the port is released;
 * marked open with a sequence newer than the one noted at a link failure: that failure's link-down reports stop.
 
@@ -852,6 +854,10 @@ Drop windows
 ~~~~~~~~~~~~
 
 Each ring port has a drop window. It opens when the engine sends a topology change on the port (from the moment a manager decides to open or close), and on a client when a topology change, or a test frame acting as one, is received on the other ring port. It stays open while a topology change or test frame is waiting in the port's ring-control queue or being sent, and W µs after the last of them, and then closes. Every test frame and topology change holds the window in this way, whether the manager made it or a client relays it (the generator and the relay mark it with the notify bit). The hold starts when the generator takes the frame or the relay queues it, and ends when its last byte has been handed to the MAC or it leaves the queue unsent. A manager also holds both windows while a topology change that it has decided waits for the generator. Link-down and link-up reports and frames from the CPU never hold a window. A hold keeps an open window open but never opens a closed one. Note that a W close to P or above it lets the test frames keep a window open from one round to the next, so W must be set well below P. A data frame received on the port whose reception overlaps the window (its end after the opening, and its SFD before the closing or while the window is still open) is dropped, not learned, and counted in ``RegRingCnt`` 14, because the neighbour may have started it before it purged. A data frame is also treated as received on a blocked port, and dropped and counted as blocked, when its port was not Forwarding at any moment between its first word reaching the core and its end, so a frame that started while a port was Blocking is not accepted when the port forwards before it ends. A frame's first word reaches the core less than 1 µs after its SFD at the pins.
+
+A window does not close before the port's neighbour has shown that it took the change. Every switch shows its topology-change sequence (a client's latest seen, a manager's own) in the continuity frames it sends, and its sequence never moves without a flush. Whenever the engine flushes ports 0 and 1, each ring port whose link is up and whose RMII domain is out of reset sends a continuity frame at once, after the frame being handed over and ahead of any other frame from the queues, in the same way as the first unflagged frame of a port that hears again (see Link continuity). The request is made once the flush applies to every queue, so this frame follows every data frame that the port took before the flush. A request while one is pending is merged, and the 10 µs count starts again after the frame. Each ring port keeps the newest topology-change sequence that its neighbour has shown, compared serially, from every good continuity frame received on the port (bytes 16 and 17), every topology change (bytes 16 and 17) and every test frame (bytes 18 and 19), whatever the port's state. Reports do not count, because a neighbour relays them without acting on them. The value is unknown from the start of the engine until the first such frame.
+
+When a window opens or is reopened for a topology change with sequence k, its port waits until the neighbour has shown k or a newer sequence. This applies on the manager to both ports at its decision and at every repeat, and on a client to the port opposite the one on which a topology change, a test frame acting as one, or a test frame that moved the client's sequence arrived, with k the frame's topology-change sequence. A ring port that starts to forward after a return (a client's held port released, a manager's returned mark cleared) opens its window and waits in the same way for the switch's current sequence. The wait holds the window as a busy hold does, so the window closes W µs after the wait and every other hold have ended. The wait ends early when the port becomes Disabled, when the engine is disabled, and on a client when it takes the sequences of a test frame with the restart flag. A port whose first copy of a change was lost therefore drops the neighbour's data frames until a repeat or a test frame reaches the neighbour and the neighbour's continuity frame comes back. Under full-size traffic the showing frame waits for at most one frame in progress at each end, so a window normally closes within about 130 µs plus W after a change.
 
 Interrupts
 ~~~~~~~~~~
@@ -900,7 +906,8 @@ The Murphi model in ``model/`` found further cases, and the ring engine follows 
 * During one-way loss, both directions stopping on an urgent round turn it into loss in both directions.
 * Sequence numbers compare serially, and no frame may live for half the sequence space.
 * A test frame being handed to the MAC is cut short by a newer test frame queued behind it. An urgent test frame catches up with a late test frame of the round before, and if it arrived while that frame was being handed over it used to be dropped. Two such drops, one in each direction, end an urgent round with no frame back on an intact ring, which opens it into a loop, and one such drop does the same on a ring with a one-way fault not yet found. We keep the newer frame because test frames never overtake each other on one link, and the cut frame is late anyway.
-* The drop windows and purges rule out duplicates only when the first copy of each topology change reaches the neighbour. When that copy is lost (a bit error, or a one-way fault on that link), a data frame that the neighbour queued before the change can come back to its source through the secondary after the window has closed and before a repeat purges the neighbour. We accept this, because keeping the windows open over all R repeats would drop the ring's data traffic for R × S µs after every change.
+* A closing releases a held port only when both frames of its closing round passed the client after the port came back, which a closing round newer than the port's noted test sequence shows. Every report of the port's failure carries a test sequence no newer than that note, so the manager takes it as stale from that closing on, and a report that arrives after its port was released never opens the ring. A closing round that is not newer (for example a round of which one frame passed the client before the failure and the other crossed the repaired link through the held port) leaves the port held, and a late report of the failure then opens the ring at that held port. The port's next link-up report asks for an urgent round, whose return closes the ring again and releases it.
+* A data frame that a switch looked up before a topology change can still go all the way round. Examples are a frame sent through the secondary while the ring was open that keeps ahead of the secondary's closing change, which is not urgent and never overtakes the frame being sent, and a frame queued at a neighbour whose first copy of an opening change was lost. Such a frame is either purged by a flush or travels ahead of every frame by which a switch shows the change. It is dropped at the first switch that took the change before the frame arrived, because that switch took the change from its other port (or decided it), so the window of the arrival port still waits for the neighbour to show the change. Lost copies only make the waits longer, and a one-way fault ends them within about 30 µs, when the port becomes silent and later comes back Blocking. This is why a switch's topology-change sequence moves only with a flush and why its continuity frames carry it.
 * A test frame sent before a manager was enabled again carries sequences that are newer than the restarted ones. If it reaches a client after a restart frame, it acts there as a newer topology change and releases a held port, so the engine holds an enabled manager until the ring has been quiet for the restart hold. A link-down report written before the restart is not stale for the same reason, and it opens a ring whose held ports were already released. The manager therefore takes link-down reports as stale from the enable until a round returns in both directions, except the answers to its locate rounds, and keeps that round as the round that last closed the ring. A client that is still repeating such a report takes the restart frame's sequences for it, with the test sequence one less, so the report stays stale after that round.
 * A ring link that stops carrying frames without a link event is found by its two ends within 30 µs (see Link continuity), and the link comes back held. An outage shorter than that is not seen at its ends, and it can destroy the frames of any number of rounds, as can several such outages. The manager cannot tell that loss from a lasting break, and a ring opened on it would be a loop as soon as the outage ended. The manager therefore opens only at a ring port known to be Disabled. Test-frame loss leads to the loss state, whose locate flag asks the ends of a failed link to report it, and a release or a cleared return mark after a failed round needs the same indication. Whatever the outages, the ring is then either closed or open at a port that is Disabled or held, and never forwards all the way round.
 * A client enabled on a running ring has no sequences until its first test frame, and a report it sent then with sequence 0 would be stale. Such a report carries flag bit 3 and is taken as current. The generator takes it only while its port is Disabled and no frame arrives there, so a test round that crosses the failed link later cannot close the ring before the report reaches the manager.
