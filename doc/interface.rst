@@ -840,7 +840,7 @@ A client keeps the latest test sequence and topology-change sequence it has seen
 * marked with the release flag and bytes 18 and 19 newer than the test sequence noted for a held port, or marked with the release flag once that port has been held for 16,384 test rounds: the port is released;
 * marked open with a sequence newer than the one noted at a link failure: that failure's link-down reports stop.
 
-A held port counts the test rounds that the client sees from the moment its sequences were noted, that is the test frames from another station whose sequence is newer than the latest seen, and the count stops at 16,384. It starts again from 0 whenever the port's sequences are noted, at the return and on a test frame with the restart flag. A noted test sequence that old can compare either way, while the failed round of a release that reaches the client is certainly newer than the note, so from then on any release frees the port. The noted topology-change sequence needs no such count, because it moves only with the manager's changes and a port is released by the first change marked closed after its note.
+A held port counts the test rounds that the client sees from the moment its sequences were noted, that is the test frames from another station whose sequence is newer than the latest seen, and the count stops at 16,384. It starts again from 0 whenever the port's sequences are noted, at the return and on a test frame with the restart flag. A noted test sequence that old can compare either way, so from then on any release or closing frees the port.
 
 When a ring port becomes Disabled, the client flushes ports 0 and 1, notes the topology-change sequence, and sends link-down reports on the other ring port, R times every S µs, until a topology change marked open with a newer sequence arrives. A port that fails again while the reports of its earlier failure are repeated replaces them with R reports of the new failure. A port that was held stops being held. A client that receives a link-down report from another station flushes ports 0 and 1.
 
