@@ -152,6 +152,21 @@ class lrs_ring_engine_model;
   ring_seq_t down_test[2], down_topo[2];
   logic [7:0] down_flags[2];  // sequences unknown for reports written before the first test frame
 
+  // neighbour-shown sequences and window waits, per ring port
+  bit nbr_known[2];
+  ring_seq_t nbr_seq[2];
+  bit wait_on[2];
+  ring_seq_t wait_seq[2];
+  // The engine may start a wait at either of two moments, or may not start it at all where the
+  // rules leave it open, so the wait is not compared until the neighbour shows unsure_seq.
+  bit wait_unsure[2];
+  ring_seq_t unsure_seq[2];
+  bit repeat_wait;  // a repeat's wait starts when its timer ends or when it is taken
+  // A wait for a sequence already shown may still show for a cycle or two while the engine
+  // compares.
+  longint settle_until[2];
+  localparam int WaitSettle = 2;
+
   function new(string name = "ring engine model");
     this.name = name;
     cfg = '0;
@@ -195,7 +210,7 @@ class lrs_ring_engine_model;
 
   // A frame that falls due with none of its ports up is dropped, not sent later.
   function void send(ring_type_e kind, logic [7:0] flags, ring_seq_t seq, ring_seq_t topo,
-                     logic [7:0] port, logic [1:0] ports, bit urgent);
+                     logic [7:0] port, logic [1:0] ports, bit urgent, ring_seq_t close = '0);
     ring_model_frame_t f;
     f.req = '0;
     f.req.kind = kind;
@@ -203,6 +218,7 @@ class lrs_ring_engine_model;
     f.req.seq = seq;
     f.req.topo_seq = topo;
     f.req.port = port;
+    f.req.close_seq = close;
     f.req.mask = ports;
     f.req.urgent = urgent;
     f.req.notify = (kind == RING_TEST || kind == RING_TOPO);
@@ -310,6 +326,13 @@ class lrs_ring_engine_model;
             topo_req.topo_seq == req.topo_seq) begin
           if (topo_repeat) close_slack(waited(topo_due), 1);
           topo_open = 0;
+          if (repeat_wait) begin
+            repeat_wait = 0;
+            for (int q = 0; q < 2; q++) begin
+              wait_unsure[q] = 0;
+              start_wait(q, topo_req.seq);
+            end
+          end
         end
         // an engine may flush again when a copy is sent
         pulse(RING_PULSE_FLUSH, 0, 0);
@@ -389,6 +412,14 @@ class lrs_ring_engine_model;
     down_test = '{'0, '0};
     down_topo = '{'0, '0};
     down_flags = '{'0, '0};
+    nbr_known = '{0, 0};
+    nbr_seq = '{'0, '0};
+    wait_on = '{0, 0};
+    wait_seq = '{'0, '0};
+    wait_unsure = '{0, 0};
+    unsure_seq = '{'0, '0};
+    repeat_wait = 0;
+    settle_until = '{-1, -1};
   endfunction
 
   // Configuration other than the enable and the hold must only change while disabled. A manager
@@ -458,6 +489,8 @@ class lrs_ring_engine_model;
     if (!cfg.manager) drop_stranded();
     for (int p = 0; p < 2; p++) begin
       if (old_up[p] && !new_up[p]) begin
+        wait_on[p] = 0;
+        wait_unsure[p] = 0;
         if (cfg.manager) manager_port_down(p);
         else client_port_down(p);
       end
@@ -484,8 +517,72 @@ class lrs_ring_engine_model;
   function void receive(int port, ring_fields_t f, logic [31:0] rx_tstamp, longint at);
     now = at;
     if (!enabled) return;
+    // Every test frame and topology change shows a sequence, whatever its origin. Reports never
+    // do.
+    if (f.kind == RING_TOPO) neighbour(port, f.seq);
+    else if (f.kind == RING_TEST) neighbour(port, f.topo_seq);
     if (cfg.manager) manager_receive(port, f, rx_tstamp);
     else client_receive(port, f);
+  endfunction
+
+  // a good continuity frame received on the port
+  function void continuity(int port, ring_seq_t seq, longint at);
+    now = at;
+    if (!enabled) return;
+    neighbour(port, seq);
+  endfunction
+
+  function bit wait_open_question(int p);
+    return wait_unsure[p] || (!wait_on[p] && now <= settle_until[p]);
+  endfunction
+
+  function bit shown(int p, ring_seq_t k);
+    return nbr_known[p] && !seq_newer(k, nbr_seq[p]);
+  endfunction
+
+  // An older sequence does not replace a newer one.
+  function void neighbour(int p, ring_seq_t k);
+    if (!nbr_known[p] || seq_newer(k, nbr_seq[p])) begin
+      nbr_known[p] = 1;
+      nbr_seq[p] = k;
+    end
+    if (wait_on[p] && shown(p, wait_seq[p])) wait_on[p] = 0;
+    if (wait_unsure[p] && shown(p, unsure_seq[p])) wait_unsure[p] = 0;
+  endfunction
+
+  // A port waits for the newest sequence it has been opened for. A Disabled port does not wait.
+  function void start_wait(int p, ring_seq_t k);
+    if (!up[p]) return;
+    if (shown(p, k)) begin
+      settle_until[p] = now + WaitSettle;
+      return;
+    end
+    if (wait_on[p] && !seq_newer(k, wait_seq[p])) return;
+    wait_on[p]  = 1;
+    wait_seq[p] = k;
+  endfunction
+
+  function void open_window(int p, ring_seq_t k);
+    pulse(RING_PULSE_WINDOW, p);
+    start_wait(p, k);
+  endfunction
+
+  // a wait that the engine may or may not start
+  function void maybe_wait(int p, ring_seq_t k);
+    if (!up[p]) return;
+    if (shown(p, k)) begin
+      settle_until[p] = now + WaitSettle;
+      return;
+    end
+    if (wait_on[p] && !seq_newer(k, wait_seq[p])) return;
+    if (!wait_unsure[p] || seq_newer(k, unsure_seq[p])) unsure_seq[p] = k;
+    wait_unsure[p] = 1;
+  endfunction
+
+  function void end_waits();
+    wait_on = '{0, 0};
+    wait_unsure = '{0, 0};
+    repeat_wait = 0;
   endfunction
 
   // Called every cycle after the other calls, for steps that finish one cycle later. A close
@@ -595,7 +692,7 @@ class lrs_ring_engine_model;
       first_locate = round_seq;
     end
     send(RING_TEST, test_flags(status.state), round_seq, status.topo_seq, 8'd0, 2'b11,
-         round_urgent);
+         round_urgent, last_close);
   endfunction
 
   // The locate flag asks clients to report a Disabled ring port again with the round's sequences.
@@ -669,7 +766,7 @@ class lrs_ring_engine_model;
     indicated = round_indicated || up != 2'b11;
     if (failed && indicated) begin
       for (int p = 0; p < 2; p++) begin
-        if (returned[p] && round_start > returned_at[p]) returned[p] = 0;
+        if (returned[p] && round_start > returned_at[p]) clear_returned(p);
       end
     end
 
@@ -719,6 +816,10 @@ class lrs_ring_engine_model;
       stop_race(RING_TOPO, -1, ticks + race_ticks + 1, topo_req);
     end
     if (topo_open && topo_repeat) close_slack(0, 0);
+    if (repeat_wait) begin
+      repeat_wait = 0;
+      wait_unsure = '{0, 0};
+    end
     topo_req = '0;
     topo_req.kind = RING_TOPO;
     topo_req.flags = flags;
@@ -742,7 +843,18 @@ class lrs_ring_engine_model;
     bit first;
     first = (topo_left == int'(cfg.repeats));
     if (topo_open && topo_repeat) close_slack(0, 0);
-    send(RING_TOPO, topo_req.flags, topo_req.seq, topo_req.topo_seq, 8'd0, 2'b11, topo_req.urgent);
+    send(RING_TOPO, topo_req.flags, topo_req.seq, topo_req.topo_seq, 8'd0, 2'b11, topo_req.urgent,
+         last_close);
+
+    // Both ports wait at the decision. A repeat's wait starts when its timer ends or when the
+    // generator takes it, so it is not compared in between.
+    if (first) begin
+      for (int q = 0; q < 2; q++) start_wait(q, topo_req.seq);
+    end else if (up != 0) begin
+      repeat_wait = 1;
+      for (int q = 0; q < 2; q++) maybe_wait(q, topo_req.seq);
+    end
+
     if (!first && up != 0) slack = OpenSlack;
     pulse(RING_PULSE_FLUSH, 0, first || up != 0);
     pulse(RING_PULSE_WINDOW, 0, first || up != 0);
@@ -830,8 +942,22 @@ class lrs_ring_engine_model;
   // A returned secondary keeps the primary's mark from clearing only while it is up, because a
   // Disabled secondary does not count as Blocking.
   function void update_returned();
-    if (secondary_blocks()) returned[secondary] = 0;
-    if (up[secondary] && (secondary_blocks() || returned[secondary])) returned[primary] = 0;
+    if (secondary_blocks()) clear_returned(secondary);
+    if (up[secondary] && (secondary_blocks() || returned[secondary])) clear_returned(primary);
+  endfunction
+
+  // A port that starts to forward after its return opens its window and waits for the current
+  // sequence. A secondary whose mark clears because the ring blocks it does not forward, and
+  // whether its window opens then is left open, so that window and wait are not compared.
+  function void clear_returned(int p);
+    if (!returned[p]) return;
+    returned[p] = 0;
+    if (port_state(p) == PORT_FORWARDING) begin
+      open_window(p, status.topo_seq);
+    end else begin
+      pulse(RING_PULSE_WINDOW, p, 0);
+      maybe_wait(p, status.topo_seq);
+    end
   endfunction
 
   // A port that goes down between blocking the secondary and the close step calls the close off.
@@ -911,10 +1037,11 @@ class lrs_ring_engine_model;
           else if (status.state == RING_LOSS) link_down_indication({f.origin, f.port});
         end
       end
-      // A closed manager ignores a report noted before its latest change.
+      // A closed manager ignores a report noted before its closing round, which releases it.
       RING_LINK_UP: begin
         count(RCNT_UP_RECEIVED);
-        if (status.state != RING_CLOSED || !seq_newer(status.topo_seq, f.topo_seq))
+        if (status.state != RING_CLOSED || rounds_since_close >= StaleAgeRounds ||
+            !seq_newer(last_close, f.seq))
           linkup_wanted = 1;
       end
       default: ;
@@ -953,6 +1080,7 @@ class lrs_ring_engine_model;
         closing_seq = round_seq;
         update_returned();
       end else if (status.state == RING_CLOSED && round_linkup) begin
+        last_close = round_seq;
         rounds_since_close = 0;
         linkup_wanted = 0;
         status.topo_seq = status.topo_seq + 1'b1;
@@ -1067,28 +1195,36 @@ class lrs_ring_engine_model;
     end
   endfunction
 
+  // A released port starts to forward, so it opens its window and waits for the current sequence.
   function void release_port(int p);
     stop_race(RING_LINK_UP, p, up_next[p], up_req(p));
     status.held[p] = 0;
     pulse(RING_PULSE_IRQ, RingIrqState);
+    open_window(p, status.topo_seq);
+  endfunction
+
+  // A closing round newer than the port's noted test sequence shows that both frames of that round
+  // passed the client after the port came back.
+  function bit closes_port(int h, ring_seq_t close);
+    return seq_newer(close, noted_test[h]) || held_rounds[h] >= HeldRoundsMax;
   endfunction
 
   // a topology change, or a test frame acting as one (as_test)
   function void client_change(int port, bit open, bit release_flag, ring_seq_t seq,
-                              ring_seq_t ref_seq, bit as_test);
+                              ring_seq_t ref_seq, bit as_test, ring_seq_t close);
     pulse(RING_PULSE_FLUSH, 0);
-    pulse(RING_PULSE_WINDOW, 1 - port);
     // the client's ring state follows the newest change seen
     if (seq_newer(seq, status.topo_seq)) begin
       status.topo_seq = seq;
       status.state = open ? RING_OPEN : RING_CLOSED;
     end
+    open_window(1 - port, seq);
     // Before the first test frame the sequences to compare with are not known, so a change
     // releases nothing and stops nothing.
     if (!test_seen) return;
     for (int h = 0; h < 2; h++) begin
       if (!status.held[h]) continue;
-      if (!open && seq_newer(seq, noted_topo[h])) release_port(h);
+      if (!open && !release_flag && closes_port(h, close)) release_port(h);
       else if (release_flag && (seq_newer(ref_seq, noted_test[h]) ||
                                 held_rounds[h] >= HeldRoundsMax))
         release_port(h);
@@ -1109,10 +1245,16 @@ class lrs_ring_engine_model;
   // The first test frame after the enable sets both sequences, whatever their values, and notes
   // them for the held ports and the reports still repeating, with the test sequence one less. It
   // acts as no change, releases nothing and leaves the ring state.
-  function void client_first_test(ring_fields_t f);
+  function void client_first_test(int port, ring_fields_t f);
+    bit moved;
+    moved = (f.topo_seq != status.topo_seq);
     test_seen = 1;
     status.test_seq = f.seq;
     status.topo_seq = f.topo_seq;
+    if (moved) begin
+      pulse(RING_PULSE_FLUSH, 0);
+      open_window(1 - port, f.topo_seq);
+    end
     for (int h = 0; h < 2; h++) begin
       if (status.held[h]) begin
         noted_test[h]  = f.seq - 1'b1;
@@ -1136,26 +1278,30 @@ class lrs_ring_engine_model;
   function void client_receive(int port, ring_fields_t f);
     if (f.origin == cfg.station) return;
     if (f.kind == RING_TEST && !test_seen) begin
-      client_first_test(f);
+      client_first_test(port, f);
       if (f.flags[FlagLocate]) answer_locate(port, f);
       return;
     end
     case (f.kind)
       RING_TEST: begin
         bit acts;
+        ring_seq_t topo_before;
+        topo_before = status.topo_seq;
+        // A restart frame ends every wait. Its own wait may start again below.
+        if (f.flags[FlagRestart]) end_waits();
         acts = seq_newer(f.topo_seq, status.topo_seq);
         if (seq_newer(f.seq, status.test_seq)) begin
           status.test_seq = f.seq;
           for (int h = 0; h < 2; h++)
             if (status.held[h] && held_rounds[h] < HeldRoundsMax) held_rounds[h]++;
         end
-        if (acts) client_change(port, f.flags[FlagOpen], 1'b0, f.topo_seq, '0, 1'b1);
+        if (acts) client_change(port, f.flags[FlagOpen], 1'b0, f.topo_seq, '0, 1'b1, f.close_seq);
 
-        // A test frame marked closed releases the ports noted before its change, whether or not
-        // it acts as that change.
+        // A test frame marked closed releases by its closing round, whether or not it acts as a
+        // change.
         if (!f.flags[FlagOpen]) begin
           for (int h = 0; h < 2; h++)
-            if (status.held[h] && seq_newer(f.topo_seq, noted_topo[h])) release_port(h);
+            if (status.held[h] && closes_port(h, f.close_seq)) release_port(h);
         end
 
         // A restarted manager's sequences are taken even when older, and noted again for the
@@ -1163,6 +1309,10 @@ class lrs_ring_engine_model;
         if (f.flags[FlagRestart]) begin
           status.test_seq = f.seq;
           status.topo_seq = f.topo_seq;
+          if (f.topo_seq != topo_before) begin
+            pulse(RING_PULSE_FLUSH, 0);
+            open_window(1 - port, f.topo_seq);
+          end
           for (int h = 0; h < 2; h++) begin
             if (status.held[h]) begin
               noted_test[h]  = f.seq - 1'b1;
@@ -1187,7 +1337,8 @@ class lrs_ring_engine_model;
       end
       RING_TOPO: begin
         count(RCNT_TOPO_RECEIVED);
-        client_change(port, f.flags[FlagOpen], f.flags[FlagRelease], f.seq, f.topo_seq, 1'b0);
+        client_change(port, f.flags[FlagOpen], f.flags[FlagRelease], f.seq, f.topo_seq, 1'b0,
+                      f.close_seq);
       end
       RING_LINK_DOWN: begin
         count(RCNT_DOWN_RECEIVED);

@@ -111,7 +111,7 @@ task automatic client_link_down();
   check(status.held[0] && state[0] == PORT_BLOCKING, "returned port not held");
 
   // a closed change does not stop reports, nor an open one that is not newer than the noted one
-  inject(1, RING_TOPO, 8'h00, 16'd5, 16'd5, 0, Manager);
+  inject(1, RING_TOPO, 8'h00, 16'd5, 16'd5, 0, Manager, 16'd11);
   wait_us(10);
   check(!status.held[0] && state[0] == PORT_FORWARDING, "closed newer change did not release");
   since = cycle;
@@ -168,11 +168,12 @@ task automatic client_link_up();
             "link-up report fields");
   end
 
-  // none of these release: open change, release not newer, older closed change
-  inject(0, RING_TOPO, 8'h01, 16'd9, 16'd9, 0, Manager);
+  // None of these release: an open change, a release not newer, a closed change whose closing
+  // round is the noted test sequence, and an open test frame with a newer closing round.
+  inject(0, RING_TOPO, 8'h01, 16'd9, 16'd9, 0, Manager, 16'd21);
   inject(0, RING_TOPO, 8'h05, 16'd10, 16'd20, 0, Manager);
-  inject(0, RING_TOPO, 8'h00, 16'd8, 16'd8, 0, Manager);
-  inject(0, RING_TEST, 8'h01, 16'd21, 16'd11, 0, Manager);
+  inject(0, RING_TOPO, 8'h00, 16'd11, 16'd11, 0, Manager, 16'd20);
+  inject(0, RING_TEST, 8'h01, 16'd21, 16'd11, 0, Manager, 16'd21);
   wait_us(10);
   check(status.held[1], "port released by a change that must not release it");
 
@@ -189,8 +190,8 @@ task automatic client_link_up();
   inject(1, RING_TOPO, 8'h05, 16'd12, 16'd21, 0, Manager);
   wait_us(5);
   check(status.held == 2'b01 && state[1] == PORT_FORWARDING, "release flag did not free port 1");
-  // a test frame with a newer change and the ring closed frees port 0
-  inject(1, RING_TEST, 8'h00, 16'd22, 16'd13, 0, Manager);
+  // a closed test frame whose closing round is newer than port 0's note frees it
+  inject(1, RING_TEST, 8'h00, 16'd22, 16'd13, 0, Manager, 16'd22);
   wait_us(5);
   check(status.held == 2'b00 && state[0] == PORT_FORWARDING, "closed change in a test frame");
   since = cycle;
@@ -263,7 +264,7 @@ endtask
 // Random frames from the ring and link changes, checked by the model
 task automatic client_random(int steps);
   ring_cfg_t c;
-  ring_seq_t test_seq, topo_seq, topo_ref;
+  ring_seq_t test_seq, topo_seq, topo_ref, close_seq;
   logic [7:0] topo_flags;
   $display("tb_ring_engine: client random, %0d steps", steps);
   reset_network();
@@ -274,6 +275,7 @@ task automatic client_random(int steps);
   test_seq   = 16'd100;
   topo_seq   = 16'd40;
   topo_ref   = 16'd100;
+  close_seq  = 16'd99;
   topo_flags = 8'h00;
   for (int k = 0; k < steps; k++) begin
     int choice, port;
@@ -286,17 +288,19 @@ task automatic client_random(int steps);
       if ($urandom_range(3) == 0) begin
         topo_seq += 1'b1;
         topo_flags = {7'd0, $urandom_range(1) == 1};
+        if (!topo_flags[FlagOpen]) close_seq = test_seq - 16'($urandom_range(2));
       end
       inject(port, RING_TEST, {6'd0, $urandom_range(1) == 1, topo_flags[FlagOpen]}, test_seq,
-             topo_seq, 0, Manager);
+             topo_seq, 0, Manager, close_seq);
     end else if (choice < 45) begin
       // a repeat of the last change, or a new one
       if ($urandom_range(2) != 0) begin
         topo_seq += 1'b1;
         topo_flags = {5'd0, $urandom_range(1) == 1, 1'b0, $urandom_range(1) == 1};
         topo_ref   = test_seq - 16'($urandom_range(3));
+        if (!topo_flags[FlagOpen]) close_seq = test_seq - 16'($urandom_range(2));
       end
-      inject(port, RING_TOPO, topo_flags, topo_seq, topo_ref, 0, Manager);
+      inject(port, RING_TOPO, topo_flags, topo_seq, topo_ref, 0, Manager, close_seq);
     end else if (choice < 52) begin
       inject(port, RING_LINK_DOWN, 8'h00, test_seq, topo_seq, $urandom_range(1), Other);
     end else if (choice < 56) begin
@@ -312,7 +316,7 @@ task automatic client_random(int steps);
   end
   set_link(0, 1);
   set_link(1, 1);
-  inject(0, RING_TOPO, 8'h00, topo_seq + 1'b1, topo_seq + 1'b1, 0, Manager);
+  inject(0, RING_TOPO, 8'h00, topo_seq + 1'b1, topo_seq + 1'b1, 0, Manager, test_seq + 1'b1);
   wait_us(20);
   check(status.held == 2'b00, "held ports not released by a newer closed change");
   wait_us(1200);
@@ -340,8 +344,9 @@ function automatic bit sent_with(ring_type_e kind, longint since, int port_byte,
 endfunction
 
 // A client enabled on a running ring whose test frames carry sequences that compare older than 0
-// takes them from its first test frame, and its report carries them. The frame flushes nothing,
-// opens no window and leaves the ring state closed, although it is marked open.
+// takes them from its first test frame, and its report carries them. The frame moves the
+// client's topology-change sequence, so it flushes once and opens the window of the other port,
+// and it leaves the ring state closed, although it is marked open.
 task automatic client_first_test();
   longint since;
   int flushes, windows, found;
@@ -358,9 +363,11 @@ task automatic client_first_test();
         status.topo_seq));
   check(status.state == RING_CLOSED, $sformatf("first test frame marked open: state %s",
                                                status.state.name()));
-  check(flush_pulses == flushes && window_pulses == windows, $sformatf(
-        "first test frame gave %0d flushes and %0d window openings", flush_pulses - flushes,
-        window_pulses - windows));
+  check(flush_pulses == flushes + 1 && window_pulses == windows + 1 && !drop_window[0].active &&
+          drop_window[1].active, $sformatf(
+        "first test frame gave %0d flushes and %0d window openings (windows %0d %0d), expected 1 on port 1",
+        flush_pulses - flushes, window_pulses - windows, drop_window[0].active,
+        drop_window[1].active));
   check(state == {PORT_FORWARDING, PORT_FORWARDING}, "ports after the first test frame");
 
   // later frames compare serially from there
@@ -381,8 +388,9 @@ task automatic client_first_test();
 endtask
 
 // A held port noted at the enable is noted again by the first test frame and not released by it,
-// although the frame is marked closed with a newer change. The note and the reports still
-// repeating take the frame's sequences with the test sequence one less, restart flag or not.
+// although the frame is marked closed with a newer closing round. The note and the reports still
+// repeating take the frame's sequences with the test sequence one less, restart flag or not. The
+// frame moves the client's topology-change sequence, so it flushes once.
 task automatic client_first_test_held(bit restart);
   longint since;
   int flushes, windows, found;
@@ -400,18 +408,18 @@ task automatic client_first_test_held(bit restart);
   flushes = flush_pulses;
   windows = window_pulses;
   since = cycle;
-  inject(0, RING_TEST, restart ? 8'h08 : 8'h00, 16'd7, 16'd5, 0, Manager);
+  inject(0, RING_TEST, restart ? 8'h08 : 8'h00, 16'd7, 16'd5, 0, Manager, 16'd7);
   wait_us(5);
   check(status.held == 2'b10 && state[1] == PORT_BLOCKING, "first test frame released the held port");
   check(status.test_seq == 16'd7 && status.topo_seq == 16'd5 && status.state == RING_CLOSED,
         $sformatf("first test frame: sequences %0d and %0d, state %s", status.test_seq,
                   status.topo_seq, status.state.name()));
-  check(flush_pulses == flushes && window_pulses == windows, $sformatf(
-        "first test frame gave %0d flushes and %0d window openings", flush_pulses - flushes,
-        window_pulses - windows));
+  check(flush_pulses == flushes + 1 && window_pulses == windows + 1, $sformatf(
+        "first test frame gave %0d flushes and %0d window openings, expected 1 and 1",
+        flush_pulses - flushes, window_pulses - windows));
 
-  // noted again, so a later frame closed with the same change releases nothing
-  inject(0, RING_TEST, 8'h00, 16'd8, 16'd5, 0, Manager);
+  // noted again with test sequence 6, so a later frame closed by round 6 releases nothing
+  inject(0, RING_TEST, 8'h00, 16'd8, 16'd5, 0, Manager, 16'd6);
   wait_us(160);
   check(status.held == 2'b10, "held port released by a change it was noted with");
   check(sent_with(RING_LINK_DOWN, since, 1, 16'd6, 16'd5, found) && found >= 1, $sformatf(
@@ -419,8 +427,8 @@ task automatic client_first_test_held(bit restart);
   check(sent_with(RING_LINK_UP, since, 1, 16'd6, 16'd5, found) && found >= 1, $sformatf(
         "%0d link-up repeats after the first test frame, expected sequences 6 and 5", found));
 
-  // a newer closed change releases it
-  inject(1, RING_TOPO, 8'h00, 16'd6, 16'd6, 0, Manager);
+  // a closed change with a newer closing round releases it
+  inject(1, RING_TOPO, 8'h00, 16'd6, 16'd6, 0, Manager, 16'd7);
   wait_us(5);
   check(status.held == 2'b00 && state[1] == PORT_FORWARDING, "newer closed change did not release");
   stop();

@@ -80,6 +80,11 @@ module tb_ring_engine;
   port_state_e [1:0] state;
   logic flush;
   logic [1:0] window;
+  logic [1:0] window_wait;
+  ring_seq_t topo_out;
+  logic [1:0] echo_out;
+  logic [1:0] nbr_valid = '0;
+  ring_seq_t [1:0] nbr_seq = '0;
   ring_status_t status;
   ring_events_t events;
   ring_irq_t irq;
@@ -109,6 +114,11 @@ module tb_ring_engine;
       .state_o       (state),
       .flush_o       (flush),
       .window_open_o (window),
+      .window_wait_o (window_wait),
+      .topo_seq_o    (topo_out),
+      .echo_o        (echo_out),
+      .nbr_valid_i   (nbr_valid),
+      .nbr_seq_i     (nbr_seq),
       .status_o      (status),
       .events_o      (events),
       .irq_o         (irq)
@@ -129,13 +139,64 @@ module tb_ring_engine;
       .time_i     (cycle[31:0]),
       .margin_us_i(cfg.window_us),
       .open_i     (window),
-      .busy_i     (notify_busy),
+      .busy_i     (notify_busy | window_wait),
       .window_o   (drop_window)
   );
 
   always @(negedge clk) begin
     for (int p = 0; p < 2; p++) notify_busy[p] = (cycle < busy_until[p]);
   end
+
+  // Neighbours. Each ring port's neighbour takes the engine's sequence a while after the engine
+  // does, as a switch that got the same change, and shows it in a continuity frame at once and
+  // then about every 12 us. A test can stop a neighbour and show sequences itself.
+  bit neighbour_follows[2] = '{1, 1};
+  int neighbour_delay = 32;
+  ring_seq_t neighbour_value[2];
+  ring_seq_t taken_value[$];
+  longint taken_at[$];
+  longint next_show[2] = '{0, 0};
+  bit show_now[2];
+  ring_seq_t show_value[2];
+
+  always @(posedge clk) begin
+    if (taken_value.size() == 0 || taken_value[$] !== topo_out) begin
+      taken_value.push_back(topo_out);
+      taken_at.push_back(cycle + neighbour_delay);
+    end
+  end
+
+  always @(negedge clk) begin
+    nbr_valid = '0;
+    for (int p = 0; p < 2; p++) begin
+      if (show_now[p]) begin
+        nbr_valid[p] = link[p];
+        nbr_seq[p] = show_value[p];
+        show_now[p] = 0;
+        continue;
+      end
+      if (!neighbour_follows[p]) continue;
+      while (taken_value.size() > 1 && taken_at[1] <= cycle) begin
+        void'(taken_value.pop_front());
+        void'(taken_at.pop_front());
+        next_show[0] = cycle;
+        next_show[1] = cycle;
+      end
+      if (cycle >= next_show[p]) begin
+        nbr_valid[p] = link[p];
+        nbr_seq[p] = taken_value[0];
+        next_show[p] = cycle + 12 * tick_cycles - 1 + $urandom_range(2);
+      end
+    end
+  end
+
+  // one continuity frame from the neighbour of port p
+  task automatic show(int p, ring_seq_t seq);
+    at_negedge();
+    show_now[p] = 1;
+    show_value[p] = seq;
+    wait_cycles(2);
+  endtask
 
   // frames on their way to the engine
   typedef struct {
@@ -173,6 +234,7 @@ module tb_ring_engine;
     f.seq = r.seq;
     f.topo_seq = r.topo_seq;
     f.port = r.port;
+    f.close_seq = r.close_seq;
     f.tstamp = (r.kind == RING_TEST) ? stamp : '0;
     f.origin = origin;
     return f;
@@ -320,7 +382,7 @@ module tb_ring_engine;
   endtask
 
   task automatic inject(int port, ring_type_e kind, logic [7:0] flags, ring_seq_t seq,
-                        ring_seq_t topo, int port_byte, mac_addr_t origin);
+                        ring_seq_t topo, int port_byte, mac_addr_t origin, ring_seq_t close = '0);
     arrival_t a;
     a.at = cycle + 1;
     a.port = port;
@@ -330,6 +392,7 @@ module tb_ring_engine;
     a.fields.seq = seq;
     a.fields.topo_seq = topo;
     a.fields.port = 8'(port_byte);
+    a.fields.close_seq = close;
     a.fields.origin = origin;
     a.tstamp = 32'(cycle);
     add_arrival(a);
@@ -339,7 +402,8 @@ module tb_ring_engine;
   // A ring-control frame that arrives on the port for `lead` cycles before the engine gets it,
   // delivered also when the port is Disabled.
   task automatic inject_arriving(int port, ring_type_e kind, logic [7:0] flags, ring_seq_t seq,
-                                 ring_seq_t topo, mac_addr_t origin, int lead);
+                                 ring_seq_t topo, mac_addr_t origin, int lead,
+                                 ring_seq_t close = '0);
     arrival_t a;
     a.at = cycle + lead;
     a.port = port;
@@ -348,6 +412,7 @@ module tb_ring_engine;
     a.fields.flags = flags;
     a.fields.seq = seq;
     a.fields.topo_seq = topo;
+    a.fields.close_seq = close;
     a.fields.origin = origin;
     a.tstamp = 32'(a.at);
     a.on_down = 1;
@@ -424,6 +489,8 @@ module tb_ring_engine;
     drop_next = '{0, 0};
     hold = '{0, 0};
     echo_topo = 1;
+    neighbour_follows = '{1, 1};
+    neighbour_delay = 8 * tick_cycles;
     rtt_lo = 40;
     rtt_hi = 160;
     accept_delay = 3;
@@ -477,8 +544,11 @@ module tb_ring_engine;
   always @(posedge clk) begin
     if (window_watch && rst_n) begin
       int slot;
-      for (int p = 0; p < 2; p++)
-        if (notify_busy[p] || unit.chk.model.change_waiting()) windows.hold(p, cycle);
+      for (int p = 0; p < 2; p++) begin
+        if (notify_busy[p] || unit.chk.model.change_waiting() || unit.chk.model.wait_on[p])
+          windows.hold(p, cycle);
+        if (unit.chk.model.wait_unsure[p]) windows.unsure(p, cycle);
+      end
       if (tick) windows.tick(cycle);
 
       slot = int'(window_views % WindowHistory);

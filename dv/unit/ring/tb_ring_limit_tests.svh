@@ -51,8 +51,18 @@ endfunction
 // Stale reports and the age of the last close
 // ---------------------------------------------------------------------------------------
 
+// A link-up report noted at round 0 asks for no urgent round.
+task automatic link_up_ignored(string what);
+  inject(1, RING_LINK_UP, 8'h00, 16'd0, status.topo_seq, 1, Other);
+  wait_test(last_test + 1'b1);
+  check(!sent[$].urgent, {what, ": the next round is urgent"});
+  wait_us(20);
+endtask
+
 // Round 1 closes the ring at the enable. A report naming round 0 is stale until 16,384 rounds
-// have started since then, which is during round 16,385.
+// have started since then, which is during round 16,385. The answer to a link-up report noted at
+// round 0 follows the same count, which is checked only up to 16,383 rounds, because after
+// 16,384 its urgent round would set a new closing round and end the check of link-down reports.
 task automatic stale_age();
   ring_cfg_t c;
   int stale_before;
@@ -69,6 +79,7 @@ task automatic stale_age();
   wait_us(5);
   check(status.state == RING_CLOSED && counted(RCNT_STALE_REPORT) == stale_before + 1,
         "report older than the close was not stale after one round");
+  link_up_ignored("link-up report older than the closing round, one round after it");
 
   // 16,383 rounds since the close
   wait_round(16'd16384, 20);
@@ -82,6 +93,8 @@ task automatic stale_age();
         ),
         stale_before + 2
         ));
+
+  link_up_ignored("link-up report older than the closing round, 16,383 rounds after it");
 
   // 16,384 rounds, so the same report opens
   wait_round(16'd16385, 20);
@@ -397,30 +410,35 @@ task automatic held_wrap();
   link = 2'b11;
 endtask
 
-// A test frame marked closed releases a held port noted before its change even when the client
-// has already seen that change in a test frame marked open, as in one-way loss.
+// A test frame marked closed releases a held port only when its closing round is newer than the
+// port's noted test sequence, whether or not it acts as a change. The rule before compared the
+// frame's topology-change sequence with the noted one, which would have released the port here
+// on the frame of round 32, whose change 9 is newer than the noted 8 but whose closing round is
+// the noted 30.
 task automatic closed_test_release();
   $display("tb_ring_engine: held port released by a test frame marked closed");
   reset_network();
   link = 2'b01;
   start(base_cfg(0));
-  inject(0, RING_TEST, 8'h00, 16'd30, 16'd8, 0, Manager);
+  inject(0, RING_TEST, 8'h00, 16'd30, 16'd8, 0, Manager, 16'd29);
   wait_us(5);
   set_link(1, 1);
   wait_us(5);
   check(status.held == 2'b10, "returned port 1 is not held");
 
-  // the same change closed, then the next one marked open
-  inject(0, RING_TEST, 8'h00, 16'd31, 16'd8, 0, Manager);
-  inject(0, RING_TEST, 8'h01, 16'd32, 16'd9, 0, Manager);
+  // the noted round and an older one close nothing, nor does a newer one in an open frame
+  inject(0, RING_TEST, 8'h00, 16'd31, 16'd8, 0, Manager, 16'd29);
+  inject(0, RING_TEST, 8'h00, 16'd32, 16'd9, 0, Manager, 16'd30);
+  inject(0, RING_TEST, 8'h01, 16'd33, 16'd10, 0, Manager, 16'd33);
   wait_us(2);
-  check(status.held == 2'b10 && status.topo_seq == 16'd9,
-        "port released by a test frame that carries no newer change, or change 9 not taken");
+  check(status.held == 2'b10 && status.topo_seq == 16'd10, $sformatf(
+        "held %b, topology sequence %0d: released by a closing round not newer than the note, or by an open frame",
+        status.held, status.topo_seq));
 
-  // change 9 marked closed acts as no change here, and releases the port
-  inject(0, RING_TEST, 8'h00, 16'd33, 16'd9, 0, Manager);
+  // closing round 31 in a frame marked closed that acts as no change
+  inject(0, RING_TEST, 8'h00, 16'd34, 16'd10, 0, Manager, 16'd31);
   wait_us(2);
-  check(status.held == 2'b00, "test frame marked closed with a newer change than the note kept the port held");
+  check(status.held == 2'b00, "test frame marked closed with a closing round newer than the note kept the port held");
   wait_us(20);
   stop();
   link = 2'b11;
@@ -437,14 +455,28 @@ function automatic int topo_closed_since(longint since);
   return n;
 endfunction
 
-// A report carrying the manager's sequence asks for an urgent round, whose return sends a closing
-// change. Its repeats carry the older sequence and are ignored. A second report that arrives during
-// the urgent round asks for another one, which the closing change withdraws. A report carrying the
-// new sequence asks again however many copies came before.
+// The closing changes sent since a cycle, all of which must carry the closing round given.
+function automatic bit closings_carry(longint since, ring_seq_t close, output int found);
+  bit ok = 1;
+  found = 0;
+  foreach (sent[i]) begin
+    if (sent_at[i] < since || sent[i].kind != RING_TOPO || sent[i].flags != 8'h00) continue;
+    found++;
+    ok &= sent[i].close_seq == close;
+  end
+  return ok;
+endfunction
+
+// A report noted at round t asks for an urgent round, whose return sends a closing change and
+// becomes the closing round. Its repeats still carry t, which is now older than the closing
+// round, so they are ignored even when bytes 18 and 19 carry the manager's new topology-change
+// sequence (the rule before answered those). A second report that arrives during the urgent round
+// asks for another one, which the closing change withdraws. A report noted at the closing round
+// itself asks again, even with an old topology-change sequence (which the rule before ignored).
 task automatic link_up_answers();
-  ring_seq_t topo, seq;
+  ring_seq_t topo, seq, noted, close;
   longint since;
-  int received;
+  int received, found;
   bit urgent[3];
   $display("tb_ring_engine: link-up reports and their repeats to a closed manager");
   reset_network();
@@ -453,16 +485,18 @@ task automatic link_up_answers();
   wait_test(3);
   wait_us(30);
   topo = status.topo_seq;
+  noted = status.test_seq;
   received = counted(RCNT_UP_RECEIVED);
   since = cycle;
-  inject(1, RING_LINK_UP, 8'h00, status.test_seq, topo, 1, Other);
+  inject(1, RING_LINK_UP, 8'h00, noted, topo, 1, Other);
 
   // the urgent round, a second copy during it, and the two rounds after it
   seq = last_test;
   wait_test(seq + 1'b1);
+  close = seq + 1'b1;
   urgent[0] = sent[$].urgent;
   wait_us(5);
-  inject(0, RING_LINK_UP, 8'h00, status.test_seq, topo, 1, Other);
+  inject(0, RING_LINK_UP, 8'h00, noted, topo, 1, Other);
   for (int k = 1; k < 3; k++) begin
     wait_test(seq + 1'b1 + ring_seq_t'(k));
     urgent[k] = sent[$].urgent;
@@ -474,11 +508,14 @@ task automatic link_up_answers();
         urgent[2]
         ));
   check(status.topo_seq == topo + 1'b1, "no closing change after the report's round");
+  check(sent[$].close_seq == close, $sformatf(
+        "test frame after the link-up round carries closing round %0d, expected %0d",
+        sent[$].close_seq, close));
 
-  // repeats with the older sequence
+  // repeats noted before the closing round
   for (int k = 0; k < 3; k++) begin
     wait_us(40);
-    inject(k % 2, RING_LINK_UP, 8'h00, status.test_seq, topo, 1, Other);
+    inject(k % 2, RING_LINK_UP, 8'h00, noted, status.topo_seq, 1, Other);
     seq = last_test;
     wait_test(seq + 1'b1);
     check(!sent[$].urgent, "a repeat of an answered report asked for an urgent round");
@@ -492,13 +529,21 @@ task automatic link_up_answers();
         status.topo_seq,
         topo + 1'b1
         ));
+  check(closings_carry(since, close, found), $sformatf(
+        "closing changes of the link-up round do not carry closing round %0d", close));
 
-  // a report with the new sequence, from another station and port
-  inject(0, RING_LINK_UP, 8'h00, 16'd7, status.topo_seq, 0, Rival);
+  // a report noted at the closing round, from another station and port
+  since = cycle;
+  inject(0, RING_LINK_UP, 8'h00, close, topo, 0, Rival);
   seq = last_test;
   wait_urgent(3);
+  close = sent[$].seq;
   wait_us(60);
-  check(status.topo_seq == topo + 2'd2, "a report with the manager's sequence was not answered");
+  check(status.topo_seq == topo + 2'd2, "a report noted at the closing round was not answered");
+  wait_us(2 * 150 + 20);
+  check(closings_carry(since, close, found) && found == 3, $sformatf(
+        "%0d closing changes after the second link-up round, expected 3 with closing round %0d",
+        found, close));
   check(counted(RCNT_UP_RECEIVED) - received == 6, $sformatf(
         "%0d link-up reports counted, expected 6", counted(RCNT_UP_RECEIVED) - received));
   wait_us(2 * 150 + 20);

@@ -62,6 +62,7 @@ module tb_ring_loop
     ring_fields_t fields;
     logic [31:0]  tstamp;
     int           link;
+    bit           continuity;  // seq holds the sender's sequence, for the neighbour input only
   } arrival_t;
 
   mac_addr_t stations[NumStations];
@@ -95,6 +96,11 @@ module tb_ring_loop
   port_state_e [1:0] state[NumStations];
   logic flush[NumStations];
   logic [1:0] window[NumStations];
+  logic [1:0] window_wait[NumStations];
+  ring_seq_t topo_out[NumStations];
+  logic [1:0] echo_out[NumStations];
+  logic [1:0] nbr_valid[NumStations];
+  ring_seq_t [1:0] nbr_seq[NumStations];
   ring_status_t status[NumStations];
   ring_events_t events[NumStations];
   ring_irq_t irq[NumStations];
@@ -126,6 +132,11 @@ module tb_ring_loop
         .state_o       (state[s]),
         .flush_o       (flush[s]),
         .window_open_o (window[s]),
+        .window_wait_o (window_wait[s]),
+        .topo_seq_o    (topo_out[s]),
+        .echo_o        (echo_out[s]),
+        .nbr_valid_i   (nbr_valid[s]),
+        .nbr_seq_i     (nbr_seq[s]),
         .status_o      (status[s]),
         .events_o      (events[s]),
         .irq_o         (irq[s])
@@ -151,6 +162,8 @@ module tb_ring_loop
   longint outage_until[NumLinks][2];
   int drop_topo[NumLinks][2];
   int drop_reports[NumLinks][2];
+  bit echo_pending[NumStations][2];
+  int echoes_sent, echoes_lost;
 
   frame_t queue[NumStations][2][$];
   longint busy_until[NumStations][2];
@@ -269,6 +282,31 @@ module tb_ring_loop
     a.tstamp = 32'(sfd + WireCycles);
     a.at = sfd + WireCycles + FrameCycles + ClassifyCycles;
     a.link = l;
+    a.continuity = 0;
+    add_arrival(far_station(s, p), a);
+  endfunction
+
+  // The continuity frame asked for by a flush leaves after the frame being sent, ahead of the
+  // queue, and carries the sequence of its handover.
+  function automatic void send_continuity(int s, int p);
+    arrival_t a;
+    int l, direction;
+    l = link_at(s, p);
+    direction = (p == 1) ? 0 : 1;
+    busy_until[s][p] = cycle_i + FrameCycles;
+    sending_test[s][p] = 0;
+    sending_other[s][p] = 0;
+    echoes_sent++;
+    if (cut_one_way[l][direction] || in_outage(l, direction)) begin
+      echoes_lost++;
+      return;
+    end
+    a = '{default: 0};
+    a.port = 1 - p;
+    a.fields.seq = topo_out[s];
+    a.at = cycle_i + PreambleCycles + WireCycles + FrameCycles;
+    a.link = l;
+    a.continuity = 1;
     add_arrival(far_station(s, p), a);
   endfunction
 
@@ -298,6 +336,7 @@ module tb_ring_loop
     link_up[l] = 1;
   endfunction
 
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumStations; s++) begin
@@ -318,6 +357,7 @@ module tb_ring_loop
           gen_frame[s].fields.seq = tx[s].seq;
           gen_frame[s].fields.topo_seq = tx[s].topo_seq;
           gen_frame[s].fields.port = tx[s].port;
+          gen_frame[s].fields.close_seq = tx[s].close_seq;
           gen_frame[s].fields.origin = stations[s];
           gen_frame[s].stamp = (tx[s].kind == RING_TEST);
           gen_mask[s] = tx[s].mask;
@@ -337,16 +377,34 @@ module tb_ring_loop
 
         // transmitters
         for (int p = 0; p < 2; p++) begin
+          if (echo_out[s][p] && cfg[s].enable) echo_pending[s][p] = 1;
+          if (!link_up[link_at(s, p)]) echo_pending[s][p] = 0;
           if (!link_of[s][p]) queue[s][p].delete();
-          else if (queue[s][p].size() > 0 && cycle_i >= busy_until[s][p])
+          if (echo_pending[s][p] && cycle_i >= busy_until[s][p]) begin
+            echo_pending[s][p] = 0;
+            send_continuity(s, p);
+          end else if (link_of[s][p] && queue[s][p].size() > 0 && cycle_i >= busy_until[s][p]) begin
             transmit(s, p, next_frame(s, p));
+          end
         end
       end
 
       // receivers: hand the frame to the engine, and relay it on a client
       for (int s = 0; s < NumStations; s++) begin
         rx_valid[s] <= 1'b0;
-        if (arrivals[s].size() > 0 && arrivals[s][0].at <= cycle_i) begin
+        nbr_valid[s] <= '0;
+        // continuity frames go to the neighbour input, one per port and cycle
+        for (int i = 0; i < arrivals[s].size(); i++) begin
+          if (arrivals[s][i].at > cycle_i) break;
+          if (arrivals[s][i].continuity && !nbr_valid[s][arrivals[s][i].port]) begin
+            nbr_valid[s][arrivals[s][i].port] <= 1'b1;
+            nbr_seq[s][arrivals[s][i].port] <= arrivals[s][i].fields.seq;
+            arrivals[s].delete(i);
+            break;
+          end
+        end
+        if (arrivals[s].size() > 0 && arrivals[s][0].at <= cycle_i && !arrivals[s][0].continuity)
+            begin
           arrival_t a;
           a = arrivals[s].pop_front();
           rx_valid[s] <= 1'b1;
@@ -1054,6 +1112,9 @@ module tb_ring_loop
       rx_tstamp[s] = '0;
       frame_busy[s] = '0;
       link_before[s] = '1;
+      nbr_valid[s] = '0;
+      nbr_seq[s] = '0;
+      for (int p = 0; p < 2; p++) echo_pending[s][p] = 0;
     end
     for (int l = 0; l < NumLinks; l++) begin
       link_up[l] = 1;
@@ -1063,6 +1124,8 @@ module tb_ring_loop
       drop_topo[l] = '{0, 0};
       drop_reports[l] = '{0, 0};
     end
+    echoes_sent = 0;
+    echoes_lost = 0;
     wait (start_i === 1'b1);
     run_scenarios();
     invariants_on = 0;
@@ -1077,6 +1140,8 @@ module tb_ring_loop
     end
     $display("tb_ring_loop: %0d frames relayed, %0d relays dropped, %0d test frames replaced",
              relayed, relay_dropped, replaced);
+    $display("tb_ring_loop: %0d continuity frames after flushes, %0d of them lost", echoes_sent,
+             echoes_lost);
     errors_o = errors;
     checks_o = checks;
     done_o   = 1'b1;

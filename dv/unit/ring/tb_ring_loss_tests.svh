@@ -510,7 +510,7 @@ task automatic change_before_first_test();
         frames_of(RING_LINK_DOWN, since, 1)));
 
   inject(0, RING_TEST, 8'h00, 16'd10, 16'd6, 0, Manager);
-  inject(0, RING_TOPO, 8'h00, 16'd7, 16'd7, 0, Manager);
+  inject(0, RING_TOPO, 8'h00, 16'd7, 16'd7, 0, Manager, 16'd10);
   wait_us(5);
   check(status.held == 2'b00 && state[0] == PORT_FORWARDING,
         "newer closed change after the first test frame did not release");

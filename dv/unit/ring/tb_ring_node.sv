@@ -28,6 +28,11 @@ module tb_ring_node
     output port_state_e  [NumRingPorts-1:0] state_o,
     output logic                            flush_o,
     output logic         [NumRingPorts-1:0] window_open_o,
+    output logic         [NumRingPorts-1:0] window_wait_o,
+    output ring_seq_t                       topo_seq_o,
+    output logic         [NumRingPorts-1:0] echo_o,
+    input  logic         [NumRingPorts-1:0] nbr_valid_i,
+    input  ring_seq_t    [NumRingPorts-1:0] nbr_seq_i,
     output ring_status_t                    status_o,
     output ring_events_t                    events_o,
     output ring_irq_t                       irq_o
@@ -68,9 +73,15 @@ module tb_ring_node
       .state_o      (state_o),
       .flush_o      (flush_o),
       .window_open_o(window_open_o),
+      .window_wait_o(window_wait_o),
+      .topo_seq_o   (topo_seq_o),
+      .echo_o       (echo_o),
+      .nbr_valid_i  (nbr_valid_i),
+      .nbr_seq_i    (nbr_seq_i),
       .status_o     (status_o),
       .events_o     (events_o),
-      .irq_o        (irq_o)
+      .irq_o        (irq_o),
+      .run_o        ()
   );
 
   // monitor, inputs first in the order the engine takes them
@@ -80,11 +91,12 @@ module tb_ring_node
     chk.on_link(link_i, cycle_i);
     chk.on_busy(rx_busy_i);
     if (rx_valid_i) chk.on_rx(int'(rx_port_i), rx_i, rx_tstamp_i, cycle_i);
+    if (nbr_valid_i != '0) chk.on_continuity(nbr_valid_i, '{nbr_seq_i[0], nbr_seq_i[1]}, cycle_i);
     if (tick_us_i) chk.on_tick(cycle_i);
     chk.end_inputs(cycle_i);
     allow = chk.tx_cycle(tx_valid_o, tx_ready_o, tx_o, cycle_i);
     chk.observe(flush_o, window_open_o, irq_o, events_o, cycle_i);
-    chk.record(status_o, state_o, link_i);
+    chk.record(status_o, state_o, link_i, window_wait_o, topo_seq_o);
     chk.end_cycle();
   end
 
@@ -104,15 +116,22 @@ module tb_ring_node
       if (irq_o != '0) $display("%s %0d: irq %b", Name, cycle_i, irq_o);
       if (rx_valid_i)
         $display(
-            "%s %0d: received on %0d %s seq %0d topo %0d flags %02h",
+            "%s %0d: received on %0d %s seq %0d topo %0d close %0d flags %02h",
             Name,
             cycle_i,
             rx_port_i,
             rx_i.kind.name(),
             rx_i.seq,
             rx_i.topo_seq,
+            rx_i.close_seq,
             rx_i.flags
         );
+      for (int p = 0; p < 2; p++)
+        if (nbr_valid_i[p]) $display("%s %0d: continuity on %0d topo %0d", Name, cycle_i, p,
+                                     nbr_seq_i[p]);
+      if (echo_o != '0) $display("%s %0d: echo %b", Name, cycle_i, echo_o);
+      if (window_wait_o != $past(window_wait_o))
+        $display("%s %0d: window wait %b", Name, cycle_i, window_wait_o);
       if (link_i != $past(link_i)) $display("%s %0d: link %b", Name, cycle_i, link_i);
       if (state_o != $past(state_o))
         $display("%s %0d: state %s %s", Name, cycle_i, state_o[0].name(), state_o[1].name());
@@ -138,7 +157,8 @@ module tb_ring_node
   // interface rules
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      assert (!$isunknown({tx_valid_o, flush_o, window_open_o, irq_o, events_o}))
+      assert (!$isunknown({tx_valid_o, flush_o, window_open_o, window_wait_o, echo_o, irq_o,
+                           events_o}))
       else chk.fail("control output unknown");
       if (tx_valid_o) begin
         assert (!$isunknown(tx_o))
@@ -179,6 +199,67 @@ module tb_ring_node
         chk.fail($sformatf("%s taken while port %0d is %s", req_str(tx_o), tx_o.port & 8'd1,
                            link_i[tx_o.port&8'd1] ? "up" : "receiving a frame"));
       else chk.pass();
+    end
+  end
+
+  // Every flush asks each ring port whose link is up for a continuity frame, no earlier than the
+  // cycle after the flush, so that the frame follows the data frames taken before it. Each echo
+  // must belong to a flush within the lag.
+  localparam int EchoLagMin = 1;
+  localparam int EchoLagMax = 16;
+  longint flush_at[$];
+  logic [1:0] flush_up[$];
+  longint echo_at[2][$];
+  int echo_lags[EchoLagMax+1];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flush_at.delete();
+      flush_up.delete();
+      echo_at[0].delete();
+      echo_at[1].delete();
+    end else begin
+      if (flush_o) begin
+        flush_at.push_back(cycle_i);
+        flush_up.push_back(link_i);
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (!echo_o[p]) continue;
+        echo_at[p].push_back(cycle_i);
+        begin
+          int lag;
+          lag = -1;
+          foreach (flush_at[i])
+            if (cycle_i - flush_at[i] >= EchoLagMin && cycle_i - flush_at[i] <= EchoLagMax)
+              lag = int'(cycle_i - flush_at[i]);
+          if (lag < 0) chk.fail($sformatf("echo on port %0d with no flush %0d to %0d cycles before",
+                                          p, EchoLagMin, EchoLagMax));
+          else begin
+            chk.pass();
+            echo_lags[lag]++;
+          end
+        end
+      end
+
+      // a flush whose time is up must have had its echoes
+      while (flush_at.size() > 0 && cycle_i - flush_at[0] > EchoLagMax) begin
+        for (int p = 0; p < 2; p++) begin
+          bit found;
+          found = 0;
+          foreach (echo_at[p][i])
+            if (echo_at[p][i] - flush_at[0] >= EchoLagMin &&
+                echo_at[p][i] - flush_at[0] <= EchoLagMax)
+              found = 1;
+          if (flush_up[0][p] && !found)
+            chk.fail($sformatf("no echo on port %0d for the flush at %0d", p, flush_at[0]));
+          else if (flush_up[0][p]) chk.pass();
+        end
+        void'(flush_at.pop_front());
+        void'(flush_up.pop_front());
+      end
+      for (int p = 0; p < 2; p++)
+        while (echo_at[p].size() > 0 && cycle_i - echo_at[p][0] > 2 * EchoLagMax)
+          void'(echo_at[p].pop_front());
     end
   end
 

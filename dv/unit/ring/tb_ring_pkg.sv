@@ -36,21 +36,26 @@ package tb_ring_pkg;
     bit                 fresh;     // enabled in this cycle or the one before
     bit                 manager;
     port_state_e        ports[2];
+    bit                 waiting[2];
+    bit                 wait_unsure[2];
   } model_view_t;
 
   typedef struct {
     ring_status_t status;
     port_state_e  ports[2];
     logic [1:0]   up;
+    logic [1:0]   waiting;
+    ring_seq_t    topo_out;
   } dut_view_t;
 
   function automatic string req_str(ring_tx_req_t r);
     return $sformatf(
-        "%s flags %02h seq %0d topo %0d port %0d mask %b%s",
+        "%s flags %02h seq %0d topo %0d close %0d port %0d mask %b%s",
         r.kind.name(),
         r.flags,
         r.seq,
         r.topo_seq,
+        r.close_seq,
         r.port,
         r.mask,
         r.urgent ? " urgent" : ""
@@ -241,6 +246,11 @@ package tb_ring_pkg;
       model.receive(port, fields, tstamp, at);
     endfunction
 
+    function void on_continuity(logic [1:0] valid, ring_seq_t seq[2], longint at);
+      now = at;
+      for (int p = 0; p < 2; p++) if (valid[p]) model.continuity(p, seq[p], at);
+    endfunction
+
     function void on_tick(longint at);
       now = at;
       model.tick(at);
@@ -327,6 +337,10 @@ package tb_ring_pkg;
     function bit fits(ring_model_frame_t e, ring_tx_req_t r);
       if (r.kind != e.req.kind || r.seq != e.req.seq || r.port != e.req.port) return 0;
       if (r.urgent != e.req.urgent) return 0;
+      // Test frames and changes carry the closing round of the moment they are offered.
+      if (r.close_seq != e.req.close_seq &&
+          !(r.kind inside {RING_TEST, RING_TOPO} && r.close_seq == model.last_close))
+        return 0;
       // A test frame carries the ring state and sequence of the moment it is offered, which may
       // differ from those of its round's start. The locate flag follows the state of either.
       if ((r.flags != e.req.flags || r.topo_seq != e.req.topo_seq) &&
@@ -345,7 +359,7 @@ package tb_ring_pkg;
 
     function bit same_fields(ring_tx_req_t a, ring_tx_req_t b);
       return a.kind == b.kind && a.flags == b.flags && a.seq == b.seq &&
-          a.topo_seq == b.topo_seq && a.port == b.port;
+          a.topo_seq == b.topo_seq && a.port == b.port && a.close_seq == b.close_seq;
     endfunction
 
     // Waiting copies of a report take new sequences and flags, except the one offered in this
@@ -548,7 +562,8 @@ package tb_ring_pkg;
     // Status and port states
     // -------------------------------------------------------------------------------------
 
-    function void record(ring_status_t status, port_state_e [1:0] state, logic [1:0] up);
+    function void record(ring_status_t status, port_state_e [1:0] state, logic [1:0] up,
+                         logic [1:0] waiting, ring_seq_t topo_out);
       model_view_t m;
       dut_view_t d;
       int slot;
@@ -558,9 +573,15 @@ package tb_ring_pkg;
       m.fresh = model.enabled && (views < 2 || !model_views[int'((views - 1) % History)].enabled ||
                                   !model_views[int'((views - 2) % History)].enabled);
       m.manager = model.cfg.manager;
-      for (int p = 0; p < 2; p++) m.ports[p] = model.port_state(p);
+      for (int p = 0; p < 2; p++) begin
+        m.ports[p] = model.port_state(p);
+        m.waiting[p] = model.wait_on[p];
+        m.wait_unsure[p] = model.wait_open_question(p);
+      end
       d.status = status;
       d.up = up;
+      d.waiting = waiting;
+      d.topo_out = topo_out;
       for (int p = 0; p < 2; p++) d.ports[p] = state[p];
       slot = int'(views % History);
       model_views[slot] = m;
@@ -568,14 +589,14 @@ package tb_ring_pkg;
       views++;
     endfunction
 
-    localparam int NumFields = 18;
+    localparam int NumFields = 21;
 
     // Returns 1 when the field is to be compared, and sets same when the engine agrees.
     function bit field_check(dut_view_t d, model_view_t m, int f, output bit same);
       same = 0;
       // A disabled engine shows the reset values, and its port states are not used. A held
       // manager blocks its ports.
-      if (!m.enabled && !m.holding && f >= 16) return 0;
+      if (!m.enabled && !m.holding && f >= 16 && f < 18) return 0;
       case (f)
         // The engine starts closed, so it may show closed for a cycle before a port that is down
         // at the enable opens the ring.
@@ -595,11 +616,21 @@ package tb_ring_pkg;
         13: same = d.status.rtt_max[0] == m.status.rtt_max[0];
         14: same = d.status.rtt_max[1] == m.status.rtt_max[1];
         15: same = d.status.hold == m.status.hold;
-        default: begin
+        16, 17: begin
           int p;
           p = f - 16;
           if (m.ports[p] == PORT_DISABLED || !d.up[p]) return 0;
           same = d.ports[p] == m.ports[p];
+        end
+        // A disabled engine waits for nothing. A held manager shows sequence 0, and a disabled
+        // engine's shown sequence is not used.
+        18, 19: begin
+          if (m.wait_unsure[f-18]) return 0;
+          same = d.waiting[f-18] == m.waiting[f-18];
+        end
+        default: begin
+          if (!m.enabled && !m.holding) return 0;
+          same = d.topo_out == (m.holding ? '0 : m.status.topo_seq);
         end
       endcase
       return 1;
@@ -658,13 +689,21 @@ package tb_ring_pkg;
             m.status.rtt_max[f-13]
         );
         15: return $sformatf("restart hold: engine %0d, model %0d", d.status.hold, m.status.hold);
-        default:
+        16, 17:
         return $sformatf(
             "port %0d state: engine %s, model %s",
             f - 16,
             d.ports[f-16].name(),
             m.ports[f-16].name()
         );
+        18, 19:
+        return $sformatf(
+            "window wait of port %0d: engine %0d, model %0d", f - 18, d.waiting[f-18],
+            m.waiting[f-18]);
+        default:
+        return $sformatf(
+            "shown topology sequence: engine %0d, model %0d", d.topo_out,
+            m.holding ? 0 : m.status.topo_seq);
       endcase
     endfunction
 
