@@ -600,6 +600,7 @@ module tb_ring_engine;
   `include "tb_ring_limit_tests.svh"
   `include "tb_ring_window_tests.svh"
   `include "tb_ring_loss_tests.svh"
+  `include "tb_ring_change_tests.svh"
 
   // ---------------------------------------------------------------------------------------
   // Ring of four
@@ -670,6 +671,7 @@ module tb_ring_engine;
       link_up_opening_release(0);
     end
     if (group inside {"all", "loss"}) run_loss_tests();
+    if (group inside {"all", "change"}) run_change_tests();
 
     if (group inside {"all", "loop"}) begin
       at_negedge();
