@@ -162,6 +162,7 @@ module tb_ring_loop
   longint outage_until[NumLinks][2];
   int drop_topo[NumLinks][2];
   int drop_reports[NumLinks][2];
+  int drop_tests[NumLinks][2];
   bit echo_pending[NumStations][2];
   int echoes_sent, echoes_lost;
 
@@ -185,10 +186,14 @@ module tb_ring_loop
     return (p == 1) ? (s + 1) % NumStations : (s + NumStations - 1) % NumStations;
   endfunction
 
+  // A silent end is Disabled for its engine, still receives, and still sends continuity frames.
+  bit deaf[NumStations][2];
+  bit flagged[NumStations][2];
+
   always_comb begin
     for (int s = 0; s < NumStations; s++) begin
-      link_of[s][0] = link_up[link_at(s, 0)];
-      link_of[s][1] = link_up[link_at(s, 1)];
+      for (int p = 0; p < 2; p++)
+        link_of[s][p] = link_up[link_at(s, p)] && !deaf[s][p] && !flagged[s][p];
     end
   end
 
@@ -272,6 +277,10 @@ module tb_ring_loop
       drop_topo[l][direction]--;
       return;
     end
+    if (f.fields.kind == RING_TEST && drop_tests[l][direction] > 0) begin
+      drop_tests[l][direction]--;
+      return;
+    end
     if ((f.fields.kind == RING_LINK_DOWN || f.fields.kind == RING_LINK_UP) &&
         drop_reports[l][direction] > 0) begin
       drop_reports[l][direction]--;
@@ -336,6 +345,90 @@ module tb_ring_loop
     link_up[l] = 1;
   endfunction
 
+  typedef struct {
+    longint at;
+    int     s;
+    int     p;
+    bit     flag;   // the end hears flagged continuity frames, else it hears nothing
+    bit     value;
+  } silence_event_t;
+
+  silence_event_t silence_events[$];
+  int silences;
+
+  function automatic void silence_at(longint at, int s, int p, bit flag, bit value);
+    silence_event_t e;
+    int i;
+    e.at = at;
+    e.s = s;
+    e.p = p;
+    e.flag = flag;
+    e.value = value;
+    i = 0;
+    while (i < silence_events.size() && silence_events[i].at <= at) i++;
+    silence_events.insert(i, e);
+  endfunction
+
+  always @(negedge clk_i) begin
+    while (silence_events.size() > 0 && silence_events[0].at <= cycle_i) begin
+      silence_event_t e;
+      e = silence_events.pop_front();
+      if (e.flag) flagged[e.s][e.p] = e.value;
+      else deaf[e.s][e.p] = e.value;
+      if (e.value && !e.flag) silences++;
+    end
+  end
+
+  // An outage of length_us on link l in the directions of mask (bit d for direction d), starting
+  // now. Continuity frames are not sent here, so the silence of each end is worked out from where
+  // its last frame would have fallen: an end hears nothing 30 us after the last frame it got, up to
+  // 12 us before the outage, and hears again with the first frame after it. The far end of an end
+  // that hears nothing gets its flagged frames and is silent too, until that end's first unflagged
+  // frame arrives. A frame takes 7 us.
+  function automatic void silent_outage(int l, int mask, int length_us);
+    longint t0, deaf_from[2], deaf_to[2], last[2];
+    int ends_station[2], ends_port[2];
+    t0 = cycle_i;
+    ends_station = '{l, (l + 1) % NumStations};
+    ends_port = '{1, 0};
+    for (int d = 0; d < 2; d++) begin
+      last[d] = t0;
+      if (mask[d]) begin
+        outage(l, d, 0, length_us);
+        last[d] = t0 + longint'(length_us) * TickCycles;
+      end
+    end
+
+    // end e receives direction 1 - e
+    for (int e = 0; e < 2; e++) begin
+      int since_us;
+      since_us = $urandom_range(11);
+      deaf_from[e] = -1;
+      deaf_to[e] = -1;
+      if (mask[1-e] && length_us > 30 - since_us) begin
+        deaf_from[e] = t0 + longint'(30 - since_us) * TickCycles;
+        deaf_to[e] = last[1-e] + longint'($urandom_range(1, 12) + 7) * TickCycles;
+        silence_at(deaf_from[e], ends_station[e], ends_port[e], 0, 1);
+        silence_at(deaf_to[e], ends_station[e], ends_port[e], 0, 0);
+      end
+    end
+
+    // flagged frames from the other end, which cross direction 1 - e once it carries frames
+    for (int e = 0; e < 2; e++) begin
+      longint from, to, open_at;
+      int f;
+      f = 1 - e;
+      if (deaf_from[f] < 0) continue;
+      open_at = last[1-e];
+      from = deaf_from[f] + longint'($urandom_range(1, 12) + 7) * TickCycles;
+      if (from < open_at + 7 * TickCycles) from = open_at + longint'($urandom_range(1, 12) + 7) * TickCycles;
+      to = deaf_to[f] + 7 * TickCycles;
+      if (to < open_at + 7 * TickCycles) to = open_at + 7 * TickCycles;
+      if (from >= to) continue;
+      silence_at(from, ends_station[e], ends_port[e], 1, 1);
+      silence_at(to, ends_station[e], ends_port[e], 1, 0);
+    end
+  endfunction
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -884,6 +977,41 @@ module tb_ring_loop
 
     random_events(25);
     random_outages(30);
+    random_silent_outages(40);
+  endtask
+
+  // Outages of 2 to 45 us, one at a time, in one direction or both, long enough now and then to
+  // make one end silent and then the other, with single test frames lost between them and now and
+  // then the first copy of a report. The ring must never be whole with every ring port forwarding,
+  // and must settle after the last outage. The model comparison stays off, as for the random
+  // events before, because the ends fall silent at any moment of a tick.
+  task automatic random_silent_outages(int count);
+    int first_silences, opened;
+    scenario = "random short outages with silent ends";
+    first_silences = silences;
+    opened = manager_counts[RCNT_OPENED];
+    for (int k = 0; k < count; k++) begin
+      int l, mask, length;
+      wait_us($urandom_range(20, 260));
+      @(negedge clk_i);
+      l = $urandom_range(NumLinks - 1);
+      mask = $urandom_range(1, 3);
+      length = $urandom_range(2, 45);
+      silent_outage(l, mask, length);
+      if ($urandom_range(3) == 0) drop_reports[$urandom_range(NumLinks - 1)][$urandom_range(1)] = 1;
+      while (silence_events.size() > 0 || in_outage(l, 0) || in_outage(l, 1)) @(posedge clk_i);
+      if ($urandom_range(1)) drop_tests[$urandom_range(NumLinks - 1)][$urandom_range(1)] = 1;
+    end
+    for (int k = 0; k < NumLinks; k++) begin
+      drop_reports[k] = '{0, 0};
+      drop_tests[k] = '{0, 0};
+    end
+    wait_us(40);
+    link_event_at = cycle_i;
+    expect_settled("after random short outages");
+    $display("tb_ring_loop: random short outages: %0d ends silent, %0d openings",
+             silences - first_silences, manager_counts[RCNT_OPENED] - opened);
+    check(silences > first_silences, "no outage was long enough to make an end silent");
   endtask
 
   // outages of 4 to 28 us on one to three links, in one or both directions, starting within 30 us
@@ -1114,7 +1242,11 @@ module tb_ring_loop
       link_before[s] = '1;
       nbr_valid[s] = '0;
       nbr_seq[s] = '0;
-      for (int p = 0; p < 2; p++) echo_pending[s][p] = 0;
+      for (int p = 0; p < 2; p++) begin
+        deaf[s][p] = 0;
+        flagged[s][p] = 0;
+        echo_pending[s][p] = 0;
+      end
     end
     for (int l = 0; l < NumLinks; l++) begin
       link_up[l] = 1;
@@ -1123,7 +1255,9 @@ module tb_ring_loop
       outage_until[l] = '{0, 0};
       drop_topo[l] = '{0, 0};
       drop_reports[l] = '{0, 0};
+      drop_tests[l] = '{0, 0};
     end
+    silences = 0;
     echoes_sent = 0;
     echoes_lost = 0;
     wait (start_i === 1'b1);
