@@ -974,6 +974,7 @@ module tb_ring_loop
     failed_link_up_round(0);
     failed_link_up_round(1);
     restarted_clients();
+    late_report_after_return();
 
     random_events(25);
     random_outages(30);
@@ -1181,6 +1182,73 @@ module tb_ring_loop
     check(manager_counts[RCNT_LOSS] > entries, "random outages never reached the loss state");
   endtask
 
+  // The ring is opened by a cut of link 0 and closed again by round u, the first round after its
+  // repair. Round u passes client 2 on port 1, and then link 2 stops carrying frames toward
+  // client 2 long enough for that port to become silent after 30 us, too briefly for a flagged
+  // continuity frame to reach client 3. The report of the failure carries u and reaches the
+  // manager after u has closed the ring, and the port is back, held with u noted, before the
+  // closing change reaches it. That change carries closing round u, which must leave the port
+  // held, so the late report opens the ring at a held port. A release by the change's newer
+  // topology-change sequence, the rule before, made the ring a loop from the opening on.
+  task automatic late_report_after_return();
+    ring_tx_req_t round;
+    longint heard_at, closing_at, limit;
+    bit opened_held;
+    scenario = "late report of a port that came back before the closing change";
+    at_phase();
+    cut(0);
+    expect_opened_by_report(scenario);
+    wait_us(Repeats * SpacingUs);
+    at_phase();
+    restore(0);
+    next_round(0, round);
+
+    // round u reaches client 2 on port 1
+    limit = cycle_i + 80 * TickCycles;
+    heard_at = -1;
+    while (heard_at < 0 && cycle_i < limit) begin
+      @(posedge clk_i);
+      if (rx_valid[2] && rx_port[2] == 1 && rx[2].kind == RING_TEST && rx[2].seq == round.seq)
+        heard_at = cycle_i;
+    end
+    check(heard_at >= 0, $sformatf("round %0d never reached client 2 on port 1", round.seq));
+    if (heard_at < 0) return;
+    @(negedge clk_i);
+    outage_from[2][1] = cycle_i;
+    outage_until[2][1] = cycle_i + 200 * TickCycles;
+
+    // the closing change of round u
+    limit = cycle_i + 80 * TickCycles;
+    closing_at = -1;
+    while (closing_at < 0 && cycle_i < limit) begin
+      @(posedge clk_i);
+      if (tx_valid[0] && tx_ready[0] && tx[0].kind == RING_TOPO && tx[0].flags == 8'h00)
+        closing_at = cycle_i;
+    end
+    check(closing_at >= 0 && closing_at < heard_at + 30 * TickCycles, $sformatf(
+          "closing change of round %0d taken at %0d, the port is silent from %0d", round.seq,
+          closing_at, heard_at + 30 * TickCycles));
+    @(negedge clk_i);
+    if (closing_at < 0 || closing_at >= heard_at + 30 * TickCycles) begin
+      outage_until[2][1] = cycle_i;
+      return;
+    end
+    outage_until[2][1] = closing_at + 12 * TickCycles;
+    silence_at(heard_at + 30 * TickCycles, 2, 1, 0, 1);
+    silence_at(closing_at + 15 * TickCycles, 2, 1, 0, 0);
+
+    // the report opens the ring, and client 2's port must still be held then
+    opened_held = 0;
+    limit = cycle_i + 100 * TickCycles;
+    while (status[0].state != RING_OPEN && cycle_i < limit) @(posedge clk_i);
+    opened_held = status[2].held[1];
+    check(status[0].state == RING_OPEN && opened_held, $sformatf(
+          "after closing round %0d: manager %s, client 2 port 1 held %0d", round.seq,
+          status[0].state.name(), opened_held));
+    link_event_at = cycle_i;
+    expect_settled(scenario);
+  endtask
+
   // Random link events, one-way faults and lost changes at any time. The engines' timers and
   // these events can meet within a tick, where the model cannot say which comes first, so the
   // model comparison stops here and only the invariants and the settling are checked.
@@ -1263,6 +1331,7 @@ module tb_ring_loop
     wait (start_i === 1'b1);
     run_scenarios();
     invariants_on = 0;
+    @(negedge clk_i);
     for (int s = 0; s < NumStations; s++) cfg[s].enable = 1'b0;
     repeat (4 * (Early + Late)) @(posedge clk_i);
     for (int s = 0; s < NumStations; s++) begin
