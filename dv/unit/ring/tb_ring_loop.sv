@@ -983,9 +983,11 @@ module tb_ring_loop
 
   // Outages of 2 to 45 us, one at a time, in one direction or both, long enough now and then to
   // make one end silent and then the other, with single test frames lost between them and now and
-  // then the first copy of a report. The ring must never be whole with every ring port forwarding,
-  // and must settle after the last outage. The model comparison stays off, as for the random
-  // events before, because the ends fall silent at any moment of a tick.
+  // then the first copy of a report. While the ring is open, half of the outages start one way
+  // just after the next round has crossed the link in that direction, so that the round can close
+  // the ring while the end is silent or just back. The ring must never be whole with every ring
+  // port forwarding, and must settle after the last outage. The model comparison stays off, as for
+  // the random events before, because the ends fall silent at any moment of a tick.
   task automatic random_silent_outages(int count);
     int first_silences, opened;
     scenario = "random short outages with silent ends";
@@ -998,6 +1000,18 @@ module tb_ring_loop
       l = $urandom_range(NumLinks - 1);
       mask = $urandom_range(1, 3);
       length = $urandom_range(2, 45);
+      if (status[0].state == RING_OPEN && link_of[0] == 2'b11 && $urandom_range(1)) begin
+        ring_tx_req_t round;
+        int d, hops;
+        // a frame leaves the manager about 4 us after the take and takes 9 us a hop
+        d = $urandom_range(1);
+        hops = (d == 0) ? l + 1 : NumLinks - l;
+        mask = 1 << d;
+        length = $urandom_range(28, 40);
+        next_round(0, round);
+        wait_us(4 + 9 * hops + $urandom_range(4));
+        @(negedge clk_i);
+      end
       silent_outage(l, mask, length);
       if ($urandom_range(3) == 0) drop_reports[$urandom_range(NumLinks - 1)][$urandom_range(1)] = 1;
       while (silence_events.size() > 0 || in_outage(l, 0) || in_outage(l, 1)) @(posedge clk_i);
