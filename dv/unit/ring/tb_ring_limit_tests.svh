@@ -60,9 +60,10 @@ task automatic link_up_ignored(string what);
 endtask
 
 // Round 1 closes the ring at the enable. A report naming round 0 is stale until 16,384 rounds
-// have started since then, which is during round 16,385. The answer to a link-up report noted at
-// round 0 follows the same count, which is checked only up to 16,383 rounds, because after
-// 16,384 its urgent round would set a new closing round and end the check of link-down reports.
+// have started since then, which is during round 16,385. A link-up report noted at round 0
+// follows the same count: ignored after 16,383 rounds, and after 16,384 it asks for an urgent
+// round. There it arrives just before the link-down report that opens the ring, and an open
+// manager makes no round urgent unless asked, so the urgent round shows that it was answered.
 task automatic stale_age();
   ring_cfg_t c;
   int stale_before;
@@ -98,9 +99,12 @@ task automatic stale_age();
 
   // 16,384 rounds, so the same report opens
   wait_round(16'd16385, 20);
+  inject(1, RING_LINK_UP, 8'h00, 16'd0, status.topo_seq, 1, Other);
   inject(0, RING_LINK_DOWN, 8'h00, 16'd0, status.topo_seq, 1, Other);
   wait_state(RING_OPEN, 3, "report after 16,384 rounds");
   check(counted(RCNT_STALE_REPORT) == stale_before + 2, "report after 16,384 rounds counted stale");
+  wait_test(last_test + 1'b1);
+  check(sent[$].urgent, "link-up report noted at round 0 after 16,384 rounds was not answered");
 
   wait_state(RING_CLOSED, 200, "close after the opening");
   wait_us(2 * 150 + 20);
