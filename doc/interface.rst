@@ -801,7 +801,7 @@ A cable cut is found by its two ends within about 30 µs (see Link continuity), 
 
 The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency), or about 13.5 µs on a hop where a continuity frame is being sent ahead of it. On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
 
-The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. Every drop window wait of the client ends (see Drop windows), and if the frame's topology-change sequence differs from the client's, the client flushes ports 0 and 1 and opens the drop window of the other ring port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes a link-down report as stale (and counts it so) unless it carries no flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, and that round is kept as the round that last closed the ring. A link that is down at the enable is found in this way, through the answers to the locate flag.
+The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. Such a frame releases no held port, whatever its closing round. Every drop window wait of the client ends (see Drop windows), and if the frame's topology-change sequence differs from the client's, the client flushes ports 0 and 1 and opens the drop window of the other ring port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes a link-down report as stale (and counts it so) unless it carries no flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, and that round is kept as the round that last closed the ring. A link that is down at the enable is found in this way, through the answers to the locate flag.
 
 Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence. A round that starts in the cycle of the opening does not count as started after it.
 
@@ -855,9 +855,9 @@ Drop windows
 
 Each ring port has a drop window. It opens when the engine sends a topology change on the port (from the moment a manager decides to open or close), and on a client when a topology change, or a test frame acting as one, is received on the other ring port. It stays open while a topology change or test frame is waiting in the port's ring-control queue or being sent, and W µs after the last of them, and then closes. Every test frame and topology change holds the window in this way, whether the manager made it or a client relays it (the generator and the relay mark it with the notify bit). The hold starts when the generator takes the frame or the relay queues it, and ends when its last byte has been handed to the MAC or it leaves the queue unsent. A manager also holds both windows while a topology change that it has decided waits for the generator. Link-down and link-up reports and frames from the CPU never hold a window. A hold keeps an open window open but never opens a closed one. Note that a W close to P or above it lets the test frames keep a window open from one round to the next, so W must be set well below P. A data frame received on the port whose reception overlaps the window (its end after the opening, and its SFD before the closing or while the window is still open) is dropped, not learned, and counted in ``RegRingCnt`` 14, because the neighbour may have started it before it purged. A data frame is also treated as received on a blocked port, and dropped and counted as blocked, when its port was not Forwarding at any moment between its first word reaching the core and its end, so a frame that started while a port was Blocking is not accepted when the port forwards before it ends. A frame's first word reaches the core less than 1 µs after its SFD at the pins.
 
-A window does not close before the port's neighbour has shown that it took the change. Every switch shows its topology-change sequence (a client's latest seen, a manager's own) in the continuity frames it sends, and its sequence never moves without a flush. Whenever the engine flushes ports 0 and 1, each ring port whose link is up and whose RMII domain is out of reset sends a continuity frame at once, after the frame being handed over and ahead of any other frame from the queues, in the same way as the first unflagged frame of a port that hears again (see Link continuity). The request is made once the flush applies to every queue, so this frame follows every data frame that the port took before the flush. A request while one is pending is merged, and the 10 µs count starts again after the frame. Each ring port keeps the newest topology-change sequence that its neighbour has shown, compared serially, from every good continuity frame received on the port (bytes 16 and 17), every topology change (bytes 16 and 17) and every test frame (bytes 18 and 19), whatever the port's state. Reports do not count, because a neighbour relays them without acting on them. The value is unknown from the start of the engine until the first such frame.
+A window does not close before the port's neighbour has shown that it took the change. Every switch shows its topology-change sequence (a client's latest seen, a manager's own) in the continuity frames it sends, and its sequence never moves without a flush. Whenever the engine flushes ports 0 and 1, each ring port whose link is up and whose RMII domain is out of reset sends a continuity frame at once, after the frame being handed over and ahead of any other frame from the queues, in the same way as the first unflagged frame of a port that hears again (see Link continuity). The request is made once the flush applies to every queue, so this frame follows every data frame that the port took before the flush. A request while one is pending is merged, and the 10 µs count starts again after the frame. Each ring port keeps the topology-change sequence that its neighbour last showed, from every good continuity frame received on the port (bytes 16 and 17), every topology change (bytes 16 and 17) and every test frame (bytes 18 and 19), whatever the port's state. Each such frame replaces the value, whether it is newer or not. Reports do not count, because a neighbour relays them without acting on them. The value is unknown from the start of the engine until the first such frame.
 
-When a window opens or is reopened for a topology change with sequence k, its port waits until the neighbour has shown k or a newer sequence. This applies on the manager to both ports at its decision and at every repeat, and on a client to the port opposite the one on which a topology change, a test frame acting as one, or a test frame that moved the client's sequence arrived, with k the frame's topology-change sequence. A ring port that starts to forward after a return (a client's held port released, a manager's returned mark cleared) opens its window and waits in the same way for the switch's current sequence. The wait holds the window as a busy hold does, so the window closes W µs after the wait and every other hold have ended. The wait ends early when the port becomes Disabled, when the engine is disabled, and on a client when it takes the sequences of a test frame with the restart flag. A port whose first copy of a change was lost therefore drops the neighbour's data frames until a repeat or a test frame reaches the neighbour and the neighbour's continuity frame comes back. Under full-size traffic the showing frame waits for at most one frame in progress at each end, so a window normally closes within about 130 µs plus W after a change.
+When a window opens or is reopened for a topology change with sequence k, its port waits until the sequence that the neighbour last showed lies between k and the switch's own topology-change sequence, both included, compared serially. No neighbour can rightly show a sequence newer than the manager's own, so a value left from before a manager's restart does not end a wait, and a client whose neighbour has taken a newer change first waits until it takes that change itself. This applies on the manager to both ports at its decision and at every repeat, and on a client to the port opposite the one on which a topology change, a test frame acting as one, or a test frame that moved the client's sequence arrived, with k the frame's topology-change sequence. A ring port that starts to forward after a return (a client's held port released, a manager's returned mark cleared) opens its window and waits in the same way for the switch's current sequence. The wait holds the window as a busy hold does, so the window closes W µs after the wait and every other hold have ended. The wait ends early when the port becomes Disabled, when the engine is disabled, and on a client when it takes the sequences of a test frame with the restart flag. A port whose first copy of a change was lost therefore drops the neighbour's data frames until a repeat or a test frame reaches the neighbour and the neighbour's continuity frame comes back. Under full-size traffic the showing frame waits for at most one frame in progress at each end, so a window normally closes within about 130 µs plus W after a change.
 
 Interrupts
 ~~~~~~~~~~
