@@ -162,6 +162,15 @@ class lrs_ring_engine_model;
   bit wait_unsure[2];
   ring_seq_t unsure_seq[2];
   bit repeat_wait;  // a repeat's wait starts when its timer ends or when it is taken
+  bit returning[2];  // a manager port that came back and has not forwarded since
+  // A continuity frame and another showing frame on one port in one cycle may be taken in either
+  // order, and the engine starts a wait a cycle or two after the frame that causes it, so a frame
+  // shown in between may or may not count. The model takes the continuity frame last and the
+  // wait at once, and leaves the wait uncompared until the port's next showing frame.
+  longint shown_at[2];
+  longint wait_started_at[2];
+  bit order_unsure[2];
+  localparam int WaitRace = 4;
   // A wait for a sequence already shown may still show for a cycle or two while the engine
   // compares.
   longint settle_until[2];
@@ -420,6 +429,10 @@ class lrs_ring_engine_model;
     unsure_seq = '{'0, '0};
     repeat_wait = 0;
     settle_until = '{-1, -1};
+    returning = '{0, 0};
+    shown_at = '{-1, -1};
+    wait_started_at = '{-100, -100};
+    order_unsure = '{0, 0};
   endfunction
 
   // Configuration other than the enable and the hold must only change while disabled. A manager
@@ -527,36 +540,45 @@ class lrs_ring_engine_model;
 
   // a good continuity frame received on the port
   function void continuity(int port, ring_seq_t seq, longint at);
+    bit both;
     now = at;
     if (!enabled) return;
+    both = (shown_at[port] == now);
     neighbour(port, seq);
+    order_unsure[port] |= both;
   endfunction
 
   function bit wait_open_question(int p);
-    return wait_unsure[p] || (!wait_on[p] && now <= settle_until[p]);
+    return wait_unsure[p] || order_unsure[p] || (!wait_on[p] && now <= settle_until[p]);
   endfunction
 
+  // The value last shown must lie between k and the switch's own sequence.
   function bit shown(int p, ring_seq_t k);
-    return nbr_known[p] && !seq_newer(k, nbr_seq[p]);
+    return nbr_known[p] && !seq_newer(k, nbr_seq[p]) && !seq_newer(nbr_seq[p], status.topo_seq);
   endfunction
 
-  // An older sequence does not replace a newer one.
+  // Every showing frame replaces the value, newer or not. Waits are judged at the end of the cycle,
+  // against the value last shown in it.
   function void neighbour(int p, ring_seq_t k);
-    if (!nbr_known[p] || seq_newer(k, nbr_seq[p])) begin
-      nbr_known[p] = 1;
-      nbr_seq[p] = k;
+    nbr_known[p] = 1;
+    nbr_seq[p] = k;
+    order_unsure[p] = now > wait_started_at[p] && now - wait_started_at[p] <= WaitRace;
+    shown_at[p] = now;
+  endfunction
+
+  // The switch's own sequence moves too, so the waits are judged again after every step.
+  function void end_shown_waits();
+    for (int p = 0; p < 2; p++) begin
+      if (wait_on[p] && shown(p, wait_seq[p])) wait_on[p] = 0;
+      if (wait_unsure[p] && shown(p, unsure_seq[p])) wait_unsure[p] = 0;
     end
-    if (wait_on[p] && shown(p, wait_seq[p])) wait_on[p] = 0;
-    if (wait_unsure[p] && shown(p, unsure_seq[p])) wait_unsure[p] = 0;
   endfunction
 
   // A port waits for the newest sequence it has been opened for. A Disabled port does not wait.
   function void start_wait(int p, ring_seq_t k);
     if (!up[p]) return;
-    if (shown(p, k)) begin
-      settle_until[p] = now + WaitSettle;
-      return;
-    end
+    wait_started_at[p] = now;
+    if (shown(p, k)) settle_until[p] = now + WaitSettle;
     if (wait_on[p] && !seq_newer(k, wait_seq[p])) return;
     wait_on[p]  = 1;
     wait_seq[p] = k;
@@ -570,10 +592,8 @@ class lrs_ring_engine_model;
   // a wait that the engine may or may not start
   function void maybe_wait(int p, ring_seq_t k);
     if (!up[p]) return;
-    if (shown(p, k)) begin
-      settle_until[p] = now + WaitSettle;
-      return;
-    end
+    wait_started_at[p] = now;
+    if (shown(p, k)) settle_until[p] = now + WaitSettle;
     if (wait_on[p] && !seq_newer(k, wait_seq[p])) return;
     if (!wait_unsure[p] || seq_newer(k, unsure_seq[p])) unsure_seq[p] = k;
     wait_unsure[p] = 1;
@@ -596,6 +616,19 @@ class lrs_ring_engine_model;
     if (close_step && now > close_step_at) begin
       close_step = 0;
       finish_close();
+    end
+    if (cfg.manager) first_forward();
+    end_shown_waits();
+  endfunction
+
+  // A manager port that starts to forward after its return, when its mark clears or later, opens
+  // its window and waits for the current sequence.
+  function void first_forward();
+    for (int p = 0; p < 2; p++) begin
+      if (returning[p] && port_state(p) == PORT_FORWARDING) begin
+        returning[p] = 0;
+        open_window(p, status.topo_seq);
+      end
     end
   endfunction
 
@@ -946,23 +979,14 @@ class lrs_ring_engine_model;
     if (up[secondary] && (secondary_blocks() || returned[secondary])) clear_returned(primary);
   endfunction
 
-  // A port that starts to forward after its return opens its window and waits for the current
-  // sequence. A secondary whose mark clears because the ring blocks it does not forward, and
-  // whether its window opens then is left open, so that window and wait are not compared.
   function void clear_returned(int p);
-    if (!returned[p]) return;
     returned[p] = 0;
-    if (port_state(p) == PORT_FORWARDING) begin
-      open_window(p, status.topo_seq);
-    end else begin
-      pulse(RING_PULSE_WINDOW, p, 0);
-      maybe_wait(p, status.topo_seq);
-    end
   endfunction
 
   // A port that goes down between blocking the secondary and the close step calls the close off.
   function void manager_port_down(int p);
     returned[p] = 0;
+    returning[p] = 0;
     if (close_step) close_step = 0;
     if (status.state == RING_CLOSED && !status.other_manager) open_ring();
     else if (status.state == RING_LOSS) link_down_indication({cfg.station, 8'(p)});
@@ -971,6 +995,7 @@ class lrs_ring_engine_model;
 
   function void manager_port_up(int p);
     returned[p] = 1;
+    returning[p] = 1;
     returned_at[p] = ticks;
     urgent_wanted = 1;
     update_returned();
@@ -1211,7 +1236,8 @@ class lrs_ring_engine_model;
 
   // a topology change, or a test frame acting as one (as_test)
   function void client_change(int port, bit open, bit release_flag, ring_seq_t seq,
-                              ring_seq_t ref_seq, bit as_test, ring_seq_t close);
+                              ring_seq_t ref_seq, bit as_test, ring_seq_t close,
+                              bit restart = 0);
     pulse(RING_PULSE_FLUSH, 0);
     // the client's ring state follows the newest change seen
     if (seq_newer(seq, status.topo_seq)) begin
@@ -1223,7 +1249,7 @@ class lrs_ring_engine_model;
     // releases nothing and stops nothing.
     if (!test_seen) return;
     for (int h = 0; h < 2; h++) begin
-      if (!status.held[h]) continue;
+      if (!status.held[h] || restart) continue;
       if (!open && !release_flag && closes_port(h, close)) release_port(h);
       else if (release_flag && (seq_newer(ref_seq, noted_test[h]) ||
                                 held_rounds[h] >= HeldRoundsMax))
@@ -1295,11 +1321,13 @@ class lrs_ring_engine_model;
           for (int h = 0; h < 2; h++)
             if (status.held[h] && held_rounds[h] < HeldRoundsMax) held_rounds[h]++;
         end
-        if (acts) client_change(port, f.flags[FlagOpen], 1'b0, f.topo_seq, '0, 1'b1, f.close_seq);
+        if (acts)
+          client_change(port, f.flags[FlagOpen], 1'b0, f.topo_seq, '0, 1'b1, f.close_seq,
+                        f.flags[FlagRestart]);
 
         // A test frame marked closed releases by its closing round, whether or not it acts as a
-        // change.
-        if (!f.flags[FlagOpen]) begin
+        // change. A restart frame releases nothing.
+        if (!f.flags[FlagOpen] && !f.flags[FlagRestart]) begin
           for (int h = 0; h < 2; h++)
             if (status.held[h] && closes_port(h, f.close_seq)) release_port(h);
         end

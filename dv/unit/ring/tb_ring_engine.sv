@@ -547,7 +547,8 @@ module tb_ring_engine;
       for (int p = 0; p < 2; p++) begin
         if (notify_busy[p] || unit.chk.model.change_waiting() || unit.chk.model.wait_on[p])
           windows.hold(p, cycle);
-        if (unit.chk.model.wait_unsure[p]) windows.unsure(p, cycle);
+        if (unit.chk.model.wait_unsure[p] || unit.chk.model.order_unsure[p])
+          windows.unsure(p, cycle);
       end
       if (tick) windows.tick(cycle);
 
