@@ -271,14 +271,39 @@ task automatic restart_moves_sequence();
   stop();
 endtask
 
+// A restart frame releases no held port, even one marked closed that acts as a newer change and
+// carries a closing round newer than the note. The next closed test frame does.
+task automatic restart_releases_nothing();
+  $display("tb_ring_engine: a restart frame releases no held port");
+  reset_network();
+  link = 2'b01;
+  start(base_cfg(0));
+  inject(0, RING_TEST, 8'h00, 16'd50, 16'd3, 0, Manager, 16'd49);
+  wait_us(5);
+  set_link(1, 1);
+  wait_us(5);
+  check(status.held == 2'b10, "returned port 1 is not held");
+  inject(0, RING_TEST, 8'h08, 16'd60, 16'd4, 0, Manager, 16'd60);
+  wait_us(3);
+  check(status.held == 2'b10 && status.topo_seq == 16'd4, $sformatf(
+        "restart frame with change 4 and closing round 60: held %b, sequence %0d", status.held,
+        status.topo_seq));
+  inject(0, RING_TEST, 8'h00, 16'd61, 16'd4, 0, Manager, 16'd60);
+  wait_us(3);
+  check(status.held == 2'b00, "closed test frame with closing round 60, newer than the note 59, kept the port held");
+  wait_us(20);
+  stop();
+  link = 2'b11;
+endtask
+
 // ---------------------------------------------------------------------------------------
 // Neighbour-shown sequence
 // ---------------------------------------------------------------------------------------
 
 // Port 1 of a client waits for a change received on port 0. Reports received on port 1 and an
 // older continuity frame do not end the wait. A test frame (bytes 18 and 19), a topology change
-// (bytes 16 and 17) and a continuity frame do. An older sequence does not replace a newer one,
-// and after an enable nothing is known.
+// (bytes 16 and 17) and a continuity frame do. A value newer than the client's own ends no wait,
+// every showing frame replaces the value, older or not, and after an enable nothing is known.
 task automatic neighbour_shown();
   $display("tb_ring_engine: sequences shown by the neighbour");
   reset_network();
@@ -310,12 +335,32 @@ task automatic neighbour_shown();
   wait_us(2);
   check(window_wait == 2'b10, $sformatf("change 5: wait %b, expected 10", window_wait));
   show(1, 16'd20);
-  show(1, 16'd8);
   wait_us(1);
-  check(window_wait == 2'b00, "continuity frame showing 20 did not end the wait for 5");
+  check(window_wait == 2'b10, "continuity frame showing 20, newer than the client's 5, ended the wait");
+  show(1, 16'd5);
+  wait_us(1);
+  check(window_wait == 2'b00, "continuity frame showing 5 did not end the wait for 5");
+
+  // 20 ends no wait for 9, nor does 7. After 20 and then 7, an older change 6 needs no wait.
+  show(1, 16'd20);
   inject(0, RING_TOPO, 8'h01, 16'd9, 16'd9, 0, Manager, 16'd51);
   wait_us(2);
-  check(window_wait == 2'b00, "wait for 9 after 20 was shown, as if 8 had replaced 20");
+  check(window_wait == 2'b10, $sformatf("change 9 with 20 shown: wait %b, expected 10",
+                                        window_wait));
+  show(1, 16'd7);
+  wait_us(1);
+  check(window_wait == 2'b10, "continuity frame showing 7 ended the wait for 9");
+  inject(0, RING_TOPO, 8'h01, 16'd6, 16'd6, 0, Manager, 16'd51);
+  wait_us(2);
+  check(window_wait == 2'b10, $sformatf("older change 6: wait %b, expected 10", window_wait));
+  show(1, 16'd9);
+  wait_us(1);
+  check(window_wait == 2'b00, "continuity frame showing 9 did not end the wait");
+  show(1, 16'd20);
+  show(1, 16'd7);
+  inject(0, RING_TOPO, 8'h01, 16'd6, 16'd6, 0, Manager, 16'd51);
+  wait_us(2);
+  check(window_wait == 2'b00, "older change 6 after 20 and then 7 were shown waits, as if 20 were kept");
 
   // after a disable and an enable nothing is known, so an older change waits too
   at_negedge();
@@ -486,16 +531,56 @@ task automatic return_waits(bit secondary_first);
   stop();
 endtask
 
+// A secondary that comes back while another manager is seen on an open ring has its mark cleared
+// at once, because the other manager blocks it. It starts to forward only when the other
+// manager's bit clears, and then it opens its window and waits.
+task automatic return_waits_other();
+  longint limit;
+  $display("tb_ring_engine: a manager's returned secondary waits when it first forwards");
+  reset_network();
+  start(base_cfg(1));
+  wait_test(3);
+  wait_us(30);
+  echo = '{0, 0};
+  set_link(1, 0);
+  wait_state(RING_OPEN, 3, "secondary down");
+  wait_us(20);
+  rival_frame();
+  hold_neighbour(1, 1);
+  set_link(1, 1);
+  wait_us(3);
+  check(status.other_manager && state[1] == PORT_BLOCKING && window_wait == 2'b00, $sformatf(
+        "secondary back while another manager is seen: other %0d, %s, wait %b",
+        status.other_manager, state[1].name(), window_wait));
+  limit = cycle + 400 * TickCycles;
+  while (status.other_manager && cycle < limit) @(posedge clk);
+  wait_us(3);
+  check(!status.other_manager && state[1] == PORT_FORWARDING && window_wait[1] &&
+          drop_window[1].active, $sformatf(
+        "secondary forwarding after the other manager: other %0d, %s, wait %b, window %0d",
+        status.other_manager, state[1].name(), window_wait, drop_window[1].active));
+  show(1, status.topo_seq);
+  wait_us(1);
+  check(!window_wait[1], "wait of the secondary did not end when the sequence was shown");
+  hold_neighbour(1, 0);
+  echo = '{1, 1};
+  wait_state(RING_CLOSED, 400, "close");
+  wait_us(2 * 150 + 20);
+  stop();
+endtask
+
 task automatic run_change_tests();
   closing_round_frames();
   closed_change_release();
   closed_change_old_note();
   echo_after_flush();
   restart_moves_sequence();
+  restart_releases_nothing();
   neighbour_shown();
   manager_window_wait();
   client_wait_ends();
   release_waits();
   return_waits(0);
   return_waits(1);
+  return_waits_other();
 endtask
