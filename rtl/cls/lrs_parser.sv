@@ -125,7 +125,7 @@ module lrs_parser
   if (RingFields) begin : gen_ring
     ring_type_e kind_q;
     logic [7:0] flags_q, port_q;
-    ring_seq_t seq_q, topo_seq_q;
+    ring_seq_t seq_q, topo_seq_q, close_seq_q;
     logic [31:0] tstamp_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,6 +135,7 @@ module lrs_parser
         seq_q <= '0;
         topo_seq_q <= '0;
         port_q <= '0;
+        close_seq_q <= '0;
         tstamp_q <= '0;
       end else if (fire_i) begin
         unique case (word_q)
@@ -148,6 +149,7 @@ module lrs_parser
           end
           3'd5: begin
             port_q <= byte0;
+            close_seq_q <= {byte2, byte3};
           end
           3'd6: begin
             tstamp_q <= {byte0, byte1, byte2, byte3};
@@ -163,6 +165,7 @@ module lrs_parser
             seq: seq_q,
             topo_seq: topo_seq_q,
             port: port_q,
+            close_seq: close_seq_q,
             tstamp: tstamp_q,
             origin: sa_q
         };

@@ -10,6 +10,7 @@ package lrs_ring_pkg;
   localparam int unsigned OffsetSeq = 16;
   localparam int unsigned OffsetTopoSeq = 18;
   localparam int unsigned OffsetPort = 20;
+  localparam int unsigned OffsetCloseSeq = 22;
   localparam int unsigned OffsetTstamp = 24;
   localparam int unsigned TstampWord = OffsetTstamp / 4;
 
@@ -39,6 +40,7 @@ package lrs_ring_pkg;
     ring_seq_t   seq;
     ring_seq_t   topo_seq;
     logic [7:0]  port;
+    ring_seq_t   close_seq;  // manager's closing round, test frames and topology changes
     logic [31:0] tstamp;
     logic [47:0] origin;    // source address of the frame
   } ring_fields_t;
@@ -181,6 +183,7 @@ package lrs_ring_pkg;
     ring_seq_t  seq;
     ring_seq_t  topo_seq;
     logic [7:0] port;
+    ring_seq_t  close_seq;
     logic [1:0] mask;
     logic       urgent;
     logic       notify;

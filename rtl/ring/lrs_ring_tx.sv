@@ -115,6 +115,8 @@ module lrs_ring_tx
     bytes[OffsetTopoSeq] = req_i.topo_seq[15:8];
     bytes[OffsetTopoSeq+1] = req_i.topo_seq[7:0];
     bytes[OffsetPort] = req_i.port;
+    bytes[OffsetCloseSeq] = req_i.close_seq[15:8];
+    bytes[OffsetCloseSeq+1] = req_i.close_seq[7:0];
     header = bytes;
   end
 
