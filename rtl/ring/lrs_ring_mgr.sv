@@ -30,6 +30,8 @@ module lrs_ring_mgr
     output port_state_e  [NumRingPorts-1:0] state_o,
     output logic                            flush_o,
     output logic         [NumRingPorts-1:0] window_open_o,
+    output logic         [NumRingPorts-1:0] wait_start_o,
+    output ring_seq_t    [NumRingPorts-1:0] wait_seq_o,
     output ring_status_t                    status_o,
     output ring_events_t                    events_o,
     output ring_irq_t                       irq_o
@@ -92,6 +94,9 @@ module lrs_ring_mgr
     port_state_e [NumRingPorts-1:0] port_state;
     logic                           flush;
     ports_t                         window;
+    ports_t                         return_window;
+    ports_t                         wait_start;
+    ring_seq_t [NumRingPorts-1:0]   wait_seq;
     ring_events_t                   events;
     ring_irq_t                      irq;
     logic                           end_count;
@@ -105,6 +110,7 @@ module lrs_ring_mgr
       ring: RING_CLOSED,
       restart: 1'b1,
       miss_dir: '0,
+      wait_seq: '0,
       tx: '0,
       link: '1,
       port_state: {PORT_BLOCKING, PORT_FORWARDING},
@@ -189,7 +195,6 @@ module lrs_ring_mgr
   logic       [ 7:0] in_about;
   logic       [31:0] in_carried;
   logic       [31:0] in_tstamp;
-  ring_seq_t         in_topo;
   logic              in_current;
   logic              in_behind;
   logic              in_older;
@@ -225,7 +230,6 @@ module lrs_ring_mgr
       .about_o             (in_about),
       .carried_o           (in_carried),
       .tstamp_o            (in_tstamp),
-      .topo_o              (in_topo),
       .current_o           (in_current),
       .behind_o            (in_behind),
       .older_o             (in_older),
@@ -294,7 +298,10 @@ module lrs_ring_mgr
   assign close_from_test = probe_close || restart_close;
   assign report_live = rx_down && !report_stale;
   assign report_in_round = report_live && !in_unknown && !in_behind && mgr_q.round_open;
-  assign report_up_answered = (mgr_q.ring == RING_CLOSED) && seq_newer(mgr_q.topo_seq, in_topo);
+  // A closed manager takes a link-up report older than its closing round as answered, because
+  // that closing released the port. Past the age limit the closing round compares either way.
+  assign report_up_answered = (mgr_q.ring == RING_CLOSED) && in_older
+      && (mgr_q.close_age != AgeMax);
 
   // other-manager hold
   logic other;
@@ -449,6 +456,8 @@ module lrs_ring_mgr
     mgr_d.link = link_i;
     mgr_d.flush = 1'b0;
     mgr_d.window = '0;
+    mgr_d.return_window = '0;
+    mgr_d.wait_start = '0;
     mgr_d.events = '0;
     mgr_d.irq = '0;
     mgr_d.end_count = 1'b0;
@@ -576,6 +585,7 @@ module lrs_ring_mgr
         request.flags[FlagRelease] = mgr_q.topo_release;
         request.seq = mgr_q.topo_seq;
         request.topo_seq = mgr_q.topo_field;
+        request.close_seq = mgr_q.close_round;
         request.urgent = mgr_q.topo_open;
         mgr_d.tx_valid = 1'b1;
         mgr_d.tx = request;
@@ -588,6 +598,7 @@ module lrs_ring_mgr
         request.flags[FlagRestart] = mgr_q.restart;
         request.seq = mgr_q.test_seq;
         request.topo_seq = mgr_q.topo_seq;
+        request.close_seq = mgr_q.close_round;
         request.urgent = mgr_q.round_urgent;
         mgr_d.tx_valid = 1'b1;
         mgr_d.tx = request;
@@ -607,6 +618,8 @@ module lrs_ring_mgr
       mgr_d.topo_seq = announce_seq;
       mgr_d.flush = 1'b1;
       mgr_d.window = '1;
+      mgr_d.wait_start = '1;
+      mgr_d.wait_seq = {NumRingPorts{announce_seq}};
       mgr_d.topo_pend = pend_t'(1);
       mgr_d.topo_open = announce_open;
       mgr_d.topo_release = release_now;
@@ -616,6 +629,8 @@ module lrs_ring_mgr
     end else if (repeat_expire && mgr_q.topo_left != '0) begin
       mgr_d.flush = 1'b1;
       mgr_d.window = '1;
+      mgr_d.wait_start = '1;
+      mgr_d.wait_seq = {NumRingPorts{mgr_q.topo_seq}};
       copy_lost = (mgr_d.topo_pend == '1);
       mgr_d.topo_pend = pend_add(mgr_d.topo_pend);
       mgr_d.topo_left = mgr_q.topo_left - 1'b1;
@@ -698,6 +713,17 @@ module lrs_ring_mgr
       end
     end
 
+    // A returned port that starts to forward opens its window and waits for its neighbour to
+    // show our current sequence.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (mgr_q.mark[p] && !mgr_d.mark[p] && mgr_d.port_state[p] == PORT_FORWARDING) begin
+        mgr_d.window[p] = 1'b1;
+        mgr_d.return_window[p] = 1'b1;
+        mgr_d.wait_start[p] = 1'b1;
+        mgr_d.wait_seq[p] = mgr_d.topo_seq;
+      end
+    end
+
     // Two lost frames in one round give two counts in consecutive cycles.
     mgr_d.events[RCNT_TEST_LOST] = (mgr_q.end_lost_owed || (mgr_q.end_count
                                                             && mgr_q.end_lost != '0));
@@ -724,6 +750,8 @@ module lrs_ring_mgr
   assign state_o = mgr_q.port_state;
   assign flush_o = mgr_q.flush;
   assign window_open_o = mgr_q.window;
+  assign wait_start_o = mgr_q.wait_start;
+  assign wait_seq_o = mgr_q.wait_seq;
   assign events_o = mgr_q.events;
   assign irq_o = mgr_q.irq;
 
@@ -857,8 +885,11 @@ module lrs_ring_mgr
 
   logic loss_entered;
   logic release_fields;
+  logic both_wait_current;
 
-  assign loss_entered   = steady && ring_q == RING_CLOSED && mgr_q.ring == RING_LOSS;
+  assign both_wait_current = wait_start_o == '1 && wait_seq_o == {NumRingPorts{status_o.topo_seq}};
+
+  assign loss_entered = steady && ring_q == RING_CLOSED && mgr_q.ring == RING_LOSS;
   assign release_fields = mgr_q.topo_release && mgr_q.topo_field == test_seq_q;
 
   // frames offered
@@ -941,8 +972,22 @@ module lrs_ring_mgr
       clk_i, rst_ni)
 
   // windows, repeats and counts
-  `LRS_ASSERT(WindowWithFlushOrWait, window_open_o != '0 |-> flush_o || $past(topo_waits), clk_i,
+  `LRS_ASSERT(WindowWithFlushOrWait,
+              (window_open_o & ~mgr_q.return_window) != '0 |-> flush_o || $past(topo_waits), clk_i,
               rst_ni)
+  `LRS_ASSERT(WaitWithWindow, (wait_start_o & ~window_open_o) == '0, clk_i, rst_ni)
+  `LRS_ASSERT(AnnounceWaits, enable_i && announce |=> both_wait_current, clk_i, rst_ni)
+  `LRS_ASSERT(RepeatWaitsForSequence, repeat_due |=> both_wait_current, clk_i, rst_ni)
+  for (genvar p = 0; p < NumRingPorts; p++) begin : gen_return_window
+    `LRS_ASSERT(ReturnWindowOnForward,
+                steady |-> mgr_q.return_window[p]
+                == (mark_q[p] && !mgr_q.mark[p] && state_o[p] == PORT_FORWARDING),
+                clk_i, rst_ni)
+    `LRS_ASSERT(ReturnWaitsForSequence,
+                mgr_q.return_window[p] |-> window_open_o[p] && wait_start_o[p]
+                && wait_seq_o[p] == status_o.topo_seq,
+                clk_i, rst_ni)
+  end
   `LRS_ASSERT(WindowWhileTopoWaits, topo_stays |=> !enable_i || window_open_o == '1, clk_i, rst_ni)
   `LRS_ASSERT(AnnounceFlushes, enable_i && announce |=> flush_o && window_open_o == '1, clk_i,
               rst_ni)

@@ -36,7 +36,6 @@ module lrs_ring_mgr_rx
     output logic         [ 7:0] about_o,
     output logic         [31:0] carried_o,
     output logic         [31:0] tstamp_o,
-    output ring_seq_t           topo_o,
     output logic                current_o,             // sequence of the round under way
     output logic                behind_o,              // sequence older than the round under way
     output logic                older_o,               // sequence older than the close round
@@ -63,7 +62,6 @@ module lrs_ring_mgr_rx
   logic       [ 7:0] about_q;
   logic       [31:0] carried_q;
   logic       [31:0] tstamp_q;
-  ring_seq_t         topo_q;
   logic              match_q;
   logic              match_next_q;
   logic              ahead_q;
@@ -84,7 +82,6 @@ module lrs_ring_mgr_rx
       about_q <= '0;
       carried_q <= '0;
       tstamp_q <= '0;
-      topo_q <= '0;
       match_q <= 1'b0;
       match_next_q <= 1'b0;
       ahead_q <= 1'b0;
@@ -102,7 +99,6 @@ module lrs_ring_mgr_rx
         about_q <= rx_i.port;
         carried_q <= rx_i.tstamp;
         tstamp_q <= rx_tstamp_i;
-        topo_q <= rx_i.topo_seq;
         match_q <= (rx_i.seq == test_seq_i);
         match_next_q <= (rx_i.seq == test_seq_i + 1'b1);
         ahead_q <= seq_newer(rx_i.seq, test_seq_i);
@@ -140,7 +136,6 @@ module lrs_ring_mgr_rx
   assign about_o = about_q;
   assign carried_o = carried_q;
   assign tstamp_o = tstamp_q;
-  assign topo_o = topo_q;
 
   // After a round start the round under way is one newer than the one compared.
   logic ahead;
