@@ -2,11 +2,12 @@
 //
 // A client follows the manager's test and topology-change sequences, taking them whole from the
 // first test frame after the enable and from every restart frame, and flushes and opens the drop
-// window of the relay port on each topology change. A ring port that comes up is held Blocking
-// and reported with link-up frames until a newer change releases it. A ring port that fails, or
-// that is Disabled when a locate test frame arrives, is reported R times with link-down frames on
-// the other port. Reports written before the first test frame carry the unknown flag, and the
-// generator takes one only while its port is Disabled and no frame is arriving there.
+// window of the relay port on each topology change and whenever its own sequence moves. A ring
+// port that comes up is held Blocking and reported with link-up frames until a frame marked
+// closed carries a closing round newer than its note, or a release frees it. A ring port that
+// fails, or that is Disabled when a locate test frame arrives, is reported R times with link-down
+// frames on the other port. Reports written before the first test frame carry the unknown flag,
+// and the generator takes one only while its port is Disabled and no frame is arriving there.
 module lrs_ring_client
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -35,6 +36,9 @@ module lrs_ring_client
     output port_state_e  [NumRingPorts-1:0] state_o,
     output logic                            flush_o,
     output logic         [NumRingPorts-1:0] window_open_o,
+    output logic         [NumRingPorts-1:0] wait_start_o,
+    output ring_seq_t    [NumRingPorts-1:0] wait_seq_o,
+    output logic                            wait_clear_o,
     output ring_status_t                    status_o,
     output ring_events_t                    events_o,
     output ring_irq_t                       irq_o
@@ -76,6 +80,9 @@ module lrs_ring_client
     port_state_e [NumRingPorts-1:0] port_state;
     logic                           flush;
     ports_t                         window;
+    ports_t                         wait_start;
+    ring_seq_t [NumRingPorts-1:0]   wait_seq;
+    logic                           wait_clear;
     ring_events_t                   events;
     ring_irq_t                      irq;
   } client_t;
@@ -89,6 +96,7 @@ module lrs_ring_client
       down_left: '0,
       down_test: '0,
       down_topo: '0,
+      wait_seq: '0,
       tx: '0,
       port_state: {PORT_FORWARDING, PORT_FORWARDING},
       events: '0,
@@ -180,8 +188,9 @@ module lrs_ring_client
   // those values include what the frame before decides.
   logic             newer_test_q;
   logic             newer_topo_q;
+  logic             differ_topo_q;
   ports_t           newer_noted_test_q;
-  ports_t           newer_noted_topo_q;
+  ports_t           newer_noted_close_q;
   ports_t           newer_down_topo_q;
 
   assign rx_change_seq = (rx_i.kind == RING_TOPO) ? rx_i.seq : rx_i.topo_seq;
@@ -241,6 +250,7 @@ module lrs_ring_client
   logic   test_take;
   logic   test_newer;
   logic   test_change;
+  logic   test_moves;
   logic   change;
   logic   change_open;
   logic   change_newest;
@@ -262,11 +272,12 @@ module lrs_ring_client
   // compared, and one that carries a newer topology-change sequence acts as that change.
   assign test_first = rx_test && !client_q.test_seen;
   assign test_later = rx_test && client_q.test_seen;
-  assign rx_closed = (test_later || rx_topo) && !in_flags_q[FlagOpen];
+  assign rx_closed = (test_later || (rx_topo && !in_flags_q[FlagRelease])) && !in_flags_q[FlagOpen];
   assign test_restart = rx_test && in_flags_q[FlagRestart];
   assign test_take = test_restart || test_first;
   assign test_newer = test_later && newer_test_q;
   assign test_change = test_later && newer_topo_q;
+  assign test_moves = test_take && differ_topo_q;
   assign change = rx_topo || test_change;
   assign change_open = in_flags_q[FlagOpen];
   assign change_newest = change && newer_topo_q;
@@ -277,14 +288,16 @@ module lrs_ring_client
   // back, and the round could then close the ring ahead of the answer.
   assign rx_locate = rx_test && in_flags_q[FlagLocate];
 
-  // A test frame marked closed releases whether or not it is a newer change, so a port whose
-  // closing change was lost is freed even after the client took that sequence from an open frame.
+  // A frame marked closed releases a held port only when its closing round is newer than the
+  // test sequence noted for the port, because that round then passed us after the return and the
+  // manager takes every report of the port's failure as stale. A test frame does so whether or not
+  // it is a newer change, so a port whose closing change was lost is freed by the next round.
   // Before the first test frame nothing is released or stopped, because the sequences noted then
-  // are those of the reset, and an old change marked closed would compare newer than them.
+  // are those of the reset, and an old frame would compare newer than them.
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
       release_port[p] = client_q.test_seen && client_q.held[p] &&
-          ((rx_closed && newer_noted_topo_q[p]) ||
+          ((rx_closed && (newer_noted_close_q[p] || client_q.held_age[p] == AgeMax)) ||
            (rx_topo && in_flags_q[FlagRelease] &&
             (newer_noted_test_q[p] || client_q.held_age[p] == AgeMax)));
       tx_back[p] = client_q.tx_valid && tx_gated && busy[p] && (tx_port == 1'(p));
@@ -363,18 +376,20 @@ module lrs_ring_client
   // early compares
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      newer_test_q       <= 1'b0;
-      newer_topo_q       <= 1'b0;
-      newer_noted_test_q <= '0;
-      newer_noted_topo_q <= '0;
-      newer_down_topo_q  <= '0;
+      newer_test_q        <= 1'b0;
+      newer_topo_q        <= 1'b0;
+      differ_topo_q       <= 1'b0;
+      newer_noted_test_q  <= '0;
+      newer_noted_close_q <= '0;
+      newer_down_topo_q   <= '0;
     end else if (rx_valid_i) begin
-      newer_test_q <= seq_newer(rx_i.seq, last_test_next);
-      newer_topo_q <= seq_newer(rx_change_seq, last_topo_next);
+      newer_test_q  <= seq_newer(rx_i.seq, last_test_next);
+      newer_topo_q  <= seq_newer(rx_change_seq, last_topo_next);
+      differ_topo_q <= (rx_i.topo_seq != last_topo_next);
       for (int p = 0; p < NumRingPorts; p++) begin
-        newer_noted_test_q[p] <= seq_newer(rx_i.topo_seq, noted_test_next[p]);
-        newer_noted_topo_q[p] <= seq_newer(rx_change_seq, noted_topo_next[p]);
-        newer_down_topo_q[p]  <= seq_newer(rx_change_seq, down_topo_next[p]);
+        newer_noted_test_q[p]  <= seq_newer(rx_i.topo_seq, noted_test_next[p]);
+        newer_noted_close_q[p] <= seq_newer(rx_i.close_seq, noted_test_next[p]);
+        newer_down_topo_q[p]   <= seq_newer(rx_change_seq, down_topo_next[p]);
       end
     end
   end
@@ -387,6 +402,8 @@ module lrs_ring_client
     client_d.link = link_i;
     client_d.flush = 1'b0;
     client_d.window = '0;
+    client_d.wait_start = '0;
+    client_d.wait_clear = 1'b0;
     client_d.events = '0;
     client_d.irq = '0;
     down_start = '0;
@@ -432,9 +449,15 @@ module lrs_ring_client
     end
 
     // topology changes and link reports from others
-    if (change) begin
+    // Our sequence never moves without a flush, so a first or restart test frame that changes it
+    // flushes and opens the relay port's window as a change does. A restart frame ends the waits
+    // before any new one starts from it.
+    client_d.wait_clear = test_restart;
+    if (change || test_moves) begin
       client_d.flush = 1'b1;
       client_d.window[rx_other] = 1'b1;
+      client_d.wait_start[rx_other] = 1'b1;
+      client_d.wait_seq[rx_other] = in_change_seq_q;
     end
     client_d.events[RCNT_TOPO_RECEIVED] = rx_topo;
     if (rx_down) begin
@@ -453,6 +476,9 @@ module lrs_ring_client
         client_d.held[p] = 1'b0;
         client_d.up_pend[p] = '0;
         client_d.irq.state_change = 1'b1;
+        client_d.window[p] = 1'b1;
+        client_d.wait_start[p] = 1'b1;
+        client_d.wait_seq[p] = last_topo_next;
         up_clear[p] = 1'b1;
       end
       if (stop_down[p]) begin
@@ -615,6 +641,9 @@ module lrs_ring_client
   assign state_o = client_q.port_state;
   assign flush_o = client_q.flush;
   assign window_open_o = client_q.window;
+  assign wait_start_o = client_q.wait_start;
+  assign wait_seq_o = client_q.wait_seq;
+  assign wait_clear_o = client_q.wait_clear;
   assign events_o = client_q.events;
   assign irq_o = client_q.irq;
 
@@ -655,6 +684,8 @@ module lrs_ring_client
   ring_seq_t answer_topo_q;
   ports_t    busy_before_q;
   logic      request_flags_ok;
+  ring_seq_t in_close_q;
+  ports_t    released_q;
 
   // Only a link-down report in the request register carries a flag, and only bit 3.
   assign request_flags_ok = client_q.tx.flags == '0
@@ -669,11 +700,17 @@ module lrs_ring_client
       answer_test_q <= '0;
       answer_topo_q <= '0;
       busy_before_q <= '0;
+      in_close_q    <= '0;
+      released_q    <= '0;
     end else begin
       answered_q    <= enable_i ? locate_answer : '0;
       answer_test_q <= in_seq_q;
       answer_topo_q <= in_topo_q;
       busy_before_q <= busy;
+      released_q    <= enable_i ? release_port : '0;
+      if (rx_valid_i) begin
+        in_close_q <= rx_i.close_seq;
+      end
     end
   end
 
@@ -735,8 +772,8 @@ module lrs_ring_client
         in_valid_q |-> newer_noted_test_q[p] == seq_newer(in_topo_q, client_q.noted_test[p]), clk_i,
         rst_ni)
     `LRS_ASSERT(
-        EarlyNotedTopo,
-        in_valid_q |-> newer_noted_topo_q[p] == seq_newer(in_change_seq_q, client_q.noted_topo[p]),
+        EarlyNotedClose,
+        in_valid_q |-> newer_noted_close_q[p] == seq_newer(in_close_q, client_q.noted_test[p]),
         clk_i, rst_ni)
     `LRS_ASSERT(
         EarlyDownTopo,
@@ -744,8 +781,17 @@ module lrs_ring_client
         clk_i, rst_ni)
     `LRS_ASSERT(ClosedTestReleases,
                 enable_i && test_later && !in_flags_q[FlagOpen] && client_q.held[p] && seq_newer(
-                    in_topo_q, client_q.noted_topo[p]
+                    in_close_q, client_q.noted_test[p]
                 ) |=> !client_q.held[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(ClosedReleaseNeedsNewerRound,
+                release_port[p] && rx_closed |-> seq_newer(
+                    in_close_q, client_q.noted_test[p]
+                ) || client_q.held_age[p] == AgeMax,
+                clk_i, rst_ni)
+    `LRS_ASSERT(ReleaseOpensAndWaits,
+                enable_i && release_port[p]
+                |=> window_open_o[p] && wait_start_o[p] && wait_seq_o[p] == client_q.last_topo,
                 clk_i, rst_ni)
   end
   // early compares against the sequences held when the frame acts
@@ -757,12 +803,18 @@ module lrs_ring_client
   `LRS_ASSERT(ChangeSeqFollows,
               in_change_seq_q == ((in_kind_q == RING_TOPO) ? in_seq_q : in_topo_q), clk_i, rst_ni)
   `LRS_ASSERT(SeqLessFollows, in_seq_less_q == in_seq_q - 1'b1, clk_i, rst_ni)
-  `LRS_ASSERT(ChangeFlushesAndOpens,
-              enable_i && change |=> flush_o && window_open_o == ports_t'(1 << $past(rx_other)),
+  `LRS_ASSERT(EarlyDiffer, in_valid_q |-> differ_topo_q == (in_topo_q != client_q.last_topo),
               clk_i, rst_ni)
+  `LRS_ASSERT(ChangeFlushesAndOpens,
+              enable_i && (change || test_moves) |=> flush_o && window_open_o[$past(rx_other)
+              ] && wait_start_o[$past(rx_other)], clk_i, rst_ni)
+  `LRS_ASSERT(SequenceMovesWithFlush,
+              enable_i && client_q.last_topo != client_d.last_topo |=> flush_o, clk_i, rst_ni)
+  `LRS_ASSERT(RestartEndsWaits, enable_i && test_restart |=> wait_clear_o, clk_i, rst_ni)
+  `LRS_ASSERT(WaitWithWindow, wait_start_o == window_open_o, clk_i, rst_ni)
   `LRS_ASSERT(ReportLostOnlyAfterLongHold,
               report_lost |-> offer_held_us_q >= 3 * 32'(cfg_i.spacing_us), clk_i, rst_ni)
-  `LRS_ASSERT(WindowWithFlush, window_open_o != '0 |-> flush_o, clk_i, rst_ni)
+  `LRS_ASSERT(WindowWithFlush, (window_open_o & ~released_q) != '0 |-> flush_o, clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(OutputsKnown, {tx_valid_o, flush_o, window_open_o, events_o, irq_o, state_o},
                     clk_i, rst_ni)
 
