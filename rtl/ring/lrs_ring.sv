@@ -4,7 +4,9 @@
 // its reset state. The outputs of the active role are passed on unchanged. An enabled manager
 // starts only once the ring has been quiet for the restart hold since the last disable or core
 // reset, and until then the engine shows the disabled status with the hold bit and blocks both
-// ring ports.
+// ring ports. Every flush also asks both ring ports for a continuity frame that shows our
+// sequence, and each port's drop window waits for its neighbour to show the sequences it was
+// opened for.
 module lrs_ring
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -27,6 +29,11 @@ module lrs_ring
     output port_state_e  [NumRingPorts-1:0] state_o,
     output logic                            flush_o,
     output logic         [NumRingPorts-1:0] window_open_o,
+    output logic         [NumRingPorts-1:0] window_wait_o,
+    output ring_seq_t                       topo_seq_o,
+    output logic         [NumRingPorts-1:0] echo_o,
+    input  logic         [NumRingPorts-1:0] nbr_valid_i,
+    input  ring_seq_t    [NumRingPorts-1:0] nbr_seq_i,
     output ring_status_t                    status_o,
     output ring_events_t                    events_o,
     output ring_irq_t                       irq_o,
@@ -101,6 +108,8 @@ module lrs_ring
   port_state_e  [NumRingPorts-1:0] mgr_state;
   logic                            mgr_flush;
   ports_t                          mgr_window;
+  ports_t                          mgr_wait_start;
+  ring_seq_t    [NumRingPorts-1:0] mgr_wait_seq;
   ring_status_t                    mgr_status;
   ring_events_t                    mgr_events;
   ring_irq_t                       mgr_irq;
@@ -110,6 +119,9 @@ module lrs_ring
   port_state_e  [NumRingPorts-1:0] client_state;
   logic                            client_flush;
   ports_t                          client_window;
+  ports_t                          client_wait_start;
+  ring_seq_t    [NumRingPorts-1:0] client_wait_seq;
+  logic                            client_wait_clear;
   ring_status_t                    client_status;
   ring_events_t                    client_events;
   ring_irq_t                       client_irq;
@@ -132,6 +144,8 @@ module lrs_ring
       .state_o      (mgr_state),
       .flush_o      (mgr_flush),
       .window_open_o(mgr_window),
+      .wait_start_o (mgr_wait_start),
+      .wait_seq_o   (mgr_wait_seq),
       .status_o     (mgr_status),
       .events_o     (mgr_events),
       .irq_o        (mgr_irq)
@@ -155,6 +169,9 @@ module lrs_ring
       .state_o      (client_state),
       .flush_o      (client_flush),
       .window_open_o(client_window),
+      .wait_start_o (client_wait_start),
+      .wait_seq_o   (client_wait_seq),
+      .wait_clear_o (client_wait_clear),
       .status_o     (client_status),
       .events_o     (client_events),
       .irq_o        (client_irq)
@@ -184,6 +201,52 @@ module lrs_ring
   assign events_o = mgr_events | client_events;
   assign irq_o = mgr_irq | client_irq;
 
+  // neighbour sequences and window waits
+  ports_t                       wait_start;
+  ring_seq_t [NumRingPorts-1:0] wait_seq;
+
+  assign wait_start = mgr_wait_start | client_wait_start;
+  assign wait_seq   = cfg_i.manager ? mgr_wait_seq : client_wait_seq;
+
+  lrs_ring_neighbour u_neighbour (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (run_o),
+      .link_i       (link_i),
+      .nbr_valid_i  (nbr_valid_i),
+      .nbr_seq_i    (nbr_seq_i),
+      .rx_valid_i   (rx_valid_i),
+      .rx_port_i    (rx_port_i[0]),
+      .rx_i         (rx_i),
+      .wait_clear_i (client_wait_clear),
+      .wait_start_i (wait_start),
+      .wait_seq_i   (wait_seq),
+      .window_wait_o(window_wait_o)
+  );
+
+  // echo and the sequence shown
+  // The flush register drives the epoch step of the forwarding database, and the egress dequeue
+  // checks compare with those epoch registers from the next cycle. We raise the echo one cycle
+  // after the flush, in the first cycle in which every egress sees it, so a frame taken with an
+  // old epoch has been taken by then. The margin is zero cycles here, and a register between us
+  // and the link only adds to it. The sequence shown in continuity frames moves in that same
+  // cycle, because it only moves together with a flush.
+  logic      echo_q;
+  ring_seq_t topo_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      echo_q     <= 1'b0;
+      topo_seq_q <= '0;
+    end else begin
+      echo_q     <= flush_o;
+      topo_seq_q <= !run_o ? '0 : cfg_i.manager ? mgr_status.topo_seq : client_status.topo_seq;
+    end
+  end
+
+  assign echo_o     = {NumRingPorts{echo_q}};
+  assign topo_seq_o = topo_seq_q;
+
   // checks
   // Each role checks its own request handshake. A role that stops, because the engine is
   // disabled or the role bit changes, may drop its request.
@@ -209,6 +272,13 @@ module lrs_ring
               rst_ni)
   `LRS_ASSERT(QuietRestarts, disable_edge |=> quiet_q == '0 && !quiet_done_q, clk_i, rst_ni)
   `LRS_ASSERT(QuietDoneFollows, quiet_done_q |-> $past(quiet_q >= cfg_i.hold_us), clk_i, rst_ni)
+  `LRS_ASSERT(EchoAfterFlush, echo_o != '0 |-> $past(flush_o), clk_i, rst_ni)
+  `LRS_ASSERT(FlushEchoes, flush_o |=> echo_o == '1, clk_i, rst_ni)
+  `LRS_ASSERT(TopoSeqZeroWhileStopped, !$past(run_o) |-> topo_seq_o == '0, clk_i, rst_ni)
+  `LRS_ASSERT(TopoSeqMovesWithEcho, $changed(topo_seq_o) && $past(run_o, 2) && $past(run_o)
+                                    |-> echo_o == '1, clk_i, rst_ni)
+  `LRS_ASSERT(WaitNotWhileStopped, !run_o |-> window_wait_o == '0, clk_i, rst_ni)
+  `LRS_ASSERT(WaitRolesApart, !(mgr_wait_start != '0 && client_wait_start != '0), clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_busy_i,
                                   rx_valid_i, tx_ready_i}, clk_i, rst_ni)
 

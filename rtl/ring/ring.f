@@ -12,4 +12,5 @@ rtl/ring/lrs_ring_mgr_ind.sv
 rtl/ring/lrs_ring_mgr_other.sv
 rtl/ring/lrs_ring_mgr.sv
 rtl/ring/lrs_ring_client.sv
+rtl/ring/lrs_ring_neighbour.sv
 rtl/ring/lrs_ring.sv
