@@ -5,7 +5,8 @@
 // the sequences noted at their return and the test rounds seen since, and per port the link-down
 // and link-up copies that have fallen due and not yet gone to the generator, with whether the
 // link-down copies carry the unknown flag. Like the client, it acts on a received frame one cycle
-// after the frame is presented. The properties compare the client's outputs with the shadow.
+// after the frame is presented. The properties compare the client's outputs with the shadow, and
+// one states the closing-round rule of a release directly.
 module lrs_ring_client_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -32,6 +33,9 @@ module lrs_ring_client_props
     input port_state_e  [NumRingPorts-1:0]            state_o,
     input logic                                       flush_o,
     input logic         [NumRingPorts-1:0]            window_open_o,
+    input logic         [NumRingPorts-1:0]            wait_start_o,
+    input ring_seq_t    [NumRingPorts-1:0]            wait_seq_o,
+    input logic                                       wait_clear_o,
     input ring_status_t                               status_o,
     // client state, read by the induction lemmas only
     input logic         [NumRingPorts-1:0]            link_q,
@@ -79,7 +83,7 @@ module lrs_ring_client_props
 
   // received frame decoded
   logic f_test, f_first, f_later, f_topo, f_down, f_change, f_open, f_restart, f_closed, f_newer;
-  logic f_locate;
+  logic f_locate, f_moves;
   ring_seq_t f_change_seq;
 
   // shadow state
@@ -129,7 +133,7 @@ module lrs_ring_client_props
   end
   assign busy_any = rx_busy_i | busy_q | busy_late_q;
 
-  ports_t down_edge, up_edge, release_now, stop_now, due_now, offered, loaded, taken;
+  ports_t down_edge, up_edge, release_now, closing_bad, stop_now, due_now, offered, loaded, taken;
   ports_t holding_back;
   ticks_t spacing;
 
@@ -146,7 +150,8 @@ module lrs_ring_client_props
     f_open = f_q.flags[FlagOpen];
     f_restart = f_test && f_q.flags[FlagRestart];
     f_locate = f_test && f_q.flags[FlagLocate];
-    f_closed = (f_later || f_topo) && !f_open;
+    f_closed = (f_later || (f_topo && !f_q.flags[FlagRelease])) && !f_open;
+    f_moves = (f_restart || f_first) && f_q.topo_seq != s_seen_topo_q;
     f_newer = f_later && seq_newer(f_q.seq, s_seen_test_q);
     down_edge = s_link_q & ~link_i;
     up_edge = ~s_link_q & link_i;
@@ -207,17 +212,21 @@ module lrs_ring_client_props
       s_open_d = f_open;
     end
 
-    // Release rules, and link-down reports stopped by a newer open change. A test frame marked
-    // closed releases whether or not it acts as a change, and a port held for 16,384 test rounds
-    // is freed by any release. Before the first test frame a change releases and stops nothing.
+    // Release rules, and link-down reports stopped by a newer open change. A frame marked closed
+    // releases when its closing round (bytes 22 and 23) is newer than the test sequence noted for
+    // the port, a test frame whether or not it acts as a change, and a port held for 16,384 test
+    // rounds is freed by any such frame or release. Before the first test frame a change releases
+    // and stops nothing.
     for (int p = 0; p < NumRingPorts; p++) begin
       if (f_newer && s_held_q[p] && s_age_q[p] != AgeMax) begin
         s_age_d[p] = s_age_q[p] + 1'b1;
       end
       release_now[p] = s_held_q[p] && s_test_seen_q
-          && ((f_closed && seq_newer(f_change_seq, s_noted_topo_q[p]))
+          && ((f_closed && (seq_newer(f_q.close_seq, s_noted_test_q[p]) || s_age_q[p] == AgeMax))
           || (f_topo && f_q.flags[FlagRelease]
           && (seq_newer(f_q.topo_seq, s_noted_test_q[p]) || s_age_q[p] == AgeMax)));
+      closing_bad[p] = enable_i && link_i[p] && s_held_q[p] && f_closed
+          && !seq_newer(f_q.close_seq, s_noted_test_q[p]) && s_age_q[p] != AgeMax;
       stop_now[p] = f_change && f_open && s_test_seen_q
           && (left_q[p] != '0 || owed_eff[p] > 3'(offered[p]))
           && seq_newer(f_change_seq, s_down_topo_q[p]);
@@ -480,20 +489,32 @@ module lrs_ring_client_props
     end
   end
 
-  // flush and window expected from the frame and links of the cycle before
-  logic flush_due_q, opens_q;
-  logic [NumRingPorts-1:0] window_due_q;
+  // Flush, windows and waits expected from the frame and links of the cycle before. A first or
+  // restart test frame that moves the sequence flushes and opens a window as a change does, and a
+  // released port opens its own window and waits for the latest sequence seen.
+  logic flush_due_q, clear_due_q;
+  logic [NumRingPorts-1:0] window_due_q, closing_bad_q;
+  ring_seq_t [NumRingPorts-1:0] wait_due_q;
   logic offer_new;
   logic tx_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_due_q <= 1'b0;
+      clear_due_q <= 1'b0;
       window_due_q <= '0;
+      wait_due_q <= '0;
+      closing_bad_q <= '0;
       tx_valid_q <= 1'b0;
     end else begin
-      flush_due_q <= enable_i && (f_change || f_down || down_edge != '0);
-      window_due_q <= (enable_i && f_change) ? ports_t'(1 << !f_port_q) : '0;
+      flush_due_q <= enable_i && (f_change || f_moves || f_down || down_edge != '0);
+      clear_due_q <= enable_i && f_restart;
+      window_due_q <= enable_i ? (((f_change || f_moves) ? ports_t'(1 << !f_port_q) : '0)
+          | release_now) : '0;
+      for (int p = 0; p < NumRingPorts; p++) begin
+        wait_due_q[p] <= release_now[p] ? s_seen_topo_d : f_change_seq;
+      end
+      closing_bad_q <= closing_bad;
       tx_valid_q <= tx_valid_o;
     end
   end
@@ -503,7 +524,7 @@ module lrs_ring_client_props
 
   // checks
   logic held_forwards, held_unreturned, held_released, seq_wrong, state_wrong, flush_wrong;
-  logic window_wrong;
+  logic window_wrong, wait_wrong, closing_release;
   logic [NumRingPorts-1:0] down_early, down_missing, down_fields_wrong, unknown_taken_wrong;
   logic [NumRingPorts-1:0] up_early, up_missing, up_fields_wrong;
 
@@ -530,6 +551,12 @@ module lrs_ring_client_props
     state_wrong = status_o.state != (s_open_q ? RING_OPEN : RING_CLOSED);
     flush_wrong = flush_o != flush_due_q;
     window_wrong = window_open_o != window_due_q;
+    wait_wrong = wait_start_o != window_due_q || wait_clear_o != clear_due_q;
+    closing_release = 1'b0;
+    for (int p = 0; p < NumRingPorts; p++) begin
+      wait_wrong |= window_due_q[p] && wait_seq_o[p] != wait_due_q[p];
+      closing_release |= closing_bad_q[p] && !status_o.held[p];
+    end
   end
 
   // A copy owed while the generator is free goes out in the next cycle, link-down reports ahead
@@ -578,6 +605,8 @@ module lrs_ring_client_props
       client_state_seen : assert (!state_wrong || !enable_i);
       client_flush_rules : assert (!flush_wrong);
       client_window_on_change : assert (!window_wrong);
+      client_wait_on_window : assert (!wait_wrong);
+      client_release_closing : assert (!closing_release);
       client_down_not_early : assert (down_early == '0);
       client_down_on_time : assert (down_missing == '0);
       client_down_fields : assert (down_fields_wrong == '0);
@@ -663,6 +692,12 @@ module lrs_ring_client_props
   a_client_window_on_change :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !window_wrong)
   else $error("%m: window open %b where the rules give %b", window_open_o, window_due_q);
+  a_client_wait_on_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wait_wrong)
+  else $error("%m: window wait %b or its sequences differ from the windows opened", wait_start_o);
+  a_client_release_closing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !closing_release)
+  else $error("%m: held port released by a frame marked closed whose closing round is not newer");
   a_client_down_not_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni) down_early == '0)
   else $error("%m: link-down report taken before it fell due");

@@ -2,7 +2,8 @@
 //
 // Every input is free. The role bit and the enable sit in different registers, the role bit
 // cannot be written while the engine is enabled, and the other settings hold one value within the
-// register ranges.
+// register ranges. A neighbour's sequence comes as a one-cycle pulse at the end of a continuity
+// frame, so a port never has it in two cycles in a row.
 module lrs_ring_fv
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -18,7 +19,9 @@ module lrs_ring_fv
     input port_id_t                        rx_port_i,
     input ring_fields_t                    rx_i,
     input logic         [            31:0] rx_tstamp_i,
-    input logic                            tx_ready_i
+    input logic                            tx_ready_i,
+    input logic         [NumRingPorts-1:0] nbr_valid_i,
+    input ring_seq_t    [NumRingPorts-1:0] nbr_seq_i
 );
 
   // read_slang keeps the attribute but leaves the value undriven, so the proof script turns it
@@ -37,11 +40,13 @@ module lrs_ring_fv
   logic rst_n;
   logic init_q = 1'b1;
   logic enable_q, manager_q;
+  logic [NumRingPorts-1:0] nbr_valid_q = '0;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
     enable_q <= enable_i;
     manager_q <= manager_i;
+    nbr_valid_q <= nbr_valid_i;
   end
   assign rst_n = !init_q;
 
@@ -54,6 +59,7 @@ module lrs_ring_fv
     if (rst_n) begin
       assume (!rx_valid_i || rx_port_i < port_id_t'(NumRingPorts));
       assume (manager_i == manager_q || (!enable_q && !enable_i));
+      assume ((nbr_valid_i & nbr_valid_q) == '0);
     end
   end
 
@@ -61,6 +67,9 @@ module lrs_ring_fv
   ring_tx_req_t tx;
   port_state_e [NumRingPorts-1:0] state;
   logic [NumRingPorts-1:0] window_open;
+  logic [NumRingPorts-1:0] window_wait;
+  logic [NumRingPorts-1:0] echo;
+  ring_seq_t topo_seq;
   ring_status_t status;
   ring_events_t events;
   ring_irq_t irq;
@@ -95,6 +104,11 @@ module lrs_ring_fv
       .state_o      (state),
       .flush_o      (flush),
       .window_open_o(window_open),
+      .window_wait_o(window_wait),
+      .topo_seq_o   (topo_seq),
+      .echo_o       (echo),
+      .nbr_valid_i  (nbr_valid_i),
+      .nbr_seq_i    (nbr_seq_i),
       .status_o     (status),
       .events_o     (events),
       .irq_o        (irq)

@@ -54,6 +54,8 @@ module lrs_ring_mgr_fv
   ring_tx_req_t tx;
   port_state_e [NumRingPorts-1:0] state;
   logic [NumRingPorts-1:0] window_open;
+  logic [NumRingPorts-1:0] wait_start;
+  ring_seq_t [NumRingPorts-1:0] wait_seq;
   ring_status_t status;
   ring_events_t events;
   ring_irq_t irq;
@@ -76,6 +78,8 @@ module lrs_ring_mgr_fv
       .state_o      (state),
       .flush_o      (flush),
       .window_open_o(window_open),
+      .wait_start_o (wait_start),
+      .wait_seq_o   (wait_seq),
       .status_o     (status),
       .events_o     (events),
       .irq_o        (irq)

@@ -1,10 +1,11 @@
 // Ring manager properties, bound into lrs_ring_mgr
 //
 // A manager opens both drop windows together, with a flush, whenever it decides a topology change
-// (its sequence steps). A flush without windows comes only from a topology change received two
-// cycles before, after the input register and the decision. While a copy of a decided change
-// waits for the generator, both windows are requested in every cycle. The ring opens, a port
-// leaves a return mark and a release goes out only after a link-down indication.
+// (its sequence steps), and a single window only for a returned port that starts to forward. A
+// flush without windows comes only from a topology change received two cycles before, after the
+// input register and the decision. While a copy of a decided change waits for the generator, both
+// windows are requested in every cycle. The ring opens, a port leaves a return mark and a release
+// goes out only after a link-down indication.
 module lrs_ring_mgr_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -85,7 +86,22 @@ module lrs_ring_mgr_props
   assign change_waits = behind_q != '0 || change_offered;
   assign hold_missing = change_waits && window_open_o != '1;
 
-  assign window_split = window_open_o != '0 && window_open_o != '1;
+  // The return marks show as the held bits of the status.
+  logic [NumRingPorts-1:0] mark_q, return_forward;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= status_o.held;
+    end
+  end
+
+  for (genvar p = 0; p < NumRingPorts; p++) begin : g_return
+    assign return_forward[p] = mark_q[p] && !status_o.held[p] && state_o[p] == PORT_FORWARDING;
+  end
+
+  assign window_split = (window_open_o & ~return_forward) != '0 && window_open_o != '1;
   assign change_unmarked = enable_i && was_enabled_q && status_o.topo_seq != topo_seq_q
       && !(flush_o && window_open_o == '1);
   assign flush_unexplained = flush_o && window_open_o == '0 && !topo_acted_q;

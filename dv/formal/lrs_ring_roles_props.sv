@@ -2,7 +2,8 @@
 //
 // A role acts in a cycle when it offers a frame, flushes, opens a window, counts an event or sets
 // an interrupt cause. The checker keeps its own count of the quiet time since the last disable or
-// reset, and from it the cycle in which an enabled manager may start.
+// reset, and from it the cycle in which an enabled manager may start. It also checks the echo
+// after each flush, the sequence shown to the neighbours and the ports that may wait.
 module lrs_ring_roles_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -14,6 +15,11 @@ module lrs_ring_roles_props
     input logic                            tx_valid_o,
     input logic                            flush_o,
     input logic         [NumRingPorts-1:0] window_open_o,
+    input logic         [NumRingPorts-1:0] window_wait_o,
+    input ring_seq_t                       topo_seq_o,
+    input logic         [NumRingPorts-1:0] echo_o,
+    input logic         [NumRingPorts-1:0] link_i,
+    input logic                            run_o,
     input ring_events_t                    events_o,
     input ring_irq_t                       irq_o,
     input port_state_e  [NumRingPorts-1:0] state_o,
@@ -92,6 +98,25 @@ module lrs_ring_roles_props
     end
   end
 
+  // echo, sequence shown and waits
+  logic flush_q;
+  ring_seq_t shown_q;
+  logic echo_wrong, shown_wrong, wait_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+      shown_q <= '0;
+    end else begin
+      flush_q <= flush_o;
+      shown_q <= status_o.topo_seq;
+    end
+  end
+
+  assign echo_wrong = echo_o != {NumRingPorts{flush_q}};
+  assign shown_wrong = topo_seq_o != shown_q;
+  assign wait_wrong = (window_wait_o & ~(run_o ? link_i : '0)) != '0;
+
   always_comb begin
     held_forwards = 1'b0;
     for (int p = 0; p < NumRingPorts; p++) begin
@@ -108,6 +133,9 @@ module lrs_ring_roles_props
       ring_held_blocks : assert (!held_forwards);
       ring_hold_start : assert (manager_enable == mgr_due);
       ring_hold_quiet : assert (!hold_loud);
+      ring_echo_after_flush : assert (!echo_wrong);
+      ring_seq_shown : assert (!shown_wrong);
+      ring_wait_while_up : assert (!wait_wrong);
     end
   end
 
@@ -136,6 +164,15 @@ module lrs_ring_roles_props
   a_ring_hold_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !hold_loud)
   else $error("%m: a held manager acts, or its ports or status differ from the hold's");
+  a_ring_echo_after_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !echo_wrong)
+  else $error("%m: echo %b where the flush of the cycle before gives %0b", echo_o, flush_q);
+  a_ring_seq_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !shown_wrong)
+  else $error("%m: sequence shown %0d, status of the cycle before %0d", topo_seq_o, shown_q);
+  a_ring_wait_while_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wait_wrong)
+  else $error("%m: a window waits on a port that is Disabled or while the engine is stopped");
 `endif
 
 endmodule

@@ -34,10 +34,11 @@ JOBS = [
      ["client_held_blocks", "client_held_on_return", "client_release_rules", "client_seq_seen",
       "client_state_seen", "client_flush_rules", "client_window_on_change", "client_down_not_early",
       "client_down_on_time", "client_down_fields", "client_unknown_gate", "client_up_not_early",
-      "client_up_on_time", "client_up_fields"]),
+      "client_up_on_time", "client_up_fields", "client_wait_on_window",
+      "client_release_closing"]),
     ("ring_roles", "ring_roles.sby", None, "proof",
      ["ring_roles_apart", "ring_idle_role_quiet", "ring_held_blocks", "ring_hold_start",
-      "ring_hold_quiet"]),
+      "ring_hold_quiet", "ring_echo_after_flush", "ring_seq_shown", "ring_wait_while_up"]),
     ("ring_window", "ring_window.sby", None, "proof",
      ["window_kept_open", "window_closed_on_time", "window_times", "window_retired"]),
 ]
