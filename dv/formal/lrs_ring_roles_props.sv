@@ -99,23 +99,26 @@ module lrs_ring_roles_props
   end
 
   // echo, sequence shown and waits
-  logic flush_q;
+  // A wait follows the run of the cycle before.
+  logic flush_q, run_q;
   ring_seq_t shown_q;
   logic echo_wrong, shown_wrong, wait_wrong;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q <= 1'b0;
+      run_q <= 1'b0;
       shown_q <= '0;
     end else begin
       flush_q <= flush_o;
+      run_q <= run_o;
       shown_q <= status_o.topo_seq;
     end
   end
 
   assign echo_wrong = echo_o != {NumRingPorts{flush_q}};
   assign shown_wrong = topo_seq_o != shown_q;
-  assign wait_wrong = (window_wait_o & ~(run_o ? link_i : '0)) != '0;
+  assign wait_wrong = (window_wait_o & ~(run_q ? link_i : '0)) != '0;
 
   always_comb begin
     held_forwards = 1'b0;

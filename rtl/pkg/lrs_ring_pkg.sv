@@ -35,14 +35,14 @@ package lrs_ring_pkg;
   typedef logic [15:0] etype_t;
 
   typedef struct packed {
-    ring_type_e  kind;
-    logic [7:0]  flags;
-    ring_seq_t   seq;
-    ring_seq_t   topo_seq;
-    logic [7:0]  port;
-    ring_seq_t   close_seq;  // manager's closing round, test frames and topology changes
+    ring_type_e kind;
+    logic [7:0] flags;
+    ring_seq_t seq;
+    ring_seq_t topo_seq;
+    logic [7:0] port;
+    ring_seq_t close_seq;  // manager's closing round, test frames and topology changes
     logic [31:0] tstamp;
-    logic [47:0] origin;    // source address of the frame
+    logic [47:0] origin;  // source address of the frame
   } ring_fields_t;
 
   localparam logic [15:0] DefaultEtype = 16'h88B5;

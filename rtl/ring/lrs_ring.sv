@@ -202,16 +202,19 @@ module lrs_ring
   assign irq_o = mgr_irq | client_irq;
 
   // neighbour sequences and window waits
+  // The role bit and the enables start the worst path through the generator's take, so the waits
+  // take neither. The idle role's wait sequences are zero, and the unit follows the registered
+  // run, which ends a wait one cycle after a disable while the disable closes the windows at once.
   ports_t                       wait_start;
   ring_seq_t [NumRingPorts-1:0] wait_seq;
 
   assign wait_start = mgr_wait_start | client_wait_start;
-  assign wait_seq   = cfg_i.manager ? mgr_wait_seq : client_wait_seq;
+  assign wait_seq   = mgr_wait_seq | client_wait_seq;
 
   lrs_ring_neighbour u_neighbour (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .run_i        (run_o),
+      .run_i        (running_q),
       .link_i       (link_i),
       .nbr_valid_i  (nbr_valid_i),
       .nbr_seq_i    (nbr_seq_i),
@@ -230,7 +233,8 @@ module lrs_ring
   // after the flush, in the first cycle in which every egress sees it, so a frame taken with an
   // old epoch has been taken by then. The margin is zero cycles here, and a register between us
   // and the link only adds to it. The sequence shown in continuity frames moves in that same
-  // cycle, because it only moves together with a flush.
+  // cycle, because it only moves together with a flush. It follows the status, which reads 0
+  // while the engine is disabled or a manager is held.
   logic      echo_q;
   ring_seq_t topo_seq_q;
 
@@ -240,7 +244,7 @@ module lrs_ring
       topo_seq_q <= '0;
     end else begin
       echo_q     <= flush_o;
-      topo_seq_q <= !run_o ? '0 : cfg_i.manager ? mgr_status.topo_seq : client_status.topo_seq;
+      topo_seq_q <= status_o.topo_seq;
     end
   end
 
@@ -274,11 +278,13 @@ module lrs_ring
   `LRS_ASSERT(QuietDoneFollows, quiet_done_q |-> $past(quiet_q >= cfg_i.hold_us), clk_i, rst_ni)
   `LRS_ASSERT(EchoAfterFlush, echo_o != '0 |-> $past(flush_o), clk_i, rst_ni)
   `LRS_ASSERT(FlushEchoes, flush_o |=> echo_o == '1, clk_i, rst_ni)
-  `LRS_ASSERT(TopoSeqZeroWhileStopped, !$past(run_o) |-> topo_seq_o == '0, clk_i, rst_ni)
+  `LRS_ASSERT(TopoSeqZeroWhileStopped, !running_q |-> topo_seq_o == '0, clk_i, rst_ni)
   `LRS_ASSERT(TopoSeqMovesWithEcho, $changed(topo_seq_o) && $past(run_o, 2) && $past(run_o)
                                     |-> echo_o == '1, clk_i, rst_ni)
-  `LRS_ASSERT(WaitNotWhileStopped, !run_o |-> window_wait_o == '0, clk_i, rst_ni)
+  `LRS_ASSERT(WaitNotWhileStopped, !running_q |-> window_wait_o == '0, clk_i, rst_ni)
   `LRS_ASSERT(WaitRolesApart, !(mgr_wait_start != '0 && client_wait_start != '0), clk_i, rst_ni)
+  `LRS_ASSERT(IdleRoleWaitSeqZero, (cfg_i.manager ? client_wait_seq : mgr_wait_seq) == '0, clk_i,
+              rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_busy_i,
                                   rx_valid_i, tx_ready_i}, clk_i, rst_ni)
 
