@@ -181,7 +181,14 @@ module lrs_ring
   // waiting when the engine is disabled is withdrawn in that cycle, so it is never taken uncounted.
   assign tx_valid_o = cfg_i.manager ? (manager_enable && mgr_tx_valid)
       : (client_enable && client_tx_valid);
-  assign tx_o = cfg_i.manager ? mgr_tx : client_tx;
+
+  // Only the manager sends a closing round, so it passes the role select, whose bit starts the
+  // worst path through the generator's take. An idle manager's request is zero.
+  always_comb begin
+    tx_o = cfg_i.manager ? mgr_tx : client_tx;
+    tx_o.close_seq = mgr_tx.close_seq;
+  end
+
   assign flush_o = mgr_flush || client_flush;
   assign window_open_o = cfg_i.enable ? (mgr_window | client_window) : '0;
 
@@ -283,6 +290,8 @@ module lrs_ring
                                     |-> echo_o == '1, clk_i, rst_ni)
   `LRS_ASSERT(WaitNotWhileStopped, !running_q |-> window_wait_o == '0, clk_i, rst_ni)
   `LRS_ASSERT(WaitRolesApart, !(mgr_wait_start != '0 && client_wait_start != '0), clk_i, rst_ni)
+  `LRS_ASSERT(ClientSendsNoCloseSeq, client_tx.close_seq == '0, clk_i, rst_ni)
+  `LRS_ASSERT(IdleManagerNoCloseSeq, !cfg_i.manager |-> mgr_tx.close_seq == '0, clk_i, rst_ni)
   `LRS_ASSERT(IdleRoleWaitSeqZero, (cfg_i.manager ? client_wait_seq : mgr_wait_seq) == '0, clk_i,
               rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_busy_i,
