@@ -53,8 +53,8 @@ module lrs_ring_neighbour
       frame_valid_q <= '0;
       frame_seq_q   <= '0;
     end else begin
-      cont_valid_q  <= run_i ? nbr_valid_i : '0;
-      frame_valid_q <= (run_i && frame_shows) ? ports_t'(1 << rx_port_i) : '0;
+      cont_valid_q  <= nbr_valid_i;
+      frame_valid_q <= frame_shows ? ports_t'(1 << rx_port_i) : '0;
       for (int p = 0; p < NumRingPorts; p++) begin
         if (nbr_valid_i[p]) begin
           cont_seq_q[p] <= nbr_seq_i[p];
@@ -67,6 +67,8 @@ module lrs_ring_neighbour
   end
 
   // newest sequence shown per port
+  // Only the valid bits and the waits follow the run, which keeps its load small because it lies
+  // on the worst path through the generator's take.
   ports_t                       shown_valid_q;
   ring_seq_t [NumRingPorts-1:0] shown_q;
 
@@ -91,7 +93,7 @@ module lrs_ring_neighbour
         end
 
         shown_valid_q[p] <= run_i && valid;
-        shown_q[p]       <= run_i ? seq : '0;
+        shown_q[p]       <= seq;
       end
     end
   end
@@ -113,8 +115,7 @@ module lrs_ring_neighbour
         wait_q[p]     <= 1'b0;
         wait_seq_q[p] <= '0;
       end else if (!run_i || !link_i[p]) begin
-        wait_q[p]     <= 1'b0;
-        wait_seq_q[p] <= '0;
+        wait_q[p] <= 1'b0;
       end else if (wait_start_i[p]) begin
         wait_q[p] <= 1'b1;
         if (!wait_kept[p] || seq_newer(wait_seq_i[p], wait_seq_q[p])) begin
