@@ -210,13 +210,16 @@ module lrs_ring
 
   // neighbour sequences and window waits
   // The role bit and the enables start the worst path through the generator's take, so the waits
-  // take neither. The idle role's wait sequences are zero, and the unit follows the registered
-  // run, which ends a wait one cycle after a disable while the disable closes the windows at once.
+  // take neither. A role's wait sequences count only with its start pulses, and the unit follows
+  // the registered run, which ends a wait one cycle after a disable while the disable closes the
+  // windows at once.
   ports_t                       wait_start;
   ring_seq_t [NumRingPorts-1:0] wait_seq;
 
   assign wait_start = mgr_wait_start | client_wait_start;
-  assign wait_seq   = mgr_wait_seq | client_wait_seq;
+  for (genvar p = 0; p < NumRingPorts; p++) begin : g_wait_seq
+    assign wait_seq[p] = mgr_wait_start[p] ? mgr_wait_seq[p] : client_wait_seq[p];
+  end
 
   lrs_ring_neighbour u_neighbour (
       .clk_i        (clk_i),
@@ -292,8 +295,6 @@ module lrs_ring
   `LRS_ASSERT(WaitRolesApart, !(mgr_wait_start != '0 && client_wait_start != '0), clk_i, rst_ni)
   `LRS_ASSERT(ClientSendsNoCloseSeq, client_tx.close_seq == '0, clk_i, rst_ni)
   `LRS_ASSERT(IdleManagerNoCloseSeq, !cfg_i.manager |-> mgr_tx.close_seq == '0, clk_i, rst_ni)
-  `LRS_ASSERT(IdleRoleWaitSeqZero, (cfg_i.manager ? client_wait_seq : mgr_wait_seq) == '0, clk_i,
-              rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {cfg_i.enable, cfg_i.manager, tick_us_i, link_i, rx_busy_i,
                                   rx_valid_i, tx_ready_i}, clk_i, rst_ni)
 

@@ -81,7 +81,6 @@ module lrs_ring_client
     logic                           flush;
     ports_t                         window;
     ports_t                         wait_start;
-    ring_seq_t [NumRingPorts-1:0]   wait_seq;
     logic                           wait_clear;
     ring_events_t                   events;
     ring_irq_t                      irq;
@@ -96,7 +95,6 @@ module lrs_ring_client
       down_left: '0,
       down_test: '0,
       down_topo: '0,
-      wait_seq: '0,
       tx: '0,
       port_state: {PORT_FORWARDING, PORT_FORWARDING},
       events: '0,
@@ -394,11 +392,16 @@ module lrs_ring_client
     end
   end
 
+  // The sequence a wait is for goes with its start pulse only, so a disable need not clear it.
+  ring_seq_t [NumRingPorts-1:0] wait_seq_q;
+  ring_seq_t [NumRingPorts-1:0] wait_seq_d;
+
   always_comb begin
     ring_tx_req_t request;
     logic         loaded;
 
     client_d = client_q;
+    wait_seq_d = wait_seq_q;
     client_d.link = link_i;
     client_d.flush = 1'b0;
     client_d.window = '0;
@@ -457,7 +460,7 @@ module lrs_ring_client
       client_d.flush = 1'b1;
       client_d.window[rx_other] = 1'b1;
       client_d.wait_start[rx_other] = 1'b1;
-      client_d.wait_seq[rx_other] = in_change_seq_q;
+      wait_seq_d[rx_other] = in_change_seq_q;
     end
     client_d.events[RCNT_TOPO_RECEIVED] = rx_topo;
     if (rx_down) begin
@@ -478,7 +481,7 @@ module lrs_ring_client
         client_d.irq.state_change = 1'b1;
         client_d.window[p] = 1'b1;
         client_d.wait_start[p] = 1'b1;
-        client_d.wait_seq[p] = last_topo_next;
+        wait_seq_d[p] = last_topo_next;
         up_clear[p] = 1'b1;
       end
       if (stop_down[p]) begin
@@ -629,9 +632,11 @@ module lrs_ring_client
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      client_q <= ClientReset;
+      client_q   <= ClientReset;
+      wait_seq_q <= '0;
     end else begin
-      client_q <= client_d;
+      client_q   <= client_d;
+      wait_seq_q <= wait_seq_d;
     end
   end
 
@@ -642,7 +647,7 @@ module lrs_ring_client
   assign flush_o = client_q.flush;
   assign window_open_o = client_q.window;
   assign wait_start_o = client_q.wait_start;
-  assign wait_seq_o = client_q.wait_seq;
+  assign wait_seq_o = wait_seq_q;
   assign wait_clear_o = client_q.wait_clear;
   assign events_o = client_q.events;
   assign irq_o = client_q.irq;

@@ -96,7 +96,6 @@ module lrs_ring_mgr
     ports_t                         window;
     ports_t                         return_window;
     ports_t                         wait_start;
-    ring_seq_t [NumRingPorts-1:0]   wait_seq;
     ring_events_t                   events;
     ring_irq_t                      irq;
     logic                           end_count;
@@ -110,7 +109,6 @@ module lrs_ring_mgr
       ring: RING_CLOSED,
       restart: 1'b1,
       miss_dir: '0,
-      wait_seq: '0,
       tx: '0,
       link: '1,
       port_state: {PORT_BLOCKING, PORT_FORWARDING},
@@ -447,12 +445,17 @@ module lrs_ring_mgr
   assign test_locate = (mgr_q.ring == RING_LOSS)
       || (mgr_q.round_urgent && ((mgr_q.ring == RING_CLOSED) || mgr_q.round_asked));
 
+  // The sequence a wait is for goes with its start pulse only, so a disable need not clear it.
+  ring_seq_t [NumRingPorts-1:0] wait_seq_q;
+  ring_seq_t [NumRingPorts-1:0] wait_seq_d;
+
   // next state
   always_comb begin
     ring_tx_req_t request;
     logic         secondary_blocks;
 
     mgr_d = mgr_q;
+    wait_seq_d = wait_seq_q;
     mgr_d.link = link_i;
     mgr_d.flush = 1'b0;
     mgr_d.window = '0;
@@ -619,7 +622,7 @@ module lrs_ring_mgr
       mgr_d.flush = 1'b1;
       mgr_d.window = '1;
       mgr_d.wait_start = '1;
-      mgr_d.wait_seq = {NumRingPorts{announce_seq}};
+      wait_seq_d = {NumRingPorts{announce_seq}};
       mgr_d.topo_pend = pend_t'(1);
       mgr_d.topo_open = announce_open;
       mgr_d.topo_release = release_now;
@@ -630,7 +633,7 @@ module lrs_ring_mgr
       mgr_d.flush = 1'b1;
       mgr_d.window = '1;
       mgr_d.wait_start = '1;
-      mgr_d.wait_seq = {NumRingPorts{mgr_q.topo_seq}};
+      wait_seq_d = {NumRingPorts{mgr_q.topo_seq}};
       copy_lost = (mgr_d.topo_pend == '1);
       mgr_d.topo_pend = pend_add(mgr_d.topo_pend);
       mgr_d.topo_left = mgr_q.topo_left - 1'b1;
@@ -720,7 +723,7 @@ module lrs_ring_mgr
         mgr_d.window[p] = 1'b1;
         mgr_d.return_window[p] = 1'b1;
         mgr_d.wait_start[p] = 1'b1;
-        mgr_d.wait_seq[p] = mgr_d.topo_seq;
+        wait_seq_d[p] = mgr_d.topo_seq;
       end
     end
 
@@ -738,9 +741,11 @@ module lrs_ring_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mgr_q <= MgrReset;
+      mgr_q      <= MgrReset;
+      wait_seq_q <= '0;
     end else begin
-      mgr_q <= mgr_d;
+      mgr_q      <= mgr_d;
+      wait_seq_q <= wait_seq_d;
     end
   end
 
@@ -751,7 +756,7 @@ module lrs_ring_mgr
   assign flush_o = mgr_q.flush;
   assign window_open_o = mgr_q.window;
   assign wait_start_o = mgr_q.wait_start;
-  assign wait_seq_o = mgr_q.wait_seq;
+  assign wait_seq_o = wait_seq_q;
   assign events_o = mgr_q.events;
   assign irq_o = mgr_q.irq;
 
