@@ -141,10 +141,12 @@ module lrs_ring_tx
       ctrl_q  <= '0;
     end else begin
       unique case (state_q)
+        // The header follows the request in every idle cycle, so the take, which lies on the
+        // worst path, does not drive the enables of the header registers.
         GEN_IDLE: begin
+          words_q <= header;
           if (start) begin
             state_q <= GEN_SEND;
-            words_q <= header;
             count_q <= '0;
             ctrl_q  <= ctrl_new;
           end
