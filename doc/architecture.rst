@@ -85,7 +85,7 @@ Ring engine
 
 The engine is one unit with two roles, and the role bit holds the unused one in reset. It never touches frames itself. It sees every good ring-control frame of ports 0 and 1 as a set of fields from the classifier, once the frame has ended, with the receive SFD time. It asks the generator for frames as requests (type, flags, sequences, ports, urgency), and the generator writes each one into the buffer through its own ingress writer as source 5, so the engine's frames take the same path as any received frame and draw on the ring-control reserve. Test frames carry the timestamp flag, so each transmitting MAC writes its own SFD time into them, and one stored frame serves both ring ports.
 
-The engine drives the state of ports 0 and 1 through the register file, which still forces Disabled while a link is down. Its flushes are merged with software flushes at the FDB, and every flush steps the epochs of ports 0 and 1, which also purges their queued data at dequeue. The drop windows are kept beside the engine because they need only its open pulses, the egress units' report of topology changes still waiting in a ring-control queue, the engine's wait per port and the time base. The engine keeps, per ring port, the newest topology-change sequence that the neighbour has shown in a continuity frame, a topology change or a test frame, and holds a port's window while that is older than the change the window was opened for. This is what stops a data frame that was looked up before a change from going all the way round when a copy of the change is lost or arrives behind it, and it costs a window of up to one full-size frame time at each end after a change instead of W alone.
+The engine drives the state of ports 0 and 1 through the register file, which still forces Disabled while a link is down. Its flushes are merged with software flushes at the FDB, and every flush steps the epochs of ports 0 and 1, which also purges their queued data at dequeue. The drop windows are kept beside the engine because they need only its open pulses, the egress units' report of topology changes still waiting in a ring-control queue, the engine's wait per port and the time base. The engine keeps, per ring port, the topology-change sequence that the neighbour showed last in a continuity frame, a topology change or a test frame, and holds a port's window until that sequence lies between the change the window was opened for and the switch's own. The bound by our own sequence matters after a manager's restart, when a neighbour can still show a sequence from before it that compares newer than the restarted ones. This is what stops a data frame that was looked up before a change from going all the way round when a copy of the change is lost or arrives behind it, and it costs a window of up to one full-size frame time at each end after a change instead of W alone.
 
 The classifier relays ring-control frames on a client and marks the urgent ones, so a relay never waits for the engine. Urgency is carried in the queue entry. An egress unit that gets an urgent frame while it is sending a data frame cuts the data frame short with an abort word, sends the urgent frame, and sends the data frame again from its head cell afterwards if its port is still forwarding and has not been flushed. The ring-control queue is kept in flops, because it has only two places and replacing a waiting test frame must be cheap.
 

@@ -39,6 +39,8 @@ JOBS = [
     ("ring_roles", "ring_roles.sby", None, "proof",
      ["ring_roles_apart", "ring_idle_role_quiet", "ring_held_blocks", "ring_hold_start",
       "ring_hold_quiet", "ring_echo_after_flush", "ring_seq_shown", "ring_wait_while_up"]),
+    ("ring_neighbour", "ring_neighbour.sby", None, "proof",
+     ["nbr_shown_last", "nbr_wait_kept", "nbr_wait_ended"]),
     ("ring_window", "ring_window.sby", None, "proof",
      ["window_kept_open", "window_closed_on_time", "window_times", "window_retired"]),
 ]

@@ -215,16 +215,21 @@ module lrs_ring
   // windows at once.
   ports_t                       wait_start;
   ring_seq_t [NumRingPorts-1:0] wait_seq;
+  ring_seq_t                    own_seq;
 
   assign wait_start = mgr_wait_start | client_wait_start;
   for (genvar p = 0; p < NumRingPorts; p++) begin : g_wait_seq
     assign wait_seq[p] = mgr_wait_start[p] ? mgr_wait_seq[p] : client_wait_seq[p];
   end
 
+  // The idle role holds its reset sequence of 0, so our own sequence needs no role select either.
+  assign own_seq = mgr_status.topo_seq | client_status.topo_seq;
+
   lrs_ring_neighbour u_neighbour (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .run_i        (running_q),
+      .own_seq_i    (own_seq),
       .link_i       (link_i),
       .nbr_valid_i  (nbr_valid_i),
       .nbr_seq_i    (nbr_seq_i),
@@ -292,6 +297,7 @@ module lrs_ring
   `LRS_ASSERT(TopoSeqMovesWithEcho, $changed(topo_seq_o) && $past(run_o, 2) && $past(run_o)
                                     |-> echo_o == '1, clk_i, rst_ni)
   `LRS_ASSERT(WaitNotWhileStopped, !running_q |-> window_wait_o == '0, clk_i, rst_ni)
+  `LRS_ASSERT(OwnSeqOfRole, running_q && run_o |-> own_seq == status_o.topo_seq, clk_i, rst_ni)
   `LRS_ASSERT(WaitRolesApart, !(mgr_wait_start != '0 && client_wait_start != '0), clk_i, rst_ni)
   `LRS_ASSERT(ClientSendsNoCloseSeq, client_tx.close_seq == '0, clk_i, rst_ni)
   `LRS_ASSERT(IdleManagerNoCloseSeq, !cfg_i.manager |-> mgr_tx.close_seq == '0, clk_i, rst_ni)

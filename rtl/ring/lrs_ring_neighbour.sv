@@ -1,9 +1,9 @@
 // Neighbour sequences and drop-window waits of the two ring ports
 //
-// Each ring port keeps the newest topology-change sequence that its neighbour has shown, from the
+// Each ring port keeps the topology-change sequence that its neighbour showed last, from the
 // continuity frames, topology changes and test frames received on it. A role asks a port to wait
-// when it opens the port's window for a sequence, and the port then holds its window open until
-// the neighbour has shown that sequence or a newer one. A wait ends early when the port is
+// when it opens the port's window for a sequence k, and the port then holds its window open until
+// the value shown lies between k and our own sequence. A wait ends early when the port is
 // Disabled or the engine stops, and a client's restart frame ends every wait.
 module lrs_ring_neighbour
   import lrs_pkg::*;
@@ -12,6 +12,8 @@ module lrs_ring_neighbour
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            run_i,
+    // our own topology-change sequence, a manager's own or a client's latest seen
+    input  ring_seq_t                       own_seq_i,
     // The port is not Disabled.
     input  logic         [NumRingPorts-1:0] link_i,
     input  logic         [NumRingPorts-1:0] nbr_valid_i,
@@ -66,9 +68,12 @@ module lrs_ring_neighbour
     end
   end
 
-  // newest sequence shown per port
-  // Only the valid bits and the waits follow the run, which keeps its load small because it lies
-  // on the worst path through the generator's take.
+  // last sequence shown per port
+  // Every showing frame replaces the value, older or not, because a neighbour that took a
+  // restarted manager's sequences shows older ones from then on. Two frames on one port end at
+  // least a minimum frame apart, so the two sources never meet in one cycle in practice, and the
+  // continuity frame is taken last if they do. Only the valid bits and the waits follow the run,
+  // which keeps its load small because it lies on the worst path through the generator's take.
   ports_t                       shown_valid_q;
   ring_seq_t [NumRingPorts-1:0] shown_q;
 
@@ -78,36 +83,29 @@ module lrs_ring_neighbour
       shown_q       <= '0;
     end else begin
       for (int p = 0; p < NumRingPorts; p++) begin
-        logic      valid;
-        ring_seq_t seq;
-
-        valid = shown_valid_q[p];
-        seq   = shown_q[p];
-        if (cont_valid_q[p] && (!valid || seq_newer(cont_seq_q[p], seq))) begin
-          valid = 1'b1;
-          seq   = cont_seq_q[p];
+        shown_valid_q[p] <= run_i && (shown_valid_q[p] || cont_valid_q[p] || frame_valid_q[p]);
+        if (cont_valid_q[p]) begin
+          shown_q[p] <= cont_seq_q[p];
+        end else if (frame_valid_q[p]) begin
+          shown_q[p] <= frame_seq_q;
         end
-        if (frame_valid_q[p] && (!valid || seq_newer(frame_seq_q, seq))) begin
-          valid = 1'b1;
-          seq   = frame_seq_q;
-        end
-
-        shown_valid_q[p] <= run_i && valid;
-        shown_q[p]       <= seq;
       end
     end
   end
 
   // waits
-  // Two waits on one port merge into a wait for the newer sequence, which covers both. A restart
-  // frame ends the waits before a new one starts from it.
+  // A wait ends once the value shown lies between its sequence and ours, both included. No
+  // neighbour can rightly show one newer than ours, so a value left from before a manager's
+  // restart keeps the wait. Two waits on one port merge into a wait for the newer sequence,
+  // which covers both. A restart frame ends the waits before a new one starts from it.
   ports_t                       wait_q;
   ring_seq_t [NumRingPorts-1:0] wait_seq_q;
   ports_t                       shown_enough;
   ports_t                       wait_kept;
 
   for (genvar p = 0; p < NumRingPorts; p++) begin : g_port
-    assign shown_enough[p] = shown_valid_q[p] && !seq_newer(wait_seq_q[p], shown_q[p]);
+    assign shown_enough[p] = shown_valid_q[p] && !seq_newer(wait_seq_q[p], shown_q[p])
+        && !seq_newer(shown_q[p], own_seq_i);
     assign wait_kept[p] = wait_q[p] && !shown_enough[p] && !wait_clear_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,10 +140,23 @@ module lrs_ring_neighbour
                 clk_i, rst_ni)
     `LRS_ASSERT(WaitEndsWhenShown, wait_q[p] && shown_enough[p] && !wait_start_i[p] |=> !wait_q[p],
                 clk_i, rst_ni)
-    `LRS_ASSERT(ShownNeverOlder,
-                run_i && shown_valid_q[p] |=> !run_i || (shown_valid_q[p] && !seq_newer(
-                    $past(shown_q[p]), shown_q[p]
-                )),
+    `LRS_ASSERT(ShownTakesLast,
+                run_i && cont_valid_q[p] |=> !run_i || (shown_valid_q[p]
+                && shown_q[p] == $past(cont_seq_q[p])),
+                clk_i, rst_ni)
+    `LRS_ASSERT(ShownTakesFrame,
+                run_i && frame_valid_q[p] && !cont_valid_q[p] |=> !run_i || (shown_valid_q[p]
+                && shown_q[p] == $past(frame_seq_q)),
+                clk_i, rst_ni)
+    `LRS_ASSERT(ShownKept,
+                !cont_valid_q[p] && !frame_valid_q[p] |=> $stable(shown_q[p]),
+                clk_i, rst_ni)
+    `LRS_ASSERT(WaitEndsOnlyInRange,
+                run_i && link_i[p] && wait_q[p] && !wait_clear_i && !wait_start_i[p]
+                |=> wait_q[p] || $past(
+                    shown_valid_q[p] && !seq_newer(wait_seq_q[p], shown_q[p])
+                    && !seq_newer(shown_q[p], own_seq_i)
+                ),
                 clk_i, rst_ni)
     `LRS_ASSERT(ShownClearedWhileStopped, !run_i |=> !shown_valid_q[p], clk_i, rst_ni)
   end

@@ -1,0 +1,25 @@
+// Neighbour sequence checker
+bind lrs_ring_neighbour lrs_ring_neighbour_props u_neighbour_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .run_i        (run_i),
+    .own_seq_i    (own_seq_i),
+    .link_i       (link_i),
+    .nbr_valid_i  (nbr_valid_i),
+    .nbr_seq_i    (nbr_seq_i),
+    .rx_valid_i   (rx_valid_i),
+    .rx_port_i    (rx_port_i),
+    .rx_i         (rx_i),
+    .wait_clear_i (wait_clear_i),
+    .wait_start_i (wait_start_i),
+    .wait_seq_i   (wait_seq_i),
+    .window_wait_o(window_wait_o),
+    .cont_valid_q (cont_valid_q),
+    .cont_seq_q   (cont_seq_q),
+    .frame_valid_q(frame_valid_q),
+    .frame_seq_q  (frame_seq_q),
+    .shown_valid_q(shown_valid_q),
+    .shown_q      (shown_q),
+    .wait_q       (wait_q),
+    .wait_seq_q   (wait_seq_q)
+);
