@@ -133,7 +133,7 @@ module lrs_ring_client_props
   end
   assign busy_any = rx_busy_i | busy_q | busy_late_q;
 
-  ports_t down_edge, up_edge, release_now, closing_bad, stop_now, due_now, offered, loaded, taken;
+  ports_t down_edge, up_edge, release_now, closing_bad, restart_bad, stop_now, due_now, offered, loaded, taken;
   ports_t holding_back;
   ticks_t spacing;
 
@@ -216,17 +216,18 @@ module lrs_ring_client_props
     // releases when its closing round (bytes 22 and 23) is newer than the test sequence noted for
     // the port, a test frame whether or not it acts as a change, and a port held for 16,384 test
     // rounds is freed by any such frame or release. Before the first test frame a change releases
-    // and stops nothing.
+    // and stops nothing, and a restart frame releases nothing.
     for (int p = 0; p < NumRingPorts; p++) begin
       if (f_newer && s_held_q[p] && s_age_q[p] != AgeMax) begin
         s_age_d[p] = s_age_q[p] + 1'b1;
       end
-      release_now[p] = s_held_q[p] && s_test_seen_q
+      release_now[p] = s_held_q[p] && s_test_seen_q && !f_restart
           && ((f_closed && (seq_newer(f_q.close_seq, s_noted_test_q[p]) || s_age_q[p] == AgeMax))
           || (f_topo && f_q.flags[FlagRelease]
           && (seq_newer(f_q.topo_seq, s_noted_test_q[p]) || s_age_q[p] == AgeMax)));
       closing_bad[p] = enable_i && link_i[p] && s_held_q[p] && f_closed
           && !seq_newer(f_q.close_seq, s_noted_test_q[p]) && s_age_q[p] != AgeMax;
+      restart_bad[p] = enable_i && link_i[p] && s_held_q[p] && f_restart;
       stop_now[p] = f_change && f_open && s_test_seen_q
           && (left_q[p] != '0 || owed_eff[p] > 3'(offered[p]))
           && seq_newer(f_change_seq, s_down_topo_q[p]);
@@ -236,7 +237,7 @@ module lrs_ring_client_props
       end
     end
 
-    // Restart frame after the releases it gives, and the first test frame after the enable. A
+    // Restart frame, and the first test frame after the enable. A
     // restart frame leaves the copy already offered as it is, while the first test frame also
     // converts an offered copy with the unknown flag, which goes out again if it is held back.
     if (f_restart || f_first) begin
@@ -493,7 +494,7 @@ module lrs_ring_client_props
   // restart test frame that moves the sequence flushes and opens a window as a change does, and a
   // released port opens its own window and waits for the latest sequence seen.
   logic flush_due_q, clear_due_q;
-  logic [NumRingPorts-1:0] window_due_q, closing_bad_q;
+  logic [NumRingPorts-1:0] window_due_q, closing_bad_q, restart_bad_q;
   ring_seq_t [NumRingPorts-1:0] wait_due_q;
   logic offer_new;
   logic tx_valid_q;
@@ -505,6 +506,7 @@ module lrs_ring_client_props
       window_due_q <= '0;
       wait_due_q <= '0;
       closing_bad_q <= '0;
+      restart_bad_q <= '0;
       tx_valid_q <= 1'b0;
     end else begin
       flush_due_q <= enable_i && (f_change || f_moves || f_down || down_edge != '0);
@@ -515,6 +517,7 @@ module lrs_ring_client_props
         wait_due_q[p] <= release_now[p] ? s_seen_topo_d : f_change_seq;
       end
       closing_bad_q <= closing_bad;
+      restart_bad_q <= restart_bad;
       tx_valid_q <= tx_valid_o;
     end
   end
@@ -524,7 +527,7 @@ module lrs_ring_client_props
 
   // checks
   logic held_forwards, held_unreturned, held_released, seq_wrong, state_wrong, flush_wrong;
-  logic window_wrong, wait_wrong, closing_release;
+  logic window_wrong, wait_wrong, closing_release, restart_release;
   logic [NumRingPorts-1:0] down_early, down_missing, down_fields_wrong, unknown_taken_wrong;
   logic [NumRingPorts-1:0] up_early, up_missing, up_fields_wrong;
 
@@ -553,9 +556,11 @@ module lrs_ring_client_props
     window_wrong = window_open_o != window_due_q;
     wait_wrong = wait_start_o != window_due_q || wait_clear_o != clear_due_q;
     closing_release = 1'b0;
+    restart_release = 1'b0;
     for (int p = 0; p < NumRingPorts; p++) begin
       wait_wrong |= window_due_q[p] && wait_seq_o[p] != wait_due_q[p];
       closing_release |= closing_bad_q[p] && !status_o.held[p];
+      restart_release |= restart_bad_q[p] && !status_o.held[p];
     end
   end
 
@@ -607,6 +612,7 @@ module lrs_ring_client_props
       client_window_on_change : assert (!window_wrong);
       client_wait_on_window : assert (!wait_wrong);
       client_release_closing : assert (!closing_release);
+      client_restart_holds : assert (!restart_release);
       client_down_not_early : assert (down_early == '0);
       client_down_on_time : assert (down_missing == '0);
       client_down_fields : assert (down_fields_wrong == '0);
@@ -698,6 +704,9 @@ module lrs_ring_client_props
   a_client_release_closing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !closing_release)
   else $error("%m: held port released by a frame marked closed whose closing round is not newer");
+  a_client_restart_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restart_release)
+  else $error("%m: held port released by a test frame with the restart flag");
   a_client_down_not_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni) down_early == '0)
   else $error("%m: link-down report taken before it fell due");

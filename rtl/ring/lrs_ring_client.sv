@@ -291,10 +291,12 @@ module lrs_ring_client
   // manager takes every report of the port's failure as stale. A test frame does so whether or not
   // it is a newer change, so a port whose closing change was lost is freed by the next round.
   // Before the first test frame nothing is released or stopped, because the sequences noted then
-  // are those of the reset, and an old frame would compare newer than them.
+  // are those of the reset, and an old frame would compare newer than them. A restart frame
+  // releases nothing either, because its closing round restarts from 0 and can compare newer than
+  // a note in the upper half of the sequence space.
   always_comb begin
     for (int p = 0; p < NumRingPorts; p++) begin
-      release_port[p] = client_q.test_seen && client_q.held[p] &&
+      release_port[p] = client_q.test_seen && !test_restart && client_q.held[p] &&
           ((rx_closed && (newer_noted_close_q[p] || client_q.held_age[p] == AgeMax)) ||
            (rx_topo && in_flags_q[FlagRelease] &&
             (newer_noted_test_q[p] || client_q.held_age[p] == AgeMax)));
@@ -324,7 +326,7 @@ module lrs_ring_client
   ring_seq_t [NumRingPorts-1:0] down_topo_next;
 
   // The sequences of a restarted manager, and those of the first test frame after the enable,
-  // are taken even when older, after any release a restart frame gives. Held ports and reports
+  // are taken even when older. Held ports and reports
   // still being repeated note the round before the frame's. The round that closes the ring
   // next may be the frame's own, and a note one less keeps the reports stale after it and lets
   // a release naming it free the ports. A port whose link changes notes the sequences after the
@@ -785,9 +787,13 @@ module lrs_ring_client
         in_valid_q |-> newer_down_topo_q[p] == seq_newer(in_change_seq_q, client_q.down_topo[p]),
         clk_i, rst_ni)
     `LRS_ASSERT(ClosedTestReleases,
-                enable_i && test_later && !in_flags_q[FlagOpen] && client_q.held[p] && seq_newer(
+                enable_i && test_later && !in_flags_q[FlagOpen] && !in_flags_q[FlagRestart]
+                && client_q.held[p] && seq_newer(
                     in_close_q, client_q.noted_test[p]
                 ) |=> !client_q.held[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(RestartReleasesNothing,
+                enable_i && test_restart && client_q.held[p] && !down_edge[p] |=> client_q.held[p],
                 clk_i, rst_ni)
     `LRS_ASSERT(ClosedReleaseNeedsNewerRound,
                 release_port[p] && rx_closed |-> seq_newer(
