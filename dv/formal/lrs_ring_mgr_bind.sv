@@ -8,6 +8,8 @@ bind lrs_ring_mgr lrs_ring_mgr_props u_mgr_props (
     .rx_i         (rx_i),
     .flush_o      (flush_o),
     .window_open_o(window_open_o),
+    .wait_start_o (wait_start_o),
+    .wait_seq_o   (wait_seq_o),
     .state_o      (state_o),
     .status_o     (status_o),
     .link_i       (link_i),
@@ -15,5 +17,7 @@ bind lrs_ring_mgr lrs_ring_mgr_props u_mgr_props (
     .tx_o         (tx_o),
     .announce     (announce),
     .repeat_due   (repeat_expire && mgr_q.topo_left != '0),
-    .topo_pend    (mgr_q.topo_pend)
+    .topo_pend    (mgr_q.topo_pend),
+    .returning    (mgr_q.returning),
+    .return_window(mgr_q.return_window)
 );

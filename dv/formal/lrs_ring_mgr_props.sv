@@ -1,7 +1,8 @@
 // Ring manager properties, bound into lrs_ring_mgr
 //
 // A manager opens both drop windows together, with a flush, whenever it decides a topology change
-// (its sequence steps), and a single window only for a returned port that starts to forward. A
+// (its sequence steps), and a single window only for a returned port that starts to forward,
+// which then waits for our current sequence. A
 // flush without windows comes only from a topology change received two cycles before, after the
 // input register and the decision. While a copy of a decided change waits for the generator, both
 // windows are requested in every cycle. The ring opens, a port leaves a return mark and a release
@@ -18,6 +19,8 @@ module lrs_ring_mgr_props
     input ring_fields_t                    rx_i,
     input logic                            flush_o,
     input logic         [NumRingPorts-1:0] window_open_o,
+    input logic         [NumRingPorts-1:0] wait_start_o,
+    input ring_seq_t    [NumRingPorts-1:0] wait_seq_o,
     input port_state_e  [NumRingPorts-1:0] state_o,
     input ring_status_t                    status_o,
     input logic         [NumRingPorts-1:0] link_i,
@@ -26,7 +29,10 @@ module lrs_ring_mgr_props
     // instants at which a copy falls due, and the due count for the induction lemma
     input logic                            announce,
     input logic                            repeat_due,
-    input logic         [             1:0] topo_pend
+    input logic         [             1:0] topo_pend,
+    // returned ports that have not forwarded yet, for the induction lemma
+    input logic         [NumRingPorts-1:0] returning,
+    input logic         [NumRingPorts-1:0] return_window
 );
 
   logic ring_shut, both_forward;
@@ -86,19 +92,28 @@ module lrs_ring_mgr_props
   assign change_waits = behind_q != '0 || change_offered;
   assign hold_missing = change_waits && window_open_o != '1;
 
-  // The return marks show as the held bits of the status.
-  logic [NumRingPorts-1:0] mark_q, return_forward;
+  // Ring ports whose link came back while the manager ran and that have not forwarded since.
+  // The first cycle in which such a port forwards is its start after the return, however its
+  // return mark cleared.
+  logic [NumRingPorts-1:0] link_seen_q, back_q, return_forward, return_unopened;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_q <= '0;
+      link_seen_q <= '0;
+      back_q <= '0;
     end else begin
-      mark_q <= status_o.held;
+      link_seen_q <= link_i;
+      for (int p = 0; p < NumRingPorts; p++) begin
+        back_q[p] <= enable_i && was_enabled_q && link_i[p]
+            && ((!link_seen_q[p]) || (back_q[p] && state_o[p] != PORT_FORWARDING));
+      end
     end
   end
 
   for (genvar p = 0; p < NumRingPorts; p++) begin : g_return
-    assign return_forward[p] = mark_q[p] && !status_o.held[p] && state_o[p] == PORT_FORWARDING;
+    assign return_forward[p] = back_q[p] && state_o[p] == PORT_FORWARDING;
+    assign return_unopened[p] = return_forward[p] && !(window_open_o[p] && wait_start_o[p]
+        && wait_seq_o[p] == status_o.topo_seq);
   end
 
   assign window_split = (window_open_o & ~return_forward) != '0 && window_open_o != '1;
@@ -195,10 +210,12 @@ module lrs_ring_mgr_props
       mgr_mark_indicated : assert (!mark_unindicated);
 `endif
       mgr_windows_together : assert (!window_split);
+      mgr_return_waits : assert (return_unopened == '0);
       mgr_change_opens : assert (!change_unmarked);
       mgr_flush_cause : assert (!flush_unexplained);
       mgr_change_holds_windows : assert (!hold_missing);
       lemma_mgr_copies : assert (behind_q == topo_pend);
+      lemma_mgr_returning : assert (back_q == (returning | return_window));
     end
   end
 `else
@@ -221,6 +238,9 @@ module lrs_ring_mgr_props
   a_mgr_windows_together :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !window_split)
   else $error("%m: manager opens one drop window alone");
+  a_mgr_return_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) return_unopened == '0)
+  else $error("%m: a returned port forwards without opening its window and waiting");
   a_mgr_change_opens :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !change_unmarked)
   else $error("%m: topology-change sequence stepped without a flush and both windows");

@@ -800,6 +800,10 @@ module lrs_ring_client
                     in_close_q, client_q.noted_test[p]
                 ) || client_q.held_age[p] == AgeMax,
                 clk_i, rst_ni)
+    `LRS_ASSERT(HeldForwardsOnlyWithWindow,
+                enable_i && $past(enable_i) && $past(client_q.held[p]) && !client_q.held[p]
+                && state_o[p] == PORT_FORWARDING |-> window_open_o[p] && wait_start_o[p],
+                clk_i, rst_ni)
     `LRS_ASSERT(ReleaseOpensAndWaits,
                 enable_i && release_port[p]
                 |=> window_open_o[p] && wait_start_o[p] && wait_seq_o[p] == client_q.last_topo,

@@ -78,6 +78,7 @@ module lrs_ring_mgr
     logic                           probe_want;
     ports_t                         mark;
     ports_t                         armed;
+    ports_t                         returning;
     miss_t                          miss_shared;
     miss_t [NumDirections-1:0]      miss_dir;
     logic                           loss_told;
@@ -499,13 +500,15 @@ module lrs_ring_mgr
     // own ring ports
     for (int p = 0; p < NumRingPorts; p++) begin
       if (down_edge[p]) begin
-        mgr_d.mark[p]  = 1'b0;
-        mgr_d.armed[p] = 1'b0;
+        mgr_d.mark[p]      = 1'b0;
+        mgr_d.armed[p]     = 1'b0;
+        mgr_d.returning[p] = 1'b0;
       end
       if (up_edge[p]) begin
-        mgr_d.mark[p] = 1'b1;
-        mgr_d.armed[p] = 1'b0;
-        mgr_d.urgent_want = 1'b1;
+        mgr_d.mark[p]      = 1'b1;
+        mgr_d.armed[p]     = 1'b0;
+        mgr_d.returning[p] = 1'b1;
+        mgr_d.urgent_want  = 1'b1;
       end
     end
 
@@ -716,10 +719,13 @@ module lrs_ring_mgr
       end
     end
 
-    // A returned port that starts to forward opens its window and waits for its neighbour to
-    // show our current sequence.
+    // A returned port opens its window and waits for its neighbour to show our current sequence
+    // when it first forwards. This is kept apart from the mark, because a mark can be set and
+    // cleared in one cycle (both ports up together, or the primary up while the secondary
+    // blocks), and a secondary whose mark the ring state cleared forwards only later.
     for (int p = 0; p < NumRingPorts; p++) begin
-      if (mgr_q.mark[p] && !mgr_d.mark[p] && mgr_d.port_state[p] == PORT_FORWARDING) begin
+      if (mgr_d.returning[p] && mgr_d.port_state[p] == PORT_FORWARDING) begin
+        mgr_d.returning[p] = 1'b0;
         mgr_d.window[p] = 1'b1;
         mgr_d.return_window[p] = 1'b1;
         mgr_d.wait_start[p] = 1'b1;
@@ -835,6 +841,7 @@ module lrs_ring_mgr
   ring_seq_t   test_seq_q;
   ring_state_e ring_q;
   ports_t      mark_q;
+  ports_t      up_edge_q;
   logic        opener_q;
   logic        primary_free_q;
   logic        secondary_free_q;
@@ -849,6 +856,7 @@ module lrs_ring_mgr
       test_seq_q <= '0;
       ring_q <= RING_CLOSED;
       mark_q <= '0;
+      up_edge_q <= '0;
       opener_q <= 1'b0;
       primary_free_q <= 1'b0;
       secondary_free_q <= 1'b0;
@@ -863,6 +871,7 @@ module lrs_ring_mgr
       test_seq_q <= mgr_q.test_seq;
       ring_q <= mgr_q.ring;
       mark_q <= mgr_q.mark;
+      up_edge_q <= enable_i ? up_edge : '0;
       opener_q <= (mgr_q.ring == RING_LOSS) ? ind_one : indication;
       primary_free_q <= primary_free;
       secondary_free_q <= secondary_free;
@@ -984,9 +993,13 @@ module lrs_ring_mgr
   `LRS_ASSERT(AnnounceWaits, enable_i && announce |=> both_wait_current, clk_i, rst_ni)
   `LRS_ASSERT(RepeatWaitsForSequence, repeat_due |=> both_wait_current, clk_i, rst_ni)
   for (genvar p = 0; p < NumRingPorts; p++) begin : gen_return_window
-    `LRS_ASSERT(ReturnWindowOnForward,
-                steady |-> mgr_q.return_window[p]
-                == (mark_q[p] && !mgr_q.mark[p] && state_o[p] == PORT_FORWARDING),
+    `LRS_ASSERT(ReturnWindowOnMarkCleared,
+                steady && (mark_q[p] || up_edge_q[p]) && !mgr_q.mark[p]
+                && state_o[p] == PORT_FORWARDING |-> mgr_q.return_window[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(ReturnWindowOnFirstForward,
+                steady && mgr_q.return_window[p] |-> state_o[p] == PORT_FORWARDING
+                && $past(state_o[p]) != PORT_FORWARDING,
                 clk_i, rst_ni)
     `LRS_ASSERT(ReturnWaitsForSequence,
                 mgr_q.return_window[p] |-> window_open_o[p] && wait_start_o[p]
