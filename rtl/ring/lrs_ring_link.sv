@@ -2,10 +2,11 @@
 //
 // We sit between the port's egress unit and its MAC and hand the MAC a continuity frame of our own
 // between two queued frames when no word has gone for 10 us, or at once when the port hears its
-// neighbour again. While the engine runs, the port hears nothing after 30 us without a received
-// word or after two bad frames in a row, and a flagged continuity frame from the neighbour makes it
-// silent as well until an unflagged one arrives. We also tell the ring engine while a frame is
-// arriving on the port.
+// neighbour again or the engine asks for an echo. Each frame shows the switch's topology-change
+// sequence. While the engine runs, the port hears nothing after 30 us without a received word or
+// after two bad frames in a row, and a flagged continuity frame from the neighbour makes it silent
+// as well until an unflagged one arrives. We also pass the engine the sequence that every good
+// continuity frame from the neighbour shows, and tell it while a frame is arriving on the port.
 module lrs_ring_link
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -21,6 +22,8 @@ module lrs_ring_link
     input  mac_addr_t        station_i,
     input  mac_addr_t        group_i,
     input  etype_t           etype_i,
+    input  ring_seq_t        topo_seq_i,
+    input  logic             echo_i,
     input  logic             queue_valid_i,
     output logic             queue_ready_o,
     output logic             queue_held_o,
@@ -34,7 +37,9 @@ module lrs_ring_link
     input  rx_err_t          rx_err_i,
     input  logic             rx_taken_i,
     output logic             silent_o,
-    output logic             rx_busy_o
+    output logic             rx_busy_o,
+    output logic             nbr_valid_o,
+    output ring_seq_t        nbr_seq_o
 );
 
   `include "lrs_assert.svh"
@@ -49,6 +54,7 @@ module lrs_ring_link
   localparam int unsigned AddrBytes = 6;
   localparam int unsigned EtypeBytes = $bits(etype_t) / 8;
   localparam int unsigned OffsetStation = 6;
+  localparam int unsigned SeqBytes = $bits(ring_seq_t) / 8;
   localparam int unsigned WordCountW = $clog2(RingFrameWords);
   localparam int unsigned IdleW = $clog2(ContinuityIdleUs + 1);
   localparam int unsigned QuietW = $clog2(ContinuityLossUs + 1);
@@ -62,23 +68,27 @@ module lrs_ring_link
 
   typedef logic [WordCountW-1:0] word_count_t;
 
-  // The flag sits in the last word that a received frame is matched on.
+  // The flag sits in the last word that a received frame is matched on, and the sequence in the
+  // word after it.
   localparam int unsigned FlagWord = OffsetFlags / WordBytes;
   localparam int unsigned FlagBit = 8 * (OffsetFlags % WordBytes) + FlagDeaf;
   localparam int unsigned MatchWords = FlagWord + 1;
   localparam int unsigned MatchBytes = MatchWords * WordBytes;
   localparam int unsigned MatchIndexW = $clog2(MatchWords);
-  localparam int unsigned MatchCountW = $clog2(MatchWords + 1);
+  localparam int unsigned SeqWord = OffsetSeq / WordBytes;
+  localparam int unsigned SeqWords = SeqWord + 1;
+  localparam int unsigned MatchCountW = $clog2(SeqWords + 1);
   localparam logic [7:0] TypeMask = 8'({$bits(ring_type_e) {1'b1}});
   localparam word_count_t FlagLoad = word_count_t'(FlagWord - 1);
 
   typedef logic [MatchCountW-1:0] match_count_t;
 
   // frame header, byte 0 in bits [7:0], zero from byte 24 on
-  logic [HeaderWords-1:0][31:0] header;
-  logic                         deaf_q;
-  logic                         watch;
-  logic                         rx_good;
+  logic      [HeaderWords-1:0][31:0] header;
+  logic                              deaf_q;
+  logic                              watch;
+  logic                              rx_good;
+  ring_seq_t                         shown_seq_q;
 
   always_comb begin
     logic [HeaderBytes-1:0][7:0] bytes;
@@ -92,6 +102,9 @@ module lrs_ring_link
     end
     bytes[OffsetType] = 8'(RING_CONTINUITY);
     bytes[OffsetFlags][FlagDeaf] = deaf_q && watch;
+    for (int k = 0; k < SeqBytes; k++) begin
+      bytes[OffsetSeq+k] = shown_seq_q[8*(SeqBytes-1-k)+:8];
+    end
     bytes[OffsetPort] = 8'(Port);
     header = bytes;
   end
@@ -103,6 +116,8 @@ module lrs_ring_link
   logic                    queue_open_q;
   logic                    offer_q;
   logic                    owed_q;
+  logic                    echo_q;
+  logic                    echo_behind_q;
   logic        [IdleW-1:0] idle_q;
   logic                    sending_allowed;
   logic                    mac_fire;
@@ -110,10 +125,13 @@ module lrs_ring_link
   logic                    send_fire;
   logic                    due;
   logic                    between;
-  logic                    start_owed;
+  logic                    start_ahead;
   logic                    start;
+  logic                    first_fire;
   logic                    heard_again;
   logic                    flag_unloaded;
+  logic                    first_unloaded;
+  logic                    queue_waiting;
   word_count_t             next_count;
   logic        [     31:0] next_data;
 
@@ -125,10 +143,12 @@ module lrs_ring_link
 
   // A queued word that the MAC has been shown must stay until it is taken, so nothing starts
   // then. When the count runs out, a queued frame that is already offered goes first and its words
-  // restart the count. A frame owed to a neighbour that we hear again goes ahead of the next one.
+  // restart the count. A frame owed to a neighbour that we hear again, and an echo, go ahead of the
+  // next one.
   assign between = sending_allowed && !sending_q && !queue_open_q && !offer_q;
-  assign start_owed = between && owed_q;
-  assign start = start_owed || (between && due && !queue_valid_i);
+  assign start_ahead = between && (owed_q || (echo_q && !echo_behind_q));
+  assign start = start_ahead || (between && due && !queue_valid_i);
+  assign first_fire = send_fire && (count_q == '0);
 
   assign next_count = start ? '0 : count_q + 1'b1;
   assign next_data = (next_count < word_count_t'(HeaderWords))
@@ -146,7 +166,7 @@ module lrs_ring_link
     if (!rst_ni) begin
       offer_q <= 1'b0;
     end else begin
-      offer_q <= !sending_q && !start_owed && queue_valid_i && !mac_ready_i;
+      offer_q <= !sending_q && !start_ahead && queue_valid_i && !mac_ready_i;
     end
   end
 
@@ -178,6 +198,48 @@ module lrs_ring_link
     end
   end
 
+  // echo
+  // The sequence is taken when the first word goes to the MAC, so a frame that is starting, or
+  // whose first word still waits, already shows the sequence of the request and serves it.
+  // A queued frame that already waits at the request left its queue before the flush that the
+  // echo follows, so it goes first, even when it only waits for a continuity frame to end. Sent
+  // after the echo, it could reach the neighbour after the sequence that it must precede.
+  assign first_unloaded = start || (sending_q && count_q == '0 && !send_fire);
+  assign queue_waiting  = queue_valid_i && !queue_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      echo_q <= 1'b0;
+    end else if (!sending_allowed) begin
+      echo_q <= 1'b0;
+    end else if (echo_i) begin
+      echo_q <= !first_unloaded || queue_waiting;
+    end else if (start && !echo_behind_q) begin
+      echo_q <= 1'b0;
+    end
+  end
+
+  // A withdrawn frame clears the wait as well, because a cut takes it back whole.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      echo_behind_q <= 1'b0;
+    end else if (!sending_allowed) begin
+      echo_behind_q <= 1'b0;
+    end else if (echo_i) begin
+      echo_behind_q <= queue_waiting;
+    end else if (!queue_waiting) begin
+      echo_behind_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_seq_q <= '0;
+    end else if (first_fire) begin
+      shown_seq_q <= topo_seq_i;
+    end
+  end
+
   // Once started, the frame is handed over whole, also when the enable or the link falls, so
   // the MAC never sees a frame without its end.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,8 +258,8 @@ module lrs_ring_link
     end
   end
 
-  assign mac_valid_o   = sending_q || (queue_valid_i && !start_owed);
-  assign queue_ready_o = !sending_q && !start_owed && mac_ready_i;
+  assign mac_valid_o   = sending_q || (queue_valid_i && !start_ahead);
+  assign queue_ready_o = !sending_q && !start_ahead && mac_ready_i;
   assign queue_held_o  = sending_q;
 
   always_comb begin
@@ -270,16 +332,19 @@ module lrs_ring_link
   end
 
   // continuity frames from the neighbour
-  // The group address, EtherType, type and flag sit in the first words, and the origin is not
-  // compared, so the frame is judged at its end once the MAC has found it good.
+  // The group address, EtherType, type, flag and sequence sit in the first words, and the origin
+  // is not compared, so the frame is judged at its end once the MAC has found it good.
   match_count_t                         match_count_q;
   logic         [MatchIndexW-1:0]       match_index;
   logic         [ MatchWords-1:0][31:0] match_mask;
   logic                                 match_q;
   logic                                 match_word;
   logic                                 flag_q;
+  ring_seq_t                            seq_q;
   logic                                 flagged_q;
   logic                                 continuity_end;
+  logic                                 nbr_valid_q;
+  ring_seq_t                            nbr_seq_q;
 
   always_comb begin
     logic [MatchBytes-1:0][7:0] mask_bytes;
@@ -302,23 +367,34 @@ module lrs_ring_link
       match_count_q <= '0;
       match_q       <= 1'b0;
       flag_q        <= 1'b0;
+      seq_q         <= '0;
     end else if (rx_end_i) begin
       match_count_q <= '0;
       match_q       <= 1'b0;
       flag_q        <= 1'b0;
+      seq_q         <= '0;
     end else if (rx_word_i) begin
-      if (match_count_q != match_count_t'(MatchWords)) begin
+      if (match_count_q != match_count_t'(SeqWords)) begin
         match_count_q <= match_count_q + 1'b1;
-        match_q       <= match_word && (match_q || match_count_q == '0);
+      end
+      if (match_count_q < match_count_t'(MatchWords)) begin
+        match_q <= match_word && (match_q || match_count_q == '0);
       end
       if (match_count_q == match_count_t'(FlagWord)) begin
         flag_q <= rx_data_i[FlagBit];
       end
+      if (match_count_q == match_count_t'(SeqWord)) begin
+        for (int k = 0; k < SeqBytes; k++) begin
+          seq_q[8*(SeqBytes-1-k)+:8] <= rx_data_i[8*k+:8];
+        end
+      end
     end
   end
 
+  // Every good frame is far longer than the words we match, so requiring the sequence word as
+  // well judges the same frames as the flag alone did.
   assign continuity_end = rx_end_i && rx_good && match_q
-      && (match_count_q == match_count_t'(MatchWords));
+      && (match_count_q == match_count_t'(SeqWords));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,6 +408,25 @@ module lrs_ring_link
 
   // The registers lag a disable or a link loss by a cycle, which the gate hides.
   assign silent_o = (deaf_q || flagged_q) && watch;
+
+  // shown sequence
+  // The pulse comes in the cycle after the frame's last word, together with the flag that the
+  // frame sets. It is given for every good continuity frame, and the engine judges it by its own
+  // state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nbr_valid_q <= 1'b0;
+      nbr_seq_q   <= '0;
+    end else begin
+      nbr_valid_q <= continuity_end;
+      if (continuity_end) begin
+        nbr_seq_q <= seq_q;
+      end
+    end
+  end
+
+  assign nbr_valid_o = nbr_valid_q;
+  assign nbr_seq_o   = nbr_seq_q;
 
   // frame arriving
   // A frame counts as arriving from its first word until the classifier takes its record, so the
@@ -362,12 +457,19 @@ module lrs_ring_link
 `ifndef SYNTHESIS
   // words of the continuity frame handed over so far, counted apart from the frame's own count
   localparam logic [WordCountW:0] WordsBeforeLast = (WordCountW + 1)'(RingFrameWords - 1);
+  localparam logic [WordCountW:0] WordsBeforeSeq = (WordCountW + 1)'(SeqWord);
 
-  logic [WordCountW:0] sent_words_q;
-  logic                sent_last;
-  logic                queue_waits;
-  logic                queue_behind;
-  logic                flag_load;
+  logic      [WordCountW:0] sent_words_q;
+  logic                     sent_last;
+  logic                     queue_waits;
+  logic                     queue_behind;
+  logic                     queue_shown;
+  logic                     flag_load;
+  logic                     echo_wait_q;
+  logic                     queue_first_q;
+  ring_seq_t                first_seq_q;
+  logic                     seq_on_mac;
+  logic      [        31:0] seq_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -379,10 +481,49 @@ module lrs_ring_link
     end
   end
 
+  // An echo request waits for the first word of a continuity frame handed over after it and after
+  // any queued frame that was waiting at the request. A first word handed over in the request
+  // cycle is too early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_first_q <= 1'b0;
+    end else if (!sending_allowed) begin
+      queue_first_q <= 1'b0;
+    end else if (echo_i) begin
+      queue_first_q <= queue_valid_i && !queue_ready_o;
+    end else if (queue_fire || !queue_valid_i) begin
+      queue_first_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      echo_wait_q <= 1'b0;
+    end else if (!sending_allowed) begin
+      echo_wait_q <= 1'b0;
+    end else if (echo_i) begin
+      echo_wait_q <= 1'b1;
+    end else if (send_fire && sent_words_q == '0 && !queue_first_q) begin
+      echo_wait_q <= 1'b0;
+    end
+  end
+
+  // sequence at the first word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_seq_q <= '0;
+    end else if (send_fire && sent_words_q == '0) begin
+      first_seq_q <= topo_seq_i;
+    end
+  end
+
   assign sent_last = send_fire && mac_word_o.last;
   assign queue_waits = queue_valid_i && !queue_ready_o && !sending_q;
   assign queue_behind = queue_valid_i && sending_q;
   assign flag_load = send_fire && (count_q == FlagLoad);
+  assign queue_shown = mac_valid_o && !sending_q;
+  assign seq_on_mac = sending_q && (sent_words_q == WordsBeforeSeq);
+  assign seq_word = {16'h0000, first_seq_q[7:0], first_seq_q[15:8]};
 
   `LRS_ASSERT(ContinuityFrameLength, sent_last |-> sent_words_q == WordsBeforeLast, clk_i, rst_ni)
   `LRS_ASSERT(QueueHeldUntilTaken, queue_waits |=> queue_valid_i && $stable(queue_word_i), clk_i,
@@ -391,11 +532,21 @@ module lrs_ring_link
               rst_ni)
   `LRS_ASSERT(FlagFollowsDeaf, flag_load |=> data_q[FlagBit] == $past(deaf_q && watch), clk_i,
               rst_ni)
+  `LRS_ASSERT(SeqFromFirstWord, seq_on_mac |-> mac_word_o.data == seq_word, clk_i, rst_ni)
+  `LRS_ASSERT(
+      EchoGoesAhead,
+      echo_wait_q && !queue_first_q && sending_allowed && queue_shown |-> queue_open_q || offer_q,
+      clk_i, rst_ni)
+  `LRS_ASSERT(EchoAtOnce, echo_wait_q && !queue_first_q && between |-> start, clk_i, rst_ni)
+  `LRS_ASSERT(EchoBehindWaitingFrame,
+              echo_wait_q && queue_first_q && queue_valid_i && start |-> owed_q, clk_i, rst_ni)
 `endif
 
   `LRS_ASSERT(AbortInsideFrame, queue_fire && queue_word_i.abort |-> queue_open_q, clk_i, rst_ni)
   `LRS_ASSERT(NoSendInsideQueuedFrame, sending_q |-> !queue_open_q, clk_i, rst_ni)
-  `LRS_ASSERT(OwedGoesAhead, owed_q && queue_fire |-> queue_open_q, clk_i, rst_ni)
+  `LRS_ASSERT(OwedGoesAhead,
+              owed_q && sending_allowed && mac_valid_o && !sending_q |-> queue_open_q || offer_q,
+              clk_i, rst_ni)
   `LRS_ASSERT(MacHeld, mac_valid_o && !mac_ready_i |=> mac_valid_o && $stable(mac_word_o), clk_i,
               rst_ni)
   `LRS_ASSERT(FrameNeverCut, sending_q && !send_fire |=> sending_q, clk_i, rst_ni)
@@ -409,15 +560,21 @@ module lrs_ring_link
               rst_ni)
   `LRS_ASSERT(FlaggedOnContinuity, $changed(flagged_q) |-> $past(continuity_end || !watch), clk_i,
               rst_ni)
-  `LRS_ASSERT(MatchCountBounded, match_count_q <= match_count_t'(MatchWords), clk_i, rst_ni)
+  `LRS_ASSERT(MatchCountBounded, match_count_q <= match_count_t'(SeqWords), clk_i, rst_ni)
+  `LRS_ASSERT(NeighbourOnContinuityEnd, nbr_valid_o |-> $past(rx_end_i && rx_good && match_q),
+              clk_i, rst_ni)
+  `LRS_ASSERT(NeighbourOnEveryContinuityFrame, continuity_end |=> nbr_valid_o, clk_i, rst_ni)
+  `LRS_ASSERT(NeighbourWithFlag, nbr_valid_o |-> flagged_q == $past(flag_q) || !$past(watch),
+              clk_i, rst_ni)
   `LRS_ASSERT(EndIsWord, rx_end_i |-> rx_word_i, clk_i, rst_ni)
   `LRS_ASSERT(TakenAfterFrame, rx_taken_i |-> rx_pending_q && !rx_word_i, clk_i, rst_ni)
   `LRS_ASSERT(HeardAgainWhileBusy, $fell(silent_o) && watch |-> rx_busy_o, clk_i, rst_ni)
   `LRS_ASSERT(DeafAfterErrors,
               watch && rx_end_i && rx_bad && errors_q == ErrorsLimit - 1'b1 |=> deaf_q, clk_i,
               rst_ni)
-  `LRS_ASSERT_KNOWN(InputsKnown, {enable_i, run_i, link_i, tick_us_i, queue_valid_i, mac_ready_i,
-                                  rx_word_i, rx_end_i, rx_taken_i}, clk_i, rst_ni)
+  `LRS_ASSERT_KNOWN(InputsKnown, {enable_i, run_i, link_i, tick_us_i, echo_i, queue_valid_i,
+                                  mac_ready_i, rx_word_i, rx_end_i, rx_taken_i}, clk_i, rst_ni)
+  `LRS_ASSERT(SeqKnown, first_fire |-> !$isunknown(topo_seq_i), clk_i, rst_ni)
   `LRS_ASSERT(QueueWordKnown, queue_valid_i |-> !$isunknown(queue_word_i), clk_i, rst_ni)
   `LRS_ASSERT(RxEndKnown, rx_end_i |-> !$isunknown({rx_data_i, rx_err_i}), clk_i, rst_ni)
 

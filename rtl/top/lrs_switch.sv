@@ -502,6 +502,13 @@ module lrs_switch
   end
 
   // link continuity
+  // The engine does not take the sequences that the neighbours show yet, and its own sequence and
+  // echo requests are not yet brought out, so the continuity frames show 0.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                    [NumRingPorts-1:0] ring_nbr_valid;
+  lrs_ring_pkg::ring_seq_t [NumRingPorts-1:0] ring_nbr_seq;
+  // verilator lint_on UNUSEDSIGNAL
+
   for (genvar port = 0; port < NumMacPorts; port++) begin : g_tx_path
     if (port < NumRingPorts) begin : g_ring
       lrs_ring_link #(
@@ -516,6 +523,8 @@ module lrs_switch
           .station_i    (cfg.station),
           .group_i      (cfg.ring_group),
           .etype_i      (cfg.ring_etype),
+          .topo_seq_i   ('0),
+          .echo_i       (1'b0),
           .queue_valid_i(tx_valid[port]),
           .queue_ready_o(tx_ready[port]),
           .queue_held_o (tx_held[port]),
@@ -529,7 +538,9 @@ module lrs_switch
           .rx_err_i     (src_status[port].err),
           .rx_taken_i   (rec_valid[port] && rec_ready[port]),
           .silent_o     (ring_silent[port]),
-          .rx_busy_o    (ring_rx_busy[port])
+          .rx_busy_o    (ring_rx_busy[port]),
+          .nbr_valid_o  (ring_nbr_valid[port]),
+          .nbr_seq_o    (ring_nbr_seq[port])
       );
     end else begin : g_local
       assign mac_tx_valid[port] = tx_valid[port];
