@@ -462,6 +462,11 @@ module lrs_switch
   logic                       [NumRingPorts-1:0] ring_rx_busy;
   logic                                          ring_run;
   lrs_ring_pkg::ring_status_t                    ring_status_shown;
+  lrs_ring_pkg::ring_seq_t                       ring_topo_seq;
+  logic                       [NumRingPorts-1:0] ring_echo;
+  logic                       [NumRingPorts-1:0] ring_nbr_valid;
+  lrs_ring_pkg::ring_seq_t    [NumRingPorts-1:0] ring_nbr_seq;
+  logic                       [NumRingPorts-1:0] ring_window_wait;
 
   // A silent ring port counts as down for the engine, as it does for the port state.
   assign ring_link_up = link_up[NumRingPorts-1:0] & ~rmii_down[NumRingPorts-1:0];
@@ -489,6 +494,11 @@ module lrs_switch
       .state_o      (ring_state),
       .flush_o      (ring_flush),
       .window_open_o(ring_window_open),
+      .window_wait_o(ring_window_wait),
+      .topo_seq_o   (ring_topo_seq),
+      .echo_o       (ring_echo),
+      .nbr_valid_i  (ring_nbr_valid),
+      .nbr_seq_i    (ring_nbr_seq),
       .status_o     (ring_status),
       .events_o     (ring_events),
       .irq_o        (ring_irq),
@@ -502,13 +512,6 @@ module lrs_switch
   end
 
   // link continuity
-  // The engine does not take the sequences that the neighbours show yet, and its own sequence and
-  // echo requests are not yet brought out, so the continuity frames show 0.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                    [NumRingPorts-1:0] ring_nbr_valid;
-  lrs_ring_pkg::ring_seq_t [NumRingPorts-1:0] ring_nbr_seq;
-  // verilator lint_on UNUSEDSIGNAL
-
   for (genvar port = 0; port < NumMacPorts; port++) begin : g_tx_path
     if (port < NumRingPorts) begin : g_ring
       lrs_ring_link #(
@@ -523,8 +526,8 @@ module lrs_switch
           .station_i    (cfg.station),
           .group_i      (cfg.ring_group),
           .etype_i      (cfg.ring_etype),
-          .topo_seq_i   ('0),
-          .echo_i       (1'b0),
+          .topo_seq_i   (ring_topo_seq),
+          .echo_i       (ring_echo[port]),
           .queue_valid_i(tx_valid[port]),
           .queue_ready_o(tx_ready[port]),
           .queue_held_o (tx_held[port]),
@@ -582,7 +585,7 @@ module lrs_switch
       .time_i     (time_bin),
       .margin_us_i(ring_cfg.window_us),
       .open_i     (ring_window_open),
-      .busy_i     (notify_busy[NumRingPorts-1:0] | ring_tx_notify_busy),
+      .busy_i     (notify_busy[NumRingPorts-1:0] | ring_tx_notify_busy | ring_window_wait),
       .window_o   (window)
   );
 
