@@ -41,6 +41,7 @@ module lrs_egress
     input  logic                            tx_ready_i,
     input  logic                            tx_held_i,
     output tx_word_t                        tx_word_o,
+    output logic                            tx_pending_o,
     output logic                            tail_drop_o,
     output logic                            discard_o,
     output lrs_ring_pkg::ring_room_t        ring_room_o,
@@ -231,6 +232,7 @@ module lrs_egress
       .tx_ready_i   (tx_ready_i),
       .tx_held_i    (tx_held_i),
       .tx_word_o    (tx_word_o),
+      .tx_pending_o (tx_pending_o),
       .done_valid_o (done_valid),
       .done_ready_i (done_ready),
       .done_head_o  (done_head),
@@ -321,8 +323,29 @@ module lrs_egress
 
   // checks
   logic held_discard;
+  logic first_owed_q;
+  logic cut_seen_q;
 
   assign held_discard = sched_discard && (pick_source == PICK_HELD);
+
+  // taken frames whose first word has not gone, apart from the reader
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_owed_q <= 1'b0;
+      cut_seen_q   <= 1'b0;
+    end else begin
+      if (take && pick_send) begin
+        first_owed_q <= 1'b1;
+      end else if ((tx_valid_o && tx_ready_i) || cut_done || job_release) begin
+        first_owed_q <= 1'b0;
+      end
+      if (take && pick_send) begin
+        cut_seen_q <= 1'b0;
+      end else if (cut) begin
+        cut_seen_q <= 1'b1;
+      end
+    end
+  end
 
   `LRS_ASSERT(RelReqStable, rel_req_o && !rel_gnt_i |=> rel_req_o && $stable(rel_head_o), clk_i,
               rst_ni)
@@ -348,6 +371,13 @@ module lrs_egress
   `LRS_ASSERT(JobNotReleasedEarly,
               rel_load && job_valid_q && !job_release |-> rel_load_head != job_q.head, clk_i,
               rst_ni)
+  `LRS_ASSERT(PendingAfterTake, take && pick_send |=> tx_pending_o, clk_i, rst_ni)
+  `LRS_ASSERT(PendingOnlyWhenOwed, tx_pending_o |-> first_owed_q, clk_i, rst_ni)
+  `LRS_ASSERT(PendingUntilFirstWord, first_owed_q && !cut_seen_q |-> tx_pending_o, clk_i, rst_ni)
+  `LRS_ASSERT(FirstWordWhilePending, tx_valid_o && tx_ready_i && first_owed_q |-> tx_pending_o,
+              clk_i, rst_ni)
+  `LRS_ASSERT(PendingEndsAtFirstWord, tx_pending_o && tx_valid_o && tx_ready_i |=> !tx_pending_o,
+              clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(StateKnown, {state_i, epoch_i, enq_offer_i, rel_gnt_i}, clk_i, rst_ni)
 
 endmodule

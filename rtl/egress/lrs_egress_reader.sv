@@ -33,6 +33,7 @@ module lrs_egress_reader
     input  logic              tx_ready_i,
     input  logic              tx_held_i,
     output tx_word_t          tx_word_o,
+    output logic              tx_pending_o,
     output logic              done_valid_o,
     input  logic              done_ready_i,
     output cell_t             done_head_o,
@@ -330,6 +331,11 @@ module lrs_egress_reader
       && (fifo_count == '0) && !walk_req_q && !walk_wait_q && !abort_pending_q;
   assign cut_done_o = drained && !cut_release_q;
   assign done_cut_o = done_valid_o && cut_release_q;
+
+  // first word owed
+  // A frame counts from the cycle after its take, and a cut frame that is taken again counts once
+  // more, because its first word goes out a second time. The ring link holds an echo behind it.
+  assign tx_pending_o = (state_q == READ_BUSY) && !pushed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -358,10 +358,12 @@ module lrs_switch
   // egress units
   logic [NumPorts-1:0] tail_drop;
   logic [NumPorts-1:0] discard;
-  // Only the ring ports have a ring-control queue, so the other ports' flags go unused.
+  // Only the ring ports have a ring-control queue and a link unit, so the other ports' flags go
+  // unused.
   // verilator lint_off UNUSEDSIGNAL
   lrs_ring_pkg::ring_room_t [NumPorts-1:0] ring_room;
   logic [NumPorts-1:0] notify_busy;
+  logic [NumPorts-1:0] tx_pending;
   // verilator lint_on UNUSEDSIGNAL
   lrs_ring_pkg::ring_hold_t [NumPorts-1:0] ring_hold;
 
@@ -399,6 +401,7 @@ module lrs_switch
         .tx_ready_i   (tx_ready[port]),
         .tx_held_i    (tx_held[port]),
         .tx_word_o    (tx_word[port]),
+        .tx_pending_o (tx_pending[port]),
         .tail_drop_o  (tail_drop[port]),
         .discard_o    (discard[port]),
         .ring_room_o  (ring_room[port]),
