@@ -25,6 +25,7 @@ module lrs_ring_link
     input  ring_seq_t        topo_seq_i,
     input  logic             echo_i,
     input  logic             queue_valid_i,
+    input  logic             queue_pending_i,
     output logic             queue_ready_o,
     output logic             queue_held_o,
     input  tx_word_t         queue_word_i,
@@ -131,7 +132,10 @@ module lrs_ring_link
   logic                    heard_again;
   logic                    flag_unloaded;
   logic                    first_unloaded;
-  logic                    queue_waiting;
+  logic                    frame_waiting;
+  ring_seq_t               seq_last_q;
+  ring_seq_t               seq_before_q;
+  ring_seq_t               seq_shown;
   word_count_t             next_count;
   logic        [     31:0] next_data;
 
@@ -199,13 +203,15 @@ module lrs_ring_link
   end
 
   // echo
-  // The sequence is taken when the first word goes to the MAC, so a frame that is starting, or
-  // whose first word still waits, already shows the sequence of the request and serves it.
-  // A queued frame that already waits at the request left its queue before the flush that the
-  // echo follows, so it goes first, even when it only waits for a continuity frame to end. Sent
-  // after the echo, it could reach the neighbour after the sequence that it must precede.
+  // The sequence is taken when the first word goes to the MAC, so a continuity frame that is
+  // starting, or whose first word still waits, serves the request unless a queued frame waits too.
+  // A frame that the egress reader has taken by the request cycle left its queue before the flush
+  // that the echo follows, so it goes first. It counts from its take on, while the reader still
+  // fetches its first word and nothing is offered yet (queue_pending_i), and also when it only
+  // waits for a continuity frame to end. Sent after the echo, it could reach the neighbour after
+  // the sequence that it must precede.
   assign first_unloaded = start || (sending_q && count_q == '0 && !send_fire);
-  assign queue_waiting  = queue_valid_i && !queue_fire;
+  assign frame_waiting  = (queue_pending_i || queue_valid_i) && !queue_open_q && !queue_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,7 +219,7 @@ module lrs_ring_link
     end else if (!sending_allowed) begin
       echo_q <= 1'b0;
     end else if (echo_i) begin
-      echo_q <= !first_unloaded || queue_waiting;
+      echo_q <= !first_unloaded || frame_waiting;
     end else if (start && !echo_behind_q) begin
       echo_q <= 1'b0;
     end
@@ -226,9 +232,34 @@ module lrs_ring_link
     end else if (!sending_allowed) begin
       echo_behind_q <= 1'b0;
     end else if (echo_i) begin
-      echo_behind_q <= queue_waiting;
-    end else if (!queue_waiting) begin
+      echo_behind_q <= frame_waiting;
+    end else if (!frame_waiting) begin
       echo_behind_q <= 1'b0;
+    end
+  end
+
+  // sequence shown
+  // The engine moves the sequence in the cycle of the request, so a continuity frame handed over
+  // ahead of the waiting frame (an owed frame, one already started, or one whose count ran out)
+  // shows the sequence from before the request. The newer one would overtake that frame.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_last_q   <= '0;
+      seq_before_q <= '0;
+    end else begin
+      seq_last_q <= topo_seq_i;
+      if (!echo_behind_q) begin
+        seq_before_q <= seq_last_q;
+      end
+    end
+  end
+
+  always_comb begin
+    seq_shown = topo_seq_i;
+    if (echo_behind_q) begin
+      seq_shown = seq_before_q;
+    end else if (echo_i && frame_waiting) begin
+      seq_shown = seq_last_q;
     end
   end
 
@@ -236,7 +267,7 @@ module lrs_ring_link
     if (!rst_ni) begin
       shown_seq_q <= '0;
     end else if (first_fire) begin
-      shown_seq_q <= topo_seq_i;
+      shown_seq_q <= seq_shown;
     end
   end
 
@@ -466,7 +497,13 @@ module lrs_ring_link
   logic                     queue_shown;
   logic                     flag_load;
   logic                     echo_wait_q;
-  logic                     queue_first_q;
+  logic                     taken_now;
+  logic                     taken_first_q;
+  logic                     taken_waits;
+  logic                     taken_seen;
+  ring_seq_t                topo_seq_q;
+  ring_seq_t                request_seq_q;
+  ring_seq_t                allowed_seq;
   ring_seq_t                first_seq_q;
   logic                     seq_on_mac;
   logic      [        31:0] seq_word;
@@ -482,17 +519,21 @@ module lrs_ring_link
   end
 
   // An echo request waits for the first word of a continuity frame handed over after it and after
-  // any queued frame that was waiting at the request. A first word handed over in the request
-  // cycle is too early.
+  // the first word of any frame that the egress had taken at the request. A first word handed
+  // over in the request cycle is too early.
+  assign taken_now   = (queue_pending_i || queue_valid_i) && !queue_open_q;
+  assign taken_waits = taken_now && (taken_first_q || echo_i);
+  assign taken_seen  = taken_first_q || (echo_i && taken_now);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_first_q <= 1'b0;
+      taken_first_q <= 1'b0;
     end else if (!sending_allowed) begin
-      queue_first_q <= 1'b0;
+      taken_first_q <= 1'b0;
     end else if (echo_i) begin
-      queue_first_q <= queue_valid_i && !queue_ready_o;
-    end else if (queue_fire || !queue_valid_i) begin
-      queue_first_q <= 1'b0;
+      taken_first_q <= taken_now && !queue_fire;
+    end else if (queue_fire || !taken_now) begin
+      taken_first_q <= 1'b0;
     end
   end
 
@@ -503,17 +544,32 @@ module lrs_ring_link
       echo_wait_q <= 1'b0;
     end else if (echo_i) begin
       echo_wait_q <= 1'b1;
-    end else if (send_fire && sent_words_q == '0 && !queue_first_q) begin
+    end else if (send_fire && sent_words_q == '0 && !taken_first_q) begin
       echo_wait_q <= 1'b0;
     end
   end
+
+  // sequence of the cycle before the first request that found a taken frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      topo_seq_q <= '0;
+      request_seq_q <= '0;
+    end else begin
+      topo_seq_q <= topo_seq_i;
+      if (!taken_first_q) begin
+        request_seq_q <= topo_seq_q;
+      end
+    end
+  end
+
+  assign allowed_seq = taken_first_q ? request_seq_q : topo_seq_q;
 
   // sequence at the first word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_seq_q <= '0;
     end else if (send_fire && sent_words_q == '0) begin
-      first_seq_q <= topo_seq_i;
+      first_seq_q <= seq_shown;
     end
   end
 
@@ -535,11 +591,16 @@ module lrs_ring_link
   `LRS_ASSERT(SeqFromFirstWord, seq_on_mac |-> mac_word_o.data == seq_word, clk_i, rst_ni)
   `LRS_ASSERT(
       EchoGoesAhead,
-      echo_wait_q && !queue_first_q && sending_allowed && queue_shown |-> queue_open_q || offer_q,
+      echo_wait_q && !taken_first_q && sending_allowed && queue_shown |-> queue_open_q || offer_q,
       clk_i, rst_ni)
-  `LRS_ASSERT(EchoAtOnce, echo_wait_q && !queue_first_q && between |-> start, clk_i, rst_ni)
+  `LRS_ASSERT(EchoAtOnce, echo_wait_q && !taken_first_q && between |-> start, clk_i, rst_ni)
   `LRS_ASSERT(EchoBehindWaitingFrame,
-              echo_wait_q && queue_first_q && queue_valid_i && start |-> owed_q, clk_i, rst_ni)
+              echo_wait_q && taken_first_q && queue_valid_i && start |-> owed_q, clk_i, rst_ni)
+  `LRS_ASSERT(EchoNotBeforeTakenFrame, taken_waits && start |=> echo_q, clk_i, rst_ni)
+  `LRS_ASSERT(OldSeqBeforeTakenFrame,
+              first_fire && taken_seen |=> shown_seq_q == $past(allowed_seq), clk_i, rst_ni)
+  `LRS_ASSERT(SeqFromEngine, first_fire && !taken_seen |=> shown_seq_q == $past(topo_seq_i), clk_i,
+              rst_ni)
 `endif
 
   `LRS_ASSERT(AbortInsideFrame, queue_fire && queue_word_i.abort |-> queue_open_q, clk_i, rst_ni)
