@@ -855,7 +855,7 @@ Drop windows
 
 Each ring port has a drop window. It opens when the engine sends a topology change on the port (from the moment a manager decides to open or close), and on a client when a topology change, or a test frame acting as one, is received on the other ring port. It stays open while a topology change or test frame is waiting in the port's ring-control queue or being sent, and W µs after the last of them, and then closes. Every test frame and topology change holds the window in this way, whether the manager made it or a client relays it (the generator and the relay mark it with the notify bit). The hold starts when the generator takes the frame or the relay queues it, and ends when its last byte has been handed to the MAC or it leaves the queue unsent. A manager also holds both windows while a topology change that it has decided waits for the generator. Link-down and link-up reports and frames from the CPU never hold a window. A hold keeps an open window open but never opens a closed one. Note that a W close to P or above it lets the test frames keep a window open from one round to the next, so W must be set well below P. A data frame received on the port whose reception overlaps the window (its end after the opening, and its SFD before the closing or while the window is still open) is dropped, not learned, and counted in ``RegRingCnt`` 14, because the neighbour may have started it before it purged. A data frame is also treated as received on a blocked port, and dropped and counted as blocked, when its port was not Forwarding at any moment between its first word reaching the core and its end, so a frame that started while a port was Blocking is not accepted when the port forwards before it ends. A frame's first word reaches the core less than 1 µs after its SFD at the pins.
 
-A window does not close before the port's neighbour has shown that it took the change. Every switch shows its topology-change sequence (a client's latest seen, a manager's own) in the continuity frames it sends, and its sequence never moves without a flush. Whenever the engine flushes ports 0 and 1, each ring port whose link is up and whose RMII domain is out of reset sends a continuity frame at once, after the frame being handed over and ahead of any other frame from the queues, in the same way as the first unflagged frame of a port that hears again (see Link continuity). The request is made once the flush applies to every queue, so this frame follows every data frame that the port took before the flush. A request while one is pending is merged, and the 10 µs count starts again after the frame. Each ring port keeps the topology-change sequence that its neighbour last showed, from every good continuity frame received on the port (bytes 16 and 17), every topology change (bytes 16 and 17) and every test frame (bytes 18 and 19), whatever the port's state. Each such frame replaces the value, whether it is newer or not. Reports do not count, because a neighbour relays them without acting on them. The value is unknown from the start of the engine until the first such frame.
+A window does not close before the port's neighbour has shown that it took the change. Every switch shows its topology-change sequence (a client's latest seen, a manager's own) in the continuity frames it sends, and its sequence never moves without a flush. Whenever the engine flushes ports 0 and 1, each ring port whose link is up and whose RMII domain is out of reset sends a continuity frame at once, after the frame being handed over and ahead of any other frame from the queues except an urgent ring-control frame, in the same way as the first unflagged frame of a port that hears again (see Link continuity). The request is made once the flush applies to every queue, and the frame waits for every frame that the port took before the request, including one whose first word is still being read from the buffer, so it follows every data frame that the port took before the flush. An urgent frame offered while the continuity frame waits goes first, so an urgent frame still waits behind at most one continuity frame on each hop (see Urgent frames). A request while one is pending is merged, and the 10 µs count starts again after the frame. Each ring port keeps the topology-change sequence that its neighbour last showed, from every good continuity frame received on the port (bytes 16 and 17), every topology change (bytes 16 and 17) and every test frame (bytes 18 and 19), whatever the port's state. Each such frame replaces the value, whether it is newer or not. Reports do not count, because a neighbour relays them without acting on them. The value is unknown from the start of the engine until the first such frame.
 
 When a window opens or is reopened for a topology change with sequence k, its port waits until the sequence that the neighbour last showed lies between k and the switch's own topology-change sequence, both included, compared serially. No neighbour can rightly show a sequence newer than the manager's own, so a value left from before a manager's restart does not end a wait, and a client whose neighbour has taken a newer change first waits until it takes that change itself. This applies on the manager to both ports at its decision and at every repeat, and on a client to the port opposite the one on which a topology change, a test frame acting as one, or a test frame that moved the client's sequence arrived, with k the frame's topology-change sequence. A ring port that starts to forward after a return (a client's held port released, a manager's returned mark cleared) opens its window and waits in the same way for the switch's current sequence. The wait holds the window as a busy hold does, so the window closes W µs after the wait and every other hold have ended. The wait ends early when the port becomes Disabled, when the engine is disabled, and on a client when it takes the sequences of a test frame with the restart flag. A port whose first copy of a change was lost therefore drops the neighbour's data frames until a repeat or a test frame reaches the neighbour and the neighbour's continuity frame comes back. Under full-size traffic the showing frame waits for at most one frame in progress at each end, so a window normally closes within about 130 µs plus W after a change.
 
