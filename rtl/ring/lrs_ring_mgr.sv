@@ -30,6 +30,8 @@ module lrs_ring_mgr
     output port_state_e  [NumRingPorts-1:0] state_o,
     output logic                            flush_o,
     output logic         [NumRingPorts-1:0] window_open_o,
+    output logic         [NumRingPorts-1:0] wait_start_o,
+    output ring_seq_t    [NumRingPorts-1:0] wait_seq_o,
     output ring_status_t                    status_o,
     output ring_events_t                    events_o,
     output ring_irq_t                       irq_o
@@ -76,6 +78,7 @@ module lrs_ring_mgr
     logic                           probe_want;
     ports_t                         mark;
     ports_t                         armed;
+    ports_t                         returning;
     miss_t                          miss_shared;
     miss_t [NumDirections-1:0]      miss_dir;
     logic                           loss_told;
@@ -92,6 +95,8 @@ module lrs_ring_mgr
     port_state_e [NumRingPorts-1:0] port_state;
     logic                           flush;
     ports_t                         window;
+    ports_t                         return_window;
+    ports_t                         wait_start;
     ring_events_t                   events;
     ring_irq_t                      irq;
     logic                           end_count;
@@ -189,7 +194,6 @@ module lrs_ring_mgr
   logic       [ 7:0] in_about;
   logic       [31:0] in_carried;
   logic       [31:0] in_tstamp;
-  ring_seq_t         in_topo;
   logic              in_current;
   logic              in_behind;
   logic              in_older;
@@ -225,7 +229,6 @@ module lrs_ring_mgr
       .about_o             (in_about),
       .carried_o           (in_carried),
       .tstamp_o            (in_tstamp),
-      .topo_o              (in_topo),
       .current_o           (in_current),
       .behind_o            (in_behind),
       .older_o             (in_older),
@@ -294,7 +297,10 @@ module lrs_ring_mgr
   assign close_from_test = probe_close || restart_close;
   assign report_live = rx_down && !report_stale;
   assign report_in_round = report_live && !in_unknown && !in_behind && mgr_q.round_open;
-  assign report_up_answered = (mgr_q.ring == RING_CLOSED) && seq_newer(mgr_q.topo_seq, in_topo);
+  // A closed manager takes a link-up report older than its closing round as answered, because
+  // that closing released the port. Past the age limit the closing round compares either way.
+  assign report_up_answered = (mgr_q.ring == RING_CLOSED) && in_older
+      && (mgr_q.close_age != AgeMax);
 
   // other-manager hold
   logic other;
@@ -440,15 +446,22 @@ module lrs_ring_mgr
   assign test_locate = (mgr_q.ring == RING_LOSS)
       || (mgr_q.round_urgent && ((mgr_q.ring == RING_CLOSED) || mgr_q.round_asked));
 
+  // The sequence a wait is for goes with its start pulse only, so a disable need not clear it.
+  ring_seq_t [NumRingPorts-1:0] wait_seq_q;
+  ring_seq_t [NumRingPorts-1:0] wait_seq_d;
+
   // next state
   always_comb begin
     ring_tx_req_t request;
     logic         secondary_blocks;
 
     mgr_d = mgr_q;
+    wait_seq_d = wait_seq_q;
     mgr_d.link = link_i;
     mgr_d.flush = 1'b0;
     mgr_d.window = '0;
+    mgr_d.return_window = '0;
+    mgr_d.wait_start = '0;
     mgr_d.events = '0;
     mgr_d.irq = '0;
     mgr_d.end_count = 1'b0;
@@ -487,13 +500,15 @@ module lrs_ring_mgr
     // own ring ports
     for (int p = 0; p < NumRingPorts; p++) begin
       if (down_edge[p]) begin
-        mgr_d.mark[p]  = 1'b0;
-        mgr_d.armed[p] = 1'b0;
+        mgr_d.mark[p]      = 1'b0;
+        mgr_d.armed[p]     = 1'b0;
+        mgr_d.returning[p] = 1'b0;
       end
       if (up_edge[p]) begin
-        mgr_d.mark[p] = 1'b1;
-        mgr_d.armed[p] = 1'b0;
-        mgr_d.urgent_want = 1'b1;
+        mgr_d.mark[p]      = 1'b1;
+        mgr_d.armed[p]     = 1'b0;
+        mgr_d.returning[p] = 1'b1;
+        mgr_d.urgent_want  = 1'b1;
       end
     end
 
@@ -576,6 +591,7 @@ module lrs_ring_mgr
         request.flags[FlagRelease] = mgr_q.topo_release;
         request.seq = mgr_q.topo_seq;
         request.topo_seq = mgr_q.topo_field;
+        request.close_seq = mgr_q.close_round;
         request.urgent = mgr_q.topo_open;
         mgr_d.tx_valid = 1'b1;
         mgr_d.tx = request;
@@ -588,6 +604,7 @@ module lrs_ring_mgr
         request.flags[FlagRestart] = mgr_q.restart;
         request.seq = mgr_q.test_seq;
         request.topo_seq = mgr_q.topo_seq;
+        request.close_seq = mgr_q.close_round;
         request.urgent = mgr_q.round_urgent;
         mgr_d.tx_valid = 1'b1;
         mgr_d.tx = request;
@@ -607,6 +624,8 @@ module lrs_ring_mgr
       mgr_d.topo_seq = announce_seq;
       mgr_d.flush = 1'b1;
       mgr_d.window = '1;
+      mgr_d.wait_start = '1;
+      wait_seq_d = {NumRingPorts{announce_seq}};
       mgr_d.topo_pend = pend_t'(1);
       mgr_d.topo_open = announce_open;
       mgr_d.topo_release = release_now;
@@ -616,6 +635,8 @@ module lrs_ring_mgr
     end else if (repeat_expire && mgr_q.topo_left != '0) begin
       mgr_d.flush = 1'b1;
       mgr_d.window = '1;
+      mgr_d.wait_start = '1;
+      wait_seq_d = {NumRingPorts{mgr_q.topo_seq}};
       copy_lost = (mgr_d.topo_pend == '1);
       mgr_d.topo_pend = pend_add(mgr_d.topo_pend);
       mgr_d.topo_left = mgr_q.topo_left - 1'b1;
@@ -698,6 +719,20 @@ module lrs_ring_mgr
       end
     end
 
+    // A returned port opens its window and waits for its neighbour to show our current sequence
+    // when it first forwards. This is kept apart from the mark, because a mark can be set and
+    // cleared in one cycle (both ports up together, or the primary up while the secondary
+    // blocks), and a secondary whose mark the ring state cleared forwards only later.
+    for (int p = 0; p < NumRingPorts; p++) begin
+      if (mgr_d.returning[p] && mgr_d.port_state[p] == PORT_FORWARDING) begin
+        mgr_d.returning[p] = 1'b0;
+        mgr_d.window[p] = 1'b1;
+        mgr_d.return_window[p] = 1'b1;
+        mgr_d.wait_start[p] = 1'b1;
+        wait_seq_d[p] = mgr_d.topo_seq;
+      end
+    end
+
     // Two lost frames in one round give two counts in consecutive cycles.
     mgr_d.events[RCNT_TEST_LOST] = (mgr_q.end_lost_owed || (mgr_q.end_count
                                                             && mgr_q.end_lost != '0));
@@ -712,9 +747,11 @@ module lrs_ring_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mgr_q <= MgrReset;
+      mgr_q      <= MgrReset;
+      wait_seq_q <= '0;
     end else begin
-      mgr_q <= mgr_d;
+      mgr_q      <= mgr_d;
+      wait_seq_q <= wait_seq_d;
     end
   end
 
@@ -724,6 +761,8 @@ module lrs_ring_mgr
   assign state_o = mgr_q.port_state;
   assign flush_o = mgr_q.flush;
   assign window_open_o = mgr_q.window;
+  assign wait_start_o = mgr_q.wait_start;
+  assign wait_seq_o = wait_seq_q;
   assign events_o = mgr_q.events;
   assign irq_o = mgr_q.irq;
 
@@ -802,6 +841,7 @@ module lrs_ring_mgr
   ring_seq_t   test_seq_q;
   ring_state_e ring_q;
   ports_t      mark_q;
+  ports_t      up_edge_q;
   logic        opener_q;
   logic        primary_free_q;
   logic        secondary_free_q;
@@ -816,6 +856,7 @@ module lrs_ring_mgr
       test_seq_q <= '0;
       ring_q <= RING_CLOSED;
       mark_q <= '0;
+      up_edge_q <= '0;
       opener_q <= 1'b0;
       primary_free_q <= 1'b0;
       secondary_free_q <= 1'b0;
@@ -830,6 +871,7 @@ module lrs_ring_mgr
       test_seq_q <= mgr_q.test_seq;
       ring_q <= mgr_q.ring;
       mark_q <= mgr_q.mark;
+      up_edge_q <= enable_i ? up_edge : '0;
       opener_q <= (mgr_q.ring == RING_LOSS) ? ind_one : indication;
       primary_free_q <= primary_free;
       secondary_free_q <= secondary_free;
@@ -857,8 +899,11 @@ module lrs_ring_mgr
 
   logic loss_entered;
   logic release_fields;
+  logic both_wait_current;
 
-  assign loss_entered   = steady && ring_q == RING_CLOSED && mgr_q.ring == RING_LOSS;
+  assign both_wait_current = wait_start_o == '1 && wait_seq_o == {NumRingPorts{status_o.topo_seq}};
+
+  assign loss_entered = steady && ring_q == RING_CLOSED && mgr_q.ring == RING_LOSS;
   assign release_fields = mgr_q.topo_release && mgr_q.topo_field == test_seq_q;
 
   // frames offered
@@ -941,8 +986,26 @@ module lrs_ring_mgr
       clk_i, rst_ni)
 
   // windows, repeats and counts
-  `LRS_ASSERT(WindowWithFlushOrWait, window_open_o != '0 |-> flush_o || $past(topo_waits), clk_i,
+  `LRS_ASSERT(WindowWithFlushOrWait,
+              (window_open_o & ~mgr_q.return_window) != '0 |-> flush_o || $past(topo_waits), clk_i,
               rst_ni)
+  `LRS_ASSERT(WaitWithWindow, (wait_start_o & ~window_open_o) == '0, clk_i, rst_ni)
+  `LRS_ASSERT(AnnounceWaits, enable_i && announce |=> both_wait_current, clk_i, rst_ni)
+  `LRS_ASSERT(RepeatWaitsForSequence, repeat_due |=> both_wait_current, clk_i, rst_ni)
+  for (genvar p = 0; p < NumRingPorts; p++) begin : gen_return_window
+    `LRS_ASSERT(ReturnWindowOnMarkCleared,
+                steady && (mark_q[p] || up_edge_q[p]) && !mgr_q.mark[p]
+                && state_o[p] == PORT_FORWARDING |-> mgr_q.return_window[p],
+                clk_i, rst_ni)
+    `LRS_ASSERT(ReturnWindowOnFirstForward,
+                steady && mgr_q.return_window[p] |-> state_o[p] == PORT_FORWARDING
+                && $past(state_o[p]) != PORT_FORWARDING,
+                clk_i, rst_ni)
+    `LRS_ASSERT(ReturnWaitsForSequence,
+                mgr_q.return_window[p] |-> window_open_o[p] && wait_start_o[p]
+                && wait_seq_o[p] == status_o.topo_seq,
+                clk_i, rst_ni)
+  end
   `LRS_ASSERT(WindowWhileTopoWaits, topo_stays |=> !enable_i || window_open_o == '1, clk_i, rst_ni)
   `LRS_ASSERT(AnnounceFlushes, enable_i && announce |=> flush_o && window_open_o == '1, clk_i,
               rst_ni)
