@@ -239,6 +239,12 @@ module tb_ring_loop
     return 1;
   endfunction
 
+  function automatic bit urgent_waiting(int s, int p);
+    if (!link_of[s][p]) return 0;
+    foreach (queue[s][p][i]) if (urgent_of(queue[s][p][i].fields)) return 1;
+    return 0;
+  endfunction
+
   // urgent frames first, then in arrival order
   function automatic frame_t next_frame(int s, int p);
     int pick;
@@ -473,7 +479,8 @@ module tb_ring_loop
           if (echo_out[s][p] && cfg[s].enable) echo_pending[s][p] = 1;
           if (!link_up[link_at(s, p)]) echo_pending[s][p] = 0;
           if (!link_of[s][p]) queue[s][p].delete();
-          if (echo_pending[s][p] && cycle_i >= busy_until[s][p]) begin
+          // the continuity frame after a flush lets an urgent frame go first
+          if (echo_pending[s][p] && cycle_i >= busy_until[s][p] && !urgent_waiting(s, p)) begin
             echo_pending[s][p] = 0;
             send_continuity(s, p);
           end else if (link_of[s][p] && queue[s][p].size() > 0 && cycle_i >= busy_until[s][p]) begin
