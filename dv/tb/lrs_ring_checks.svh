@@ -2,6 +2,24 @@
 
 typedef class lrs_ring_watch;
 
+// A ring-control frame that a ring port received good, or a continuity frame a switch sent, for
+// the judgement of the topology-change sequences
+typedef struct {
+  realtime at;
+  int      port;
+  int      kind;
+  int      flags;
+  int      seq;
+  int      topo_seq;
+} lrs_seq_event_t;
+
+// engine enable and role of a switch as the testbench sets them
+typedef struct {
+  realtime at;
+  bit      on;
+  bit      manager;
+} lrs_engine_event_t;
+
 // One frame sent by a switch port, as its PHY saw it
 class lrs_wire_record;
   int       sw;
@@ -76,6 +94,18 @@ class lrs_ring_watch;
   localparam realtime FlagLag = 1_200.0;
   // a continuity frame may still leave for a hand-over that began before the disable
   localparam realtime DisableGrace = 8_000.0;
+  // The first word of a continuity frame is handed over at most 3 us before its SFD, and a
+  // received frame is polled up to 1 us after its end and acted on about 1 us after that.
+  localparam realtime SampleLead = 6_000.0;
+  localparam realtime SampleLag = 1_000.0;
+  // A manager's change leaves after one frame in progress on its port, at most a 1522-byte one,
+  // and the continuity frame after its flush goes out ahead of it.
+  localparam realtime ChangeDelay = 140_000.0;
+  // The continuity frame after a flush waits for the frame being handed over at most. A frame
+  // whose first word was handed over before the flush has its SFD within FlushHandover of it.
+  localparam realtime EchoLimit = 135_000.0;
+  localparam realtime FlushHandover = 6_500.0;
+  localparam realtime EchoSettle = 2_500.0;
 
   lrs_rmii_phy   phy[NumSwitches][4];
   lrs_cable      cable[NumSwitches];
@@ -123,6 +153,19 @@ class lrs_ring_watch;
   int             flagged[NumSwitches][2];
   int             idle_errors;
   bit             idle_watching;
+
+  // topology-change sequences and closing rounds
+  lrs_seq_event_t    received[NumSwitches][$];
+  lrs_seq_event_t    shown[NumSwitches][$];
+  lrs_engine_event_t engine_log[NumSwitches][$];
+  lrs_frame          playing[NumSwitches][2];
+  realtime           off_from[NumSwitches][2][$];  // spans with the link down or in reset
+  realtime           off_to[NumSwitches][2][$];
+  int                seq_checked;
+  int                echo_checked;
+  int                close_checked;
+  int                seq_errors;
+  int                seq_errors_of[4];  // shown sequences, continuity after flushes, order, closing
 
   function new(lrs_rmii_phy phys[NumSwitches][4], lrs_cable cables[NumSwitches],
                lrs_switch_env envs[NumSwitches]);
@@ -696,11 +739,14 @@ class lrs_ring_watch;
     end
     for (int b = OffsetFlags + 1; b < 60; b++) begin
       byte unsigned expected = (b == 20) ? 8'(rec.port) : 8'h00;
+      if (b == OffsetSeq || b == OffsetSeq + 1) continue;
       if (data[b] != expected) begin
         error($sformatf("%s: byte %0d is 0x%02h, expected 0x%02h", where, b, data[b], expected));
         break;
       end
     end
+    shown[rec.sw].push_back('{at: rec.sfd, port: rec.port, kind: ContinuityType, flags: 0,
+                              seq: int'(get_be(data, OffsetSeq, 2)), topo_seq: 0});
   endfunction
 
   // Polls every ring port once a microsecond. A port counts as idle from the end of its last
@@ -720,13 +766,17 @@ class lrs_ring_watch;
       #(1_000.0);
       for (int s = 0; s < NumSwitches; s++) begin
         bit on = env[s].model.ring_engine_on() && env[s].apb.vif.rst_n === 1'b1;
-        if (on != engine_on[s]) begin
+        bit manager_role = env[s].model.ctrl[CtrlRingManager];
+        if (on != engine_on[s] || engine_log[s].size() == 0 ||
+            engine_log[s][$].manager != manager_role) begin
+          if (on != engine_on[s]) engine_changed[s] = $realtime;
           engine_on[s] = on;
-          engine_changed[s] = $realtime;
+          engine_log[s].push_back('{at: $realtime, on: on, manager: manager_role});
         end
         for (int p = 0; p < 2; p++) begin
           bit now_active = on && phy[s][p].link && phy[s][p].vif.rst_n === 1'b1;
           realtime from;
+          poll_received(s, p);
           if (!now_active || !active[s][p] || phy[s][p].vif.tx_en === 1'b1) begin
             idle_from[s][p] = $realtime;
             reported[s][p] = 0;
@@ -746,6 +796,362 @@ class lrs_ring_watch;
     end
   endtask
 
+  // topology-change sequences, continuity frames after flushes and closing rounds
+
+  localparam int OffsetCloseSeq = 22;
+
+  function automatic bit newer16(int a, int b);
+    return ((a - b) & 16'hFFFF) != 0 && ((a - b) & 16'hFFFF) < 16'h8000;
+  endfunction
+
+  function int frame_seq(lrs_frame frame, int offset);
+    byte_q_t data = frame.data;
+    return int'(get_be(data, offset, 2));
+  endfunction
+
+  // The frame a ring PHY played toward its switch is taken when the PHY moves on to the next one,
+  // so its time is up to one poll after its end. Cut, damaged and RX_ER frames never reach the
+  // engine, and neither does a frame that ends while the port is in reset.
+  function void poll_received(int s, int p);
+    lrs_frame now_playing = phy[s][p].current;
+    bit port_up = phy[s][p].link && phy[s][p].vif.rst_n === 1'b1;
+    if (!port_up && (off_from[s][p].size() == 0 || off_to[s][p][$] >= 0.0)) begin
+      off_from[s][p].push_back($realtime - 1_000.0);
+      off_to[s][p].push_back(-1.0);
+    end else if (port_up && off_to[s][p].size() != 0 && off_to[s][p][$] < 0.0) begin
+      off_to[s][p][$] = $realtime;
+    end
+    if (playing[s][p] != null && playing[s][p] != now_playing)
+      frame_received(s, p, playing[s][p]);
+    playing[s][p] = now_playing;
+  endfunction
+
+  function void frame_received(int s, int p, lrs_frame frame);
+    byte_q_t data = frame.data;
+    int kind;
+    if (frame.cut || frame.abort_on_cable || frame.flips.size() != 0 || !frame.fcs_ok() ||
+        frame.rx_er_dibit != NoDibit || data.size() < 28)
+      return;
+    if (phy[s][p].vif.rst_n !== 1'b1) return;
+    if (get_mac(data, 0) != env[s].model.ring_group ||
+        get_be(data, 12, 2) != 64'(env[s].model.ring_etype))
+      return;
+    kind = int'(data[OffsetType] & 8'h0F);
+    if (!(kind inside {RING_TEST, RING_TOPO, RING_LINK_DOWN})) return;
+    // own frames are marked by a negative port
+    received[s].push_back('{at: $realtime,
+                            port: (get_mac(data, 6) == env[s].model.station) ? -1 - p : p,
+                            kind: kind, flags: int'(data[OffsetFlags]),
+                            seq: int'(get_be(data, OffsetSeq, 2)),
+                            topo_seq: int'(get_be(data, OffsetTopoSeq, 2))});
+  endfunction
+
+  function bit port_was_off(int s, int p, realtime from, realtime to);
+    for (int i = 0; i < off_from[s][p].size(); i++) begin
+      realtime ends = (off_to[s][p][i] < 0.0) ? $realtime : off_to[s][p][i];
+      if (off_from[s][p][i] <= to && ends >= from) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit engine_moved(int s, realtime from, realtime to);
+    foreach (engine_log[s][i]) if (engine_log[s][i].at >= from && engine_log[s][i].at <= to) return 1;
+    return 0;
+  endfunction
+
+  // The first ten errors of each judgement are reported, the rest only counted.
+  function void seq_error(int judgement, string text);
+    seq_errors++;
+    seq_errors_of[judgement]++;
+    if (seq_errors_of[judgement] <= 10) error(text);
+    else errors++;
+  endfunction
+
+  // A switch's topology-change sequence as the pins show it. A client starts from 0 at its enable,
+  // takes the first test frame's sequence, a restart frame's and any newer one, and a newer
+  // topology change's. A manager starts from 0 and takes the sequence of each change it sends,
+  // which it decided up to ChangeDelay before the change's first SFD. Each flush that the pins
+  // show is returned with the value after it: a client's on every topology change and link-down
+  // report of another station and on every test frame that moves its sequence, a manager's on
+  // every topology change it receives once it has started (its first test frame ends any hold).
+  function void replay_sequence(int s, ref realtime change_at[$], ref int change_value[$],
+                                ref realtime change_early[$], ref realtime flush_at[$],
+                                ref int flush_value[$], ref bit flush_moved[$]);
+    typedef struct {
+      realtime at;
+      int      source;  // 0 engine, 1 received, 2 change sent, 3 test frame sent
+      int      index;
+    } step_t;
+    step_t steps[$];
+    bit on = 0, manager_role = 0, test_seen = 0, started = 0;
+    int value = 0;
+    int sent_seen[int];
+    foreach (engine_log[s][i]) steps.push_back('{at: engine_log[s][i].at, source: 0, index: i});
+    foreach (received[s][i]) steps.push_back('{at: received[s][i].at, source: 1, index: i});
+    foreach (ring_log[i])
+      if (ring_log[i].sw == s && ring_log[i].good && ring_log[i].origin == switch_mac[s] &&
+          ring_log[i].kind inside {RING_TOPO, RING_TEST})
+        steps.push_back('{at: ring_log[i].sfd, source: ring_log[i].kind == RING_TOPO ? 2 : 3,
+                          index: i});
+    steps.sort() with (item.at);
+    change_at.delete();
+    change_value.delete();
+    change_early.delete();
+    flush_at.delete();
+    flush_value.delete();
+    flush_moved.delete();
+    change_at.push_back(0.0);
+    change_value.push_back(0);
+    change_early.push_back(0.0);
+    foreach (steps[i]) begin
+      int previous = value;
+      realtime at = steps[i].at;
+      bit flush = 0;
+      case (steps[i].source)
+        0: begin
+          lrs_engine_event_t e = engine_log[s][steps[i].index];
+          if (e.on && (!on || e.manager != manager_role)) begin
+            value = 0;
+            test_seen = 0;
+            started = 0;
+            sent_seen.delete();
+          end
+          on = e.on;
+          manager_role = e.manager;
+        end
+        1: begin
+          lrs_seq_event_t r = received[s][steps[i].index];
+          bit own = r.port < 0;
+          if (!on) continue;
+          if (manager_role) begin
+            flush = r.kind == RING_TOPO && started;
+          end else if (!own) begin
+            case (r.kind)
+              RING_TEST: begin
+                if (!test_seen || r.flags[3] || newer16(r.topo_seq, value)) value = r.topo_seq;
+                test_seen = 1;
+                flush = value != previous;
+              end
+              RING_TOPO: begin
+                if (newer16(r.seq, value)) value = r.seq;
+                flush = 1;
+              end
+              default: flush = 1;
+            endcase
+          end
+        end
+        3: if (on && manager_role) started = 1;
+        default: begin
+          lrs_wire_record rec = ring_log[steps[i].index];
+          if (!on || !manager_role || sent_seen.exists(rec.seq)) continue;
+          sent_seen[rec.seq] = 1;
+          value = rec.seq;
+        end
+      endcase
+      if (value != previous || steps[i].source == 0) begin
+        change_at.push_back(at);
+        change_value.push_back(value);
+        change_early.push_back(steps[i].source == 2 ? ChangeDelay : 0.0);
+      end
+      if (flush) begin
+        flush_at.push_back(at);
+        flush_value.push_back(value);
+        flush_moved.push_back(value != previous);
+      end
+    end
+  endfunction
+
+  // Bytes 16 and 17 of every continuity frame against the sequence of its switch around the
+  // moment its first word was handed over
+  function void judge_shown(int s, ref realtime change_at[$], ref int change_value[$],
+                            ref realtime change_early[$]);
+    foreach (shown[s][i]) begin
+      lrs_seq_event_t c = shown[s][i];
+      int current = 0;
+      bit fits = 0;
+      string seen = "";
+      for (int j = 0; j < change_at.size(); j++) begin
+        if (change_at[j] <= c.at - SampleLead) current = change_value[j];
+        else if (change_at[j] - change_early[j] <= c.at + SampleLag) begin
+          if (change_value[j] == c.seq) fits = 1;
+          seen = {seen, $sformatf(" %0d", change_value[j])};
+        end
+      end
+      if (current == c.seq) fits = 1;
+      seq_checked++;
+      if (!fits)
+        seq_error(0, $sformatf("S%0d.port%0d continuity frame at %.3f us carries topology-change sequence %0d, and the switch held %0d%s around it",
+                            s, c.port, c.at / 1000.0, c.seq, current,
+                            seen == "" ? "" : {" then", seen}));
+    end
+  endfunction
+
+  // After each flush every ring port whose link is up sends a continuity frame ahead of any frame
+  // from its queues. Frames whose SFD falls within FlushHandover of the flush may have been handed
+  // over before it and are passed over, and so is an older continuity frame that was. A data frame
+  // that left after that continuity frame must have been looked up after the flush.
+  function void judge_echoes(int s, ref realtime flush_at[$], ref int flush_value[$],
+                             ref bit flush_moved[$], ref lrs_wire_record sent[2][$],
+                             ref realtime ingress[longint]);
+    foreach (flush_at[i]) begin
+      realtime f = flush_at[i];
+      if (f + EchoLimit > $realtime || engine_moved(s, f - 2_000.0, f + EchoLimit)) continue;
+      for (int p = 0; p < 2; p++) begin
+        lrs_wire_record echo = null;
+        int k = 0;
+        if (port_was_off(s, p, f - 2_000.0, f + EchoLimit)) continue;
+        while (k < sent[p].size() && sent[p][k].sfd <= f - 400.0) k++;
+        for (; k < sent[p].size(); k++) begin
+          lrs_wire_record rec = sent[p][k];
+          if (rec.continuity && !(flush_moved[i] && rec.sfd <= f + EchoSettle &&
+                                  newer16(flush_value[i], frame_seq(rec.frame, OffsetSeq)))) begin
+            echo = rec;
+            break;
+          end
+          if (rec.sfd > f + FlushHandover) break;
+        end
+        echo_checked++;
+        if (echo == null || echo.sfd > f + EchoLimit) begin
+          seq_error(1, $sformatf("S%0d.port%0d: no continuity frame followed the flush at %.3f us%s",
+                              s, p, f / 1000.0, (k < sent[p].size()) ?
+                              $sformatf(" before %s", sent[p][k].describe()) : ""));
+          continue;
+        end
+        for (int j = k + 1; j < sent[p].size() && sent[p][j].sfd < echo.sfd + 300_000.0; j++) begin
+          lrs_wire_record rec = sent[p][j];
+          if (rec.ring || rec.id < 0 || !ingress.exists(rec.id)) continue;
+          if (ingress[rec.id] < f - 1_500.0)
+            seq_error(2, $sformatf("%s, received at %.3f us, left after the continuity frame at %.3f us that follows the flush at %.3f us",
+                                rec.describe(), ingress[rec.id] / 1000.0, echo.sfd / 1000.0,
+                                f / 1000.0));
+        end
+      end
+    end
+  endfunction
+
+  // End of each data frame's reception at switch s, from its neighbours and its stations
+  function void ingress_times(int s, ref realtime ingress[longint]);
+    ingress.delete();
+    foreach (records[i]) begin
+      lrs_wire_record rec = records[i];
+      int far_sw, far_port, k, direction;
+      if (rec.port >= 2 || rec.ring || rec.id < 0 || rec.lost || !rec.good) continue;
+      far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
+      if (far_sw != s) continue;
+      if (!ingress.exists(rec.id) || arrival(rec, 1) < ingress[rec.id])
+        ingress[rec.id] = arrival(rec, 1);
+    end
+    for (int p = 2; p < 4; p++)
+      foreach (env[s].station[p].sent[i]) begin
+        lrs_frame frame = env[s].station[p].sent[i];
+        realtime ends;
+        if (!frame.has_uid || frame.sfd_time == 0.0) continue;
+        ends = frame.sfd_time + 80.0 * frame.size();
+        if (!ingress.exists(longint'(frame.uid)) || ends < ingress[longint'(frame.uid)])
+          ingress[longint'(frame.uid)] = ends;
+      end
+  endfunction
+
+  // Closing rounds in bytes 22 and 23 of a manager's test frames and topology changes. Each
+  // enable starts from 0. The first round that returns in both directions sets it, and it is the
+  // last round that carries the restart flag. A change marked closed (not a release) sets it to a
+  // round of which both frames came back before the change left, and its test frames may carry
+  // that value from the decision on, ChangeDelay before. The value never goes back, with the same
+  // allowance for a frame that was offered before a change and left after it. Reports carry 0.
+  function void judge_closing(int s);
+    realtime starts[$];
+    foreach (engine_log[s][i])
+      if (engine_log[s][i].on && engine_log[s][i].manager &&
+          (i == 0 || !engine_log[s][i-1].on || !engine_log[s][i-1].manager))
+        starts.push_back(engine_log[s][i].at - 1_000.0);
+    foreach (ring_log[i]) begin
+      lrs_wire_record rec = ring_log[i];
+      if (rec.sw != s || !rec.good || rec.origin != switch_mac[s]) continue;
+      if (rec.kind inside {RING_LINK_DOWN, RING_LINK_UP} && frame_seq(rec.frame, OffsetCloseSeq) != 0)
+        seq_error(3, $sformatf("%s: bytes 22 and 23 hold %0d in a report", rec.describe(),
+                            frame_seq(rec.frame, OffsetCloseSeq)));
+    end
+    foreach (starts[n]) begin
+      realtime from = starts[n];
+      realtime to = (n + 1 < starts.size()) ? starts[n+1] : $realtime + 1.0;
+      lrs_wire_record own[$];
+      realtime back[int][2];
+      int restart_round = -1;
+      foreach (ring_log[i]) begin
+        lrs_wire_record rec = ring_log[i];
+        if (rec.sw == s && rec.good && rec.origin == switch_mac[s] && rec.sfd > from &&
+            rec.sfd < to && rec.kind inside {RING_TEST, RING_TOPO})
+          own.push_back(rec);
+      end
+      own.sort() with (item.sfd);
+      foreach (records[i]) begin
+        lrs_wire_record rec = records[i];
+        int far_sw, far_port, k, direction;
+        if (!rec.ring || rec.kind != RING_TEST || rec.origin != switch_mac[s] || !rec.good ||
+            rec.lost || rec.cut || rec.corrupted || rec.sfd < from || rec.sfd > to || rec.port >= 2)
+          continue;
+        far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
+        if (far_sw != s) continue;
+        if (!back.exists(rec.seq)) back[rec.seq] = '{-1.0, -1.0};
+        if (back[rec.seq][far_port] < 0.0) back[rec.seq][far_port] = arrival(rec, 1);
+      end
+      foreach (own[i]) if (own[i].kind == RING_TEST && own[i].flags[3]) restart_round = own[i].seq;
+      foreach (own[i]) begin
+        lrs_wire_record rec = own[i];
+        int value = frame_seq(rec.frame, OffsetCloseSeq);
+        bit closing = rec.kind == RING_TOPO && !rec.flags[0] && !rec.flags[2];
+        bit allowed = value == 0 || value == restart_round;
+        int floor = 0;
+        close_checked++;
+        if (restart_round >= 0 && back.exists(restart_round) && back[restart_round][0] >= 0.0 &&
+            back[restart_round][1] >= 0.0 &&
+            back[restart_round][0] < rec.sfd - ChangeDelay &&
+            back[restart_round][1] < rec.sfd - ChangeDelay)
+          floor = restart_round;
+        foreach (own[j]) begin
+          if (own[j].sfd < rec.sfd - ChangeDelay &&
+              newer16(frame_seq(own[j].frame, OffsetCloseSeq), floor))
+            floor = frame_seq(own[j].frame, OffsetCloseSeq);
+          if (own[j].kind == RING_TOPO && !own[j].flags[0] && !own[j].flags[2] &&
+              own[j].sfd <= rec.sfd + ChangeDelay &&
+              frame_seq(own[j].frame, OffsetCloseSeq) == value)
+            allowed = 1;
+        end
+        if (closing && !(back.exists(value) && back[value][0] >= 0.0 && back[value][1] >= 0.0 &&
+                         back[value][0] < rec.sfd && back[value][1] < rec.sfd))
+          seq_error(3, $sformatf("%s: closing round %0d, but that round did not come back in both directions before the change",
+                              rec.describe(), value));
+        else if (!allowed)
+          seq_error(3, $sformatf("%s: closing round %0d, neither 0, the restart round %0d nor that of a change marked closed",
+                              rec.describe(), value, restart_round));
+        else if (newer16(floor, value))
+          seq_error(3, $sformatf("%s: closing round %0d, older than the %0d set more than %.0f us before",
+                              rec.describe(), value, floor, ChangeDelay / 1000.0));
+      end
+    end
+  endfunction
+
+  function void judge_sequences();
+    for (int s = 0; s < NumSwitches; s++) begin
+      realtime change_at[$], change_early[$], flush_at[$];
+      int change_value[$], flush_value[$];
+      bit flush_moved[$];
+      lrs_wire_record sent[2][$];
+      realtime ingress[longint];
+      foreach (records[i])
+        if (records[i].sw == s && records[i].port < 2) sent[records[i].port].push_back(records[i]);
+      for (int p = 0; p < 2; p++) sent[p].sort() with (item.sfd);
+      replay_sequence(s, change_at, change_value, change_early, flush_at, flush_value, flush_moved);
+      judge_shown(s, change_at, change_value, change_early);
+      ingress_times(s, ingress);
+      judge_echoes(s, flush_at, flush_value, flush_moved, sent, ingress);
+      judge_closing(s);
+    end
+    $display("ring checks: %0d continuity sequences, %0d flushes by port and %0d closing rounds judged, errors %0d, %0d, %0d and %0d",
+             seq_checked, echo_checked, close_checked, seq_errors_of[0], seq_errors_of[1],
+             seq_errors_of[2], seq_errors_of[3]);
+  endfunction
+
   // A run with the engines on must have judged the manager's ports at least once, or invariant
   // (a) went unchecked.
   function void report();
@@ -762,5 +1168,9 @@ class lrs_ring_watch;
                longest_idle[s][0] / 1000.0, longest_idle[s][1] / 1000.0);
     if (ring_mode && !idle_watching)
       error("the idle check of the ring ports was not running");
+    if (ring_mode) judge_sequences();
+    if (ring_mode && (seq_checked == 0 || close_checked == 0))
+      error($sformatf("%0d continuity sequences and %0d closing rounds judged", seq_checked,
+                      close_checked));
   endfunction
 endclass
