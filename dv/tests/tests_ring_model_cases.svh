@@ -233,14 +233,14 @@ endtask
 
 // 2. A multicast from S0's station 2 waits on S1's port 0 towards S0's secondary behind a
 // long broadcast when cable 3 is cut at S0's end only. The first opening change is spoiled
-// on its way into S1, so S1 does not purge, and the multicast reaches S0 again after the window
-// has closed. S3's end of cable 3 falls silent about 30 us after the cut, and its link-down
-// report purges S1 about 15 us later. The window closes about 27 us after the cut, so the
-// broadcast ends about 23 us after the cut and the multicast follows the test frame that waited
-// behind it. The specification accepts this one returned copy, so the scoreboard takes one second
-// copy at each of S0's own sinks between the cut and the first frame that purges S1, and every
-// other second copy, at S0 after that or at any other switch, fails the duplicate checks of the
-// stations. S0's CPU filters the group, so the copy shows at its two stations only.
+// on its way into S1, so S1 does not purge, and it sends the multicast towards S0 once more.
+// S3's end of cable 3 falls silent about 30 us after the cut, and its link-down report purges S1
+// about 15 us later, but S1 takes the opening's sequence only from the repeat or a test frame
+// that carries it. The broadcast ends about 23 us after the cut and the multicast follows the
+// test frame that waited behind it, after W alone would have closed the window. S0's window on
+// port 1 waits until S1 shows the new sequence, so S0 drops the returned copy there. S0's CPU
+// filters the group, so the multicast shows at S0's two stations only: once at station 3 and
+// never at its source.
 task automatic test_ring_model_lost_change();
   localparam realtime ReturnMargin = 20_000.0;
   // long enough to hold the multicast, short enough to pass between two test frames
@@ -338,9 +338,15 @@ task automatic test_ring_model_lost_change();
                        copies));
   if (purge_at >= 0.0 && model_copies(1, 0, probe.uid, purge_at) != 0)
     tb_error("S1 sent the multicast after the frame that purged it");
-  if (at_source != 1 || at_neighbour != 2)
-    tb_error($sformatf("the returned multicast reached S0's stations %0d and %0d times, expected once at its source and twice at station 3, so the case was not reached",
+  if (at_source != 0 || at_neighbour != 1)
+    tb_error($sformatf("the multicast reached S0's stations %0d and %0d times, expected never at its source and once at station 3",
                        at_source, at_neighbour));
+  begin
+    int unsigned drops;
+    case_get_cnt(0, RCNT_WINDOW_DROP, drops);
+    if (copies == 1 && drops == 0)
+      tb_error("S0 counts no window drop, though S1 sent the queued multicast into its secondary after the cut");
+  end
   if (cpu[0].count(probe.uid) != 0) tb_error("S0's CPU received the filtered multicast");
 
   // repair

@@ -115,7 +115,8 @@ endfunction
 
 // Every ring-control frame of the switches follows the layout: 60 bytes, zero outside the fields,
 // a timestamp in test frames only, the change sequence again in bytes 18 and 19 of a topology
-// change that is not a release, no port byte but in reports, and only the flags of its type.
+// change that is not a release, no port byte but in reports, and only the flags of its type. The
+// closing round in bytes 22 and 23 of test frames and changes is judged by the ring checks.
 function automatic int rule_check_layout(realtime since);
   int checked = 0;
   for (int s = 0; s < NumSwitches; s++)
@@ -134,6 +135,7 @@ function automatic int rule_check_layout(realtime since);
         end
         for (int b = 21; b < 60; b++) begin
           if (b >= 24 && b < 28 && entry.kind == CaseTest) continue;
+          if (b >= 22 && b < 24 && entry.kind inside {CaseTest, CaseChange}) continue;
           if (entry.data[b] != 8'h00) begin
             tb_error($sformatf("%s: byte %0d is 0x%02h, expected zero", where, b, entry.data[b]));
             break;
