@@ -241,6 +241,19 @@ endtask
 
 // The first copy of the opening change on a port: flags, sequences, and its SFD within 10 us of
 // the indication
+// Every copy of a change flushes, and the flush sends a continuity frame with the new sequence on
+// each ring port ahead of the copy. A continuity frame already being handed over, a test frame
+// and the generator's latency may come in between.
+function automatic void cover_check_echo(int port, cover_ring_frame_t change, string what);
+  foreach (cover_log[port].frames[i])
+    if (cover_log[port].frames[i].kind == LinkCheckType && cover_log[port].frames[i].at < change.at &&
+        cover_log[port].frames[i].at > change.at - 20_000.0 &&
+        cover_log[port].frames[i].seq == change.seq)
+      return;
+  tb_error($sformatf("port %0d: no continuity frame with sequence %0d in the 20 us before %s at %0.2f us",
+                     port, change.seq, what, change.at / 1000.0));
+endfunction
+
 function automatic void cover_check_opening(int port, realtime indication_at, string what);
   foreach (cover_log[port].frames[i])
     if (cover_log[port].frames[i].kind == CoverChange) begin
@@ -251,6 +264,7 @@ function automatic void cover_check_opening(int port, realtime indication_at, st
                            port, change.flags, change.seq, change.topo));
       if (after_us < 0.0 || after_us > 10.0 + cover_late_us(port, change.at))
         tb_error($sformatf("port %0d: opening change %0.2f us after %s", port, after_us, what));
+      cover_check_echo(port, change, "the opening change");
       return;
     end
   tb_error($sformatf("port %0d sent no opening change after %s", port, what));
@@ -382,6 +396,7 @@ task automatic test_ring_interval_max();
       real gap_us = (copies[c].at - copies[c - 1].at) / 1000.0;
       if (copies[c].flags != copies[0].flags || copies[c].seq != copies[0].seq)
         tb_error($sformatf("port %0d: copy %0d of the opening change differs from the first", p, c));
+      cover_check_echo(p, copies[c], $sformatf("copy %0d of the opening change", c));
       if (gap_us < CoverSpacingUs - 1.5 - cover_late_us(p, copies[c - 1].at) ||
           gap_us > CoverSpacingUs + 1.5 + cover_late_us(p, copies[c].at))
         tb_error($sformatf("port %0d: copy %0d of the opening change %0.2f us after the one before, expected %0d us",

@@ -145,9 +145,10 @@ task automatic link_expect_status(logic [31:0] mask, logic [31:0] value, string 
   env.read_expect(RegRingStatus, value, what, mask);
 endtask
 
-// Byte for byte layout of a continuity frame from ring port `port`
+// Byte for byte layout of a continuity frame from ring port `port`, which carries the switch's
+// topology-change sequence in bytes 16 and 17
 function automatic void link_check_layout(int port, lrs_frame frame, string when,
-                                          logic [7:0] flags = 8'h00);
+                                          logic [7:0] flags = 8'h00, logic [15:0] topo = '0);
   string fault = "";
   if (frame.size() != 64) fault = $sformatf("%0d bytes", frame.size());
   else if (!frame.fcs_ok()) fault = "bad FCS";
@@ -156,8 +157,10 @@ function automatic void link_check_layout(int port, lrs_frame frame, string when
   else if (frame.data[15] != flags)
     fault = $sformatf("flags 0x%02h, expected 0x%02h", frame.data[15], flags);
   else if (frame.data[20] != 8'(port)) fault = $sformatf("byte 20 is %0d", frame.data[20]);
+  else if (get_be(frame.data, 16, 2) != 64'(topo))
+    fault = $sformatf("topology-change sequence %0d, expected %0d", get_be(frame.data, 16, 2), topo);
   else
-    for (int i = 16; i < 60; i++)
+    for (int i = 18; i < 60; i++)
       if (i != 20 && frame.data[i] != 8'h00) begin
         fault = $sformatf("byte %0d is 0x%02h", i, frame.data[i]);
         break;
