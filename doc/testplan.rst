@@ -56,7 +56,7 @@ Top-level tests
 Ring tests
 ----------
 
-The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` and ``ring_model_restart_reports`` set a hold of their own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs and fewer than two damaged frames have followed it. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end.
+The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` and ``ring_model_restart_reports`` set a hold of their own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs and fewer than two damaged frames have followed it. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end. The checkers also follow each switch's topology-change sequence from the frames its ring ports receive (the client rules) or send (a manager's changes). Bytes 16 and 17 of every continuity frame must hold that sequence around the frame's SFD. After every flush that the pins show (a client's received change, link-down report or test frame that moves its sequence, a manager's received change), each ring port whose link stays up must send a continuity frame within 135 µs, with no frame from its queues ahead of it unless that frame had started within 6.5 µs of the flush, and no data frame that the switch received before the flush may leave after it. Bytes 22 and 23 of the manager's test frames and changes must hold 0, the round that ended its restart or the closing round of one of its changes marked closed (a round whose frames both came back before the change left), never one older than they carried 140 µs before, and reports carry 0.
 
 A test never passes without the check it names. Every wait with a limit (for a state, a counter, a frame at the pins, the ring going quiet before aborts are judged, or delivery to the scoreboard) fails the run with a message when the limit passes, and a wait that a case is timed from ends the run there. The layout and relay checks and the window checks fail when they find no frame to judge. Expected sequence numbers come from the frames at the pins and the protocol rules (for example, an opening and a closing each step the change sequence once), and ``RegRingSeq`` is compared with them rather than taken as the expected value.
 
@@ -159,9 +159,9 @@ Two tests run the manager alone on ``tb_single``, where ports 0 and 1 lead to en
 
    * - Rule
      - Test
-   * - With N = 8 and P = 50 µs the state becomes loss at the end of round 5, the first urgent round that brings the shared count to N. Round 2 is urgent, rounds 3 and 4 start within 140 µs of it and are not, and an urgent round lasts 60 µs. Every round carries the restart flag, urgent rounds carry the locate flag, and from round 6 on every round carries the locate flag and flag bit 0. For 400 µs in the loss state the secondary stays Blocking and no topology change leaves. ``RegRingStatus`` reads 0x003, the test-loss cause is set and the state-change cause is not, and ``RegRingCnt`` 15 counts one entry. Port 0's link then goes down, and the opening change leaves port 1 within 10 µs, with the secondary Forwarding.
+   * - With N = 8 and P = 50 µs the state becomes loss at the end of round 5, the first urgent round that brings the shared count to N. Round 2 is urgent, rounds 3 and 4 start within 140 µs of it and are not, and an urgent round lasts 60 µs. Every round carries the restart flag, urgent rounds carry the locate flag, and from round 6 on every round carries the locate flag and flag bit 0. For 400 µs in the loss state the secondary stays Blocking and no topology change leaves. ``RegRingStatus`` reads 0x003, the test-loss cause is set and the state-change cause is not, and ``RegRingCnt`` 15 counts one entry. Port 0's link then goes down, and the opening change leaves port 1 within 10 µs, with the secondary Forwarding and a continuity frame carrying the new sequence ahead of it.
      - ``ring_threshold_eight``
-   * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later in the loss state. No round has returned, so link-down reports into port 1 with flag bit 3, with test sequence 1 and with test sequence 3 are counted as stale and leave the state as it was, and one with test sequence 2 (the first locate round and the current round) opens the ring. The opening change goes out R times, S apart, and the counters show two rounds sent, four frames lost, four reports received, three of them stale, one loss state and one opening.
+   * - With P = 20,000 µs round 2 starts P after round 1 and is urgent, so it ends P/2 later in the loss state. No round has returned, so link-down reports into port 1 with flag bit 3, with test sequence 1 and with test sequence 3 are counted as stale and leave the state as it was, and one with test sequence 2 (the first locate round and the current round) opens the ring. The opening change goes out R times, S apart, each copy with a continuity frame carrying its sequence in the 20 µs before it, and the counters show two rounds sent, four frames lost, four reports received, three of them stale, one loss state and one opening.
      - ``ring_interval_max``
 
 Seven tests check link continuity on ``tb_single``. There the testbench plays the two ring neighbours, sending a continuity frame into each ring port every 10 µs, and stops one of them to make a port silent. The timing bounds at the pins follow from the 10 µs and 30 µs counts of the engine, which end up to 1 µs early, with 2 µs allowed from a handover to the MAC to the SFD at the pins.
@@ -225,7 +225,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_one_way_second_break``
    * - Two urgent test frames dropped behind late test frames being sent open an intact ring. Continuity frames move the data frames' ends and the urgent frames by up to a 64-byte frame time, so ten attempts cover 15 µs of instants.
      - ``ring_model_test_cut``
-   * - A frame queued before a topology change whose first copy was lost comes back to its source. The scoreboard takes one returned copy at each sink of the source switch, between the loss and the first frame that purges the neighbour (a repeat, a test frame that carries the change, or the link-down report from the silent far end of the cut), and every other second copy fails a station's duplicate check.
+   * - A frame queued at a neighbour before a topology change whose first copy was lost reaches the manager's secondary after W alone would have closed its window. The window still waits for the neighbour to show the change, so the frame is dropped there and counted in ``RegRingCnt`` 14, and it reaches neither its source nor a second time S0's other station.
      - ``ring_model_lost_change``
    * - A test frame sent before a manager restart releases a held port at a client
      - ``ring_model_restart_hold``
