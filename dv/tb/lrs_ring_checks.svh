@@ -102,10 +102,14 @@ class lrs_ring_watch;
   // and the continuity frame after its flush goes out ahead of it.
   localparam realtime ChangeDelay = 140_000.0;
   // The continuity frame after a flush waits for the frame being handed over at most. A frame
-  // whose first word was handed over before the flush has its SFD within FlushHandover of it.
+  // whose first word was offered before the flush has its SFD within FlushHandover of it, also
+  // one that waits at the MAC behind a continuity frame then being handed over. A flush falls
+  // up to 1 us before the poll that saw its frame end, and a frame reaches the pins at least
+  // 0.75 us after its first word is handed over.
   localparam realtime EchoLimit = 135_000.0;
-  localparam realtime FlushHandover = 6_500.0;
+  localparam realtime FlushHandover = 9_500.0;
   localparam realtime EchoSettle = 2_500.0;
+  localparam realtime FlushEarly = 900.0;
 
   lrs_rmii_phy   phy[NumSwitches][4];
   lrs_cable      cable[NumSwitches];
@@ -1000,7 +1004,7 @@ class lrs_ring_watch;
         lrs_wire_record echo = null;
         int k = 0;
         if (port_was_off(s, p, f - 2_000.0, f + EchoLimit)) continue;
-        while (k < sent[p].size() && sent[p][k].sfd <= f - 400.0) k++;
+        while (k < sent[p].size() && sent[p][k].sfd <= f - FlushEarly) k++;
         for (; k < sent[p].size(); k++) begin
           lrs_wire_record rec = sent[p][k];
           if (rec.continuity && !(flush_moved[i] && rec.sfd <= f + EchoSettle &&
