@@ -42,6 +42,7 @@ module lrs_egress
     input  logic                            tx_held_i,
     output tx_word_t                        tx_word_o,
     output logic                            tx_pending_o,
+    output logic                            tx_urgent_o,
     output logic                            tail_drop_o,
     output logic                            discard_o,
     output lrs_ring_pkg::ring_room_t        ring_room_o,
@@ -289,6 +290,20 @@ module lrs_egress
 
   assign notify_busy_o = ring_notify || (job_valid_q && job_q.notify);
 
+  // urgency of the next frame
+  // While the reader offers a first word, or fetches that of a ring-control frame, the flag is that
+  // frame's own. Otherwise the next frame to be offered is the head of the ring-control queue when
+  // that head is urgent, because it cuts a data frame being read and is taken before anything else.
+  // A data frame still being fetched counts as cut here, since an urgent head cuts it at once.
+  logic ring_head_urgent;
+  logic job_urgent;
+
+  assign ring_head_urgent = queue_busy[QUEUE_RING] && queue_head[QUEUE_RING].urgent
+      && (state_i != PORT_DISABLED);
+  assign job_urgent = job_valid_q && !job_data_q && job_q.urgent;
+  assign tx_urgent_o = (tx_pending_o && (tx_valid_o || !job_data_q)) ? job_urgent
+      : ring_head_urgent;
+
   // A ring-control frame keeps its place in the queue until its last word has gone. A test frame
   // whose place was taken has no place left to free, and its abort word frees none.
   assign ring_done = tx_valid_o && tx_ready_i && tx_word_o.last && !tx_word_o.abort && job_valid_q
@@ -325,17 +340,20 @@ module lrs_egress
   logic held_discard;
   logic first_owed_q;
   logic cut_seen_q;
+  logic taken_urgent_q;
 
   assign held_discard = sched_discard && (pick_source == PICK_HELD);
 
   // taken frames whose first word has not gone, apart from the reader
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_owed_q <= 1'b0;
-      cut_seen_q   <= 1'b0;
+      first_owed_q   <= 1'b0;
+      cut_seen_q     <= 1'b0;
+      taken_urgent_q <= 1'b0;
     end else begin
       if (take && pick_send) begin
-        first_owed_q <= 1'b1;
+        first_owed_q   <= 1'b1;
+        taken_urgent_q <= (pick_source == PICK_RING) && pick.urgent;
       end else if ((tx_valid_o && tx_ready_i) || cut_done || job_release) begin
         first_owed_q <= 1'b0;
       end
@@ -377,6 +395,12 @@ module lrs_egress
   `LRS_ASSERT(FirstWordWhilePending, tx_valid_o && tx_ready_i && first_owed_q |-> tx_pending_o,
               clk_i, rst_ni)
   `LRS_ASSERT(PendingEndsAtFirstWord, tx_pending_o && tx_valid_o && tx_ready_i |=> !tx_pending_o,
+              clk_i, rst_ni)
+  `LRS_ASSERT(OfferedUrgency, tx_valid_o && first_owed_q |-> tx_urgent_o == taken_urgent_q, clk_i,
+              rst_ni)
+  `LRS_ASSERT(UrgentTakenNext,
+              take && tx_urgent_o && !first_owed_q
+              |-> pick_send && (pick_source == PICK_RING) && pick.urgent,
               clk_i, rst_ni)
   `LRS_ASSERT_KNOWN(StateKnown, {state_i, epoch_i, enq_offer_i, rel_gnt_i}, clk_i, rst_ni)
 

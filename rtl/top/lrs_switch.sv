@@ -364,6 +364,7 @@ module lrs_switch
   lrs_ring_pkg::ring_room_t [NumPorts-1:0] ring_room;
   logic [NumPorts-1:0] notify_busy;
   logic [NumPorts-1:0] tx_pending;
+  logic [NumPorts-1:0] tx_urgent;
   // verilator lint_on UNUSEDSIGNAL
   lrs_ring_pkg::ring_hold_t [NumPorts-1:0] ring_hold;
 
@@ -402,6 +403,7 @@ module lrs_switch
         .tx_held_i    (tx_held[port]),
         .tx_word_o    (tx_word[port]),
         .tx_pending_o (tx_pending[port]),
+        .tx_urgent_o  (tx_urgent[port]),
         .tail_drop_o  (tail_drop[port]),
         .discard_o    (discard[port]),
         .ring_room_o  (ring_room[port]),
