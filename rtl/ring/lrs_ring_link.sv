@@ -26,6 +26,7 @@ module lrs_ring_link
     input  logic             echo_i,
     input  logic             queue_valid_i,
     input  logic             queue_pending_i,
+    input  logic             queue_urgent_i,
     output logic             queue_ready_o,
     output logic             queue_held_o,
     input  tx_word_t         queue_word_i,
@@ -148,9 +149,10 @@ module lrs_ring_link
   // A queued word that the MAC has been shown must stay until it is taken, so nothing starts
   // then. When the count runs out, a queued frame that is already offered goes first and its words
   // restart the count. A frame owed to a neighbour that we hear again, and an echo, go ahead of the
-  // next one.
+  // next one. The echo lets an urgent ring-control frame go first, while the egress offers it or
+  // has it next, so an urgent frame waits behind one continuity frame at most.
   assign between = sending_allowed && !sending_q && !queue_open_q && !offer_q;
-  assign start_ahead = between && (owed_q || (echo_q && !echo_behind_q));
+  assign start_ahead = between && (owed_q || (echo_q && !echo_behind_q && !queue_urgent_i));
   assign start = start_ahead || (between && due && !queue_valid_i);
   assign first_fire = send_fire && (count_q == '0);
 
@@ -495,6 +497,7 @@ module lrs_ring_link
   logic                     queue_waits;
   logic                     queue_behind;
   logic                     queue_shown;
+  logic                     urgent_offered;
   logic                     flag_load;
   logic                     echo_wait_q;
   logic                     taken_now;
@@ -578,6 +581,7 @@ module lrs_ring_link
   assign queue_behind = queue_valid_i && sending_q;
   assign flag_load = send_fire && (count_q == FlagLoad);
   assign queue_shown = mac_valid_o && !sending_q;
+  assign urgent_offered = queue_valid_i && queue_urgent_i && !queue_open_q;
   assign seq_on_mac = sending_q && (sent_words_q == WordsBeforeSeq);
   assign seq_word = {16'h0000, first_seq_q[7:0], first_seq_q[15:8]};
 
@@ -589,11 +593,17 @@ module lrs_ring_link
   `LRS_ASSERT(FlagFollowsDeaf, flag_load |=> data_q[FlagBit] == $past(deaf_q && watch), clk_i,
               rst_ni)
   `LRS_ASSERT(SeqFromFirstWord, seq_on_mac |-> mac_word_o.data == seq_word, clk_i, rst_ni)
-  `LRS_ASSERT(
-      EchoGoesAhead,
-      echo_wait_q && !taken_first_q && sending_allowed && queue_shown |-> queue_open_q || offer_q,
-      clk_i, rst_ni)
-  `LRS_ASSERT(EchoAtOnce, echo_wait_q && !taken_first_q && between |-> start, clk_i, rst_ni)
+  `LRS_ASSERT(EchoGoesAhead,
+              echo_wait_q && !taken_first_q && sending_allowed && queue_shown && !queue_urgent_i
+              |-> queue_open_q || offer_q,
+              clk_i, rst_ni)
+  `LRS_ASSERT(EchoAtOnce, echo_wait_q && !taken_first_q && between && !queue_urgent_i |-> start,
+              clk_i, rst_ni)
+  `LRS_ASSERT(EchoYieldsToUrgent, echo_wait_q && start && !owed_q |-> !urgent_offered, clk_i,
+              rst_ni)
+  `LRS_ASSERT(NonUrgentBehindEcho,
+              echo_wait_q && !taken_first_q && queue_fire && !queue_open_q |-> queue_urgent_i,
+              clk_i, rst_ni)
   `LRS_ASSERT(EchoBehindWaitingFrame,
               echo_wait_q && taken_first_q && queue_valid_i && start |-> owed_q, clk_i, rst_ni)
   `LRS_ASSERT(EchoNotBeforeTakenFrame, taken_waits && start |=> echo_q, clk_i, rst_ni)
@@ -634,7 +644,8 @@ module lrs_ring_link
               watch && rx_end_i && rx_bad && errors_q == ErrorsLimit - 1'b1 |=> deaf_q, clk_i,
               rst_ni)
   `LRS_ASSERT_KNOWN(InputsKnown, {enable_i, run_i, link_i, tick_us_i, echo_i, queue_valid_i,
-                                  mac_ready_i, rx_word_i, rx_end_i, rx_taken_i}, clk_i, rst_ni)
+                                  queue_pending_i, queue_urgent_i, mac_ready_i, rx_word_i, rx_end_i,
+                                  rx_taken_i}, clk_i, rst_ni)
   `LRS_ASSERT(SeqKnown, first_fire |-> !$isunknown(topo_seq_i), clk_i, rst_ni)
   `LRS_ASSERT(QueueWordKnown, queue_valid_i |-> !$isunknown(queue_word_i), clk_i, rst_ni)
   `LRS_ASSERT(RxEndKnown, rx_end_i |-> !$isunknown({rx_data_i, rx_err_i}), clk_i, rst_ni)

@@ -535,6 +535,7 @@ module lrs_switch
           .echo_i         (ring_echo[port]),
           .queue_valid_i  (tx_valid[port]),
           .queue_pending_i(tx_pending[port]),
+          .queue_urgent_i (tx_urgent[port]),
           .queue_ready_o  (tx_ready[port]),
           .queue_held_o   (tx_held[port]),
           .queue_word_i   (tx_word[port]),
