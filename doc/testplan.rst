@@ -243,11 +243,11 @@ The directed tests below each check one rule of the ring engine section, with ev
 
    * - Rule
      - Test
-   * - A client's first test frame after its enable sets both sequences, whatever their values (65,517 and 65,500 here, which compare older than the 0 of the enable). It flushes nothing, opens no window and leaves the ring state closed although it is marked open. The next frames compare serially from there, and a link-down report carries the sequences taken.
+   * - A client's first test frame after its enable sets both sequences, whatever their values (65,517 and 65,500 here, which compare older than the 0 of the enable). It moves the client's topology-change sequence, so it flushes once and opens the window of the other port, and it leaves the ring state closed, although it is marked open. The link-down report after it carries its sequences.
      - ``client_first_test``
-   * - The first test frame, marked closed with a newer change, reaches a client with a held port and link-down reports still repeating. The port is noted again and stays held, a later frame closed with the same change does not release it, and the next link-up and link-down repeats carry the frame's sequences with the test sequence one less, with the restart flag and without.
+   * - The first test frame, marked closed with a closing round newer than the note, reaches a client with a held port and link-down reports still repeating. The port is noted again and stays held, and the frame flushes once. A later frame closed by round 6 (the new note) leaves it held, and a change with closing round 7 releases it.
      - ``client_first_test_held``
-   * - A report naming a round older than the last close is stale after 16,383 rounds and not after 16,384 (P = 50 µs, the tick every second cycle)
+   * - A link-up report noted at round 0 is ignored one round and 16,383 rounds after the closing round 1, and answered after 16,384
      - ``stale_age``
    * - A closing return and a fresh link-down report 2 cycles before to 5 cycles after it. The report in the close step (the cycle after the return) wins and the ring stays open, and one after it is judged against the new close.
      - ``return_report_meeting``
@@ -259,9 +259,9 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``restart_reports_client``
    * - A held client port is released by a release naming an older round after 16,384 rounds and not after 16,383, and after 32,770 rounds, when the failed round compares older than the note across the wrap
      - ``held_wrap``
-   * - A test frame marked closed releases a port noted before its change after the client has seen that change marked open
+   * - A test frame marked closed releases a held port only with a closing round newer than its noted test sequence, whether or not it acts as a change: the noted round, an older one and a newer one in an open frame leave it held
      - ``closed_test_release``
-   * - A closed manager answers a link-up report once, ignores its repeats, lets the closing change withdraw a round asked for during the report's round, and answers a report that carries its new sequence
+   * - A closed manager ignores a link-up report noted before its closing round, also with its new topology-change sequence in bytes 18 and 19, answers one noted at the closing round, lets the closing change withdraw a round asked for during the report's round, and its link-up round becomes the closing round that its changes carry
      - ``link_up_answers``
    * - A normal round and then a link-up report's urgent round, which carries the locate flag, lose both frames on a closed manager (N = 3). A report that answers the round opens the ring during it, and at its end the release naming the round goes out R times after the opening change, with the topology-change sequence stepped once for each. Without the answer the round ends in the loss state and no change is sent.
      - ``link_up_opening_release``
@@ -303,6 +303,32 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``held_change_windows``
    * - A closing change waits, and a port goes down during the wait, which decides an opening. The windows stay open from the closing decision to the take of the opening with the start of the first decision, the opening is taken, and no copy of the closing change other than the one already offered is taken. The specification has the offered copy sent, but the test and the model accept either outcome.
      - ``replaced_change_windows``
+   * - The closing round is 0 until the restart ends, test frames and every change carry it, a closing and a link-up round on a closed ring set it, and the end of the loss state does not
+     - ``closing_round_frames``
+   * - A closed change frees a held port only with a closing round newer than the note, also when its topology-change sequence is newer than the noted one
+     - ``closed_change_release``
+   * - After 16,384 rounds any closing frees a held port, also one whose closing round is the note
+     - ``closed_change_old_note``
+   * - Every flush asks for a continuity frame on each ring port whose link is up, 1 to 16 cycles later (also checked on every flush of every test)
+     - ``echo_after_flush``
+   * - A first or restart test frame flushes and opens the other port's window only when it moves the client's sequence, older or newer. A restart frame ends every wait, and its own starts again.
+     - ``restart_moves_sequence``
+   * - A restart frame releases no held port, even marked closed with a newer change and closing round
+     - ``restart_releases_nothing``
+   * - Continuity frames, changes and test frames show a sequence, reports do not. A wait ends only with the last shown value between the change and the switch's own, every frame replaces the value, and nothing is known after an enable.
+     - ``neighbour_shown``
+   * - A manager's opening makes both ports wait. A port whose neighbour does not show the change keeps its window open, and it closes W after the neighbour shows it
+     - ``manager_window_wait``
+   * - A client's wait ends when its port becomes Disabled and when the engine is disabled
+     - ``client_wait_ends``
+   * - A released client port opens its window and waits for the client's sequence
+     - ``release_waits``
+   * - A manager's returned primary opens its window and waits when it first forwards, when the secondary comes up later or was up first, and so does a secondary whose mark cleared while another manager blocked it
+     - ``return_waits``, ``return_waits_other``
+   * - Ring of four: round u passes client 2, its port 1 falls silent and comes back held before the closing change of u reaches it, and the report carrying u opens the ring after the closing. The port must still be held then, so the ring is never a loop.
+     - ``late_report_after_return``
+   * - Ring of four: 40 outages of 2 to 45 us, one way or both, some just after a round crossed the link, with ends that fall silent, single lost test frames and reports. The ring is never whole with every ring port forwarding and settles after the last outage.
+     - ``random_silent_outages``
 
 The ring of four runs these scenarios after the cuts, flaps and one-way faults:
 
