@@ -71,7 +71,10 @@ case_port_log case_log[NumSwitches][2];
 int          case_spoiled[NumSwitches][2];
 int          case_spoiled_kind[5];
 bit          case_watching;
+bit          case_loop_strict;
+bit          case_looping;
 int          case_loops;
+realtime     case_loop_starts[$];
 logic [31:0] case_port_status[NumSwitches];
 
 typedef struct {
@@ -503,7 +506,9 @@ task automatic case_flap(int k, realtime down_ns, realtime link_delay);
 endtask
 
 // Reads the ring ports of every switch once a microsecond, logs each change and flags a data
-// loop: every ring port Forwarding while no cable is broken
+// loop: every ring port Forwarding while no cable is broken. With case_loop_strict set a broken
+// cable excuses nothing, because a cable broken one way still carries frames round the other
+// way, and the ring must be closed or open at a Disabled or held port whatever the outages.
 task automatic case_watch_start();
   case_watching = 1;
   for (int s = 0; s < NumSwitches; s++) case_port_status[s] = 'x;
@@ -520,11 +525,14 @@ task automatic case_watch_start();
         all_forwarding &= value[1:0] == 2'(CaseForwarding) && value[3:2] == 2'(CaseForwarding);
       end
       for (int k = 0; k < NumSwitches; k++) intact &= !cable[k].broken[0] && !cable[k].broken[1];
-      if (all_forwarding && intact) begin
+      if (all_forwarding && (intact || case_loop_strict)) begin
         case_loops++;
+        if (!case_looping) case_loop_starts.push_back($realtime);
         if (case_loops == 1)
-          tb_error($sformatf("every ring port is Forwarding on an unbroken ring at %0t", $realtime));
+          tb_error($sformatf("every ring port is Forwarding on %s ring at %0t",
+                             intact ? "an unbroken" : "a", $realtime));
       end
+      case_looping = all_forwarding && (intact || case_loop_strict);
       wait_us(1.0);
     end
   join_none
