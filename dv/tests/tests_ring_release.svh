@@ -94,6 +94,14 @@ task automatic release_settle(real timeout_us, string when);
   end
 endtask
 
+// Free cells of every switch, for the log before the end probes
+task automatic release_show_cells(string when);
+  logic [31:0] free[NumSwitches];
+  for (int s = 0; s < NumSwitches; s++) env[s].read(RegFreeCells, free[s]);
+  $display("ring_release: free cells %s: %0d, %0d, %0d and %0d", when, free[0], free[1], free[2],
+           free[3]);
+endtask
+
 // frame logs
 
 function automatic bit release_seq_newer(int a, int b);
@@ -212,19 +220,6 @@ task automatic release_open(release_try attempt);
   if (opening != null) attempt.opened_at = opening.sfd;
 endtask
 
-// S0 has started its closing change on port 0, which decides at its SFD that the change is lost
-// on a broken cable
-function automatic bit release_closing_left(realtime since);
-  foreach (watch.inflight[RingManager][0][i]) begin
-    lrs_wire_record rec = watch.inflight[RingManager][0][i];
-    byte_q_t data = rec.frame.data;
-    if (rec.sfd > since && data.size() >= 16 && get_mac(data, 0) == DefaultGroup &&
-        (data[OffsetType] & 8'h0F) == 8'(RING_TOPO) && !data[OffsetFlags][FlagOpen])
-      return 1;
-  end
-  return release_change(since, 0) != null;
-endfunction
-
 // For the report repeat, round k must not be urgent, so that its frames wait behind the data
 // frames and come back after the first report. One bit error costs round k - 2 a frame, which
 // makes round k - 1 urgent, and the 140 us between urgent rounds then leaves round k a normal one.
@@ -242,8 +237,7 @@ endtask
 // cable breaks once round k's other frame has left S3's port 1 towards S0, so S0 closes the ring
 // first, and otherwise as soon as round k's frame has reached S3. S3's flagged continuity frames
 // reach S0 with their FCS complemented, which S0 takes as aborted frames, so S0's port 0 keeps
-// hearing S3 and stays up. Cable 3 carries again once the port is silent and, if S0 has closed
-// by then, once the first copy of the closing change has left S0 port 0 into the outage.
+// hearing S3 and stays up. Cable 3 carries again once the port is silent.
 task automatic release_fail(release_try attempt, bit after_return);
   case_sent round;
   realtime limit;
@@ -265,14 +259,35 @@ task automatic release_fail(release_try attempt, bit after_return);
     attempt.up_seen = $realtime;
     wait_us(0.25);
   end
-  if (case_port_status[ReleaseSwitch][2*ReleasePort+:2] == 2'(CaseDisabled)) begin
-    limit = $realtime + 60_000.0;
-    while ($realtime < limit && case_port_status[RingManager][3:2] == 2'(CaseBlocking) &&
-           !release_closing_left(attempt.opened_at))
-      wait_us(0.25);
-  end
   restore_ring_cable(ReleaseCable);
+
+  // Until the port hears again, the cable still loses every frame of S0 marked closed, the
+  // closing change and the test frames that carry its sequence, so the port comes back on a
+  // frame that does not carry it.
+  limit = $realtime + 80_000.0;
+  while ($realtime < limit && case_port_status[ReleaseSwitch][2*ReleasePort+:2] == 2'(CaseDisabled)) begin
+    if (release_closed_on_wire(attempt.opened_at)) begin
+      case_cut(ReleaseCable, -1.0, -1.0, 1);
+      restore_ring_cable(ReleaseCable);
+    end
+    wait_us(0.25);
+  end
 endtask
+
+// S0 port 0 is sending a test frame or topology change marked closed toward S3, which the cable
+// has not cut yet
+function automatic bit release_closed_on_wire(realtime since);
+  foreach (watch.inflight[RingManager][0][i]) begin
+    lrs_wire_record rec = watch.inflight[RingManager][0][i];
+    byte_q_t data = rec.frame.data;
+    if (rec.cut || rec.lost || rec.sfd <= since || data.size() < 16 ||
+        get_mac(data, 0) != DefaultGroup)
+      continue;
+    if (!((data[OffsetType] & 8'h0F) inside {8'(RING_TEST), 8'(RING_TOPO)})) continue;
+    if (!data[OffsetFlags][FlagOpen]) return 1;
+  end
+  return 0;
+endfunction
 
 // Two ends that fall silent in turn. Round k starts P after the round in which cable 1 went down.
 // Cable 3 stops carrying frames towards S0 lead_us before that, so S0's port 0 falls silent just
@@ -451,14 +466,15 @@ task automatic release_case(int wanted, string name);
   case_settle(1_000.0, "at the end");
   sb.change_end();
   $display("ring_release: %0d tries, %0d polls found every ring port forwarding", tries, case_loops);
+  release_show_cells("before the end probes");
   rule_end_probes();
 endtask
 
 // random outages
 
 // Outages of 2 to 45 us on one cable at a time, one way or both, with both links up, and bit
-// errors on single test frames between them. Half of the outages start while a test frame
-// crosses their cable, the others at any moment. The traffic runs throughout.
+// errors on single test frames between them. Three in four outages start up to 20 us after a
+// test frame crossed their cable, the others at any moment. The traffic runs throughout.
 task automatic test_ring_release_random(real run_us);
   realtime stop_at;
   int outages, long_outages, spoils;
@@ -478,7 +494,7 @@ task automatic test_ring_release_random(real run_us);
     real length_us = 2.0 + $urandom_range(4300) / 100.0;
 
     // a bit error on the next test frame into one ring port
-    wait_us(20.0 + $urandom_range(100));
+    wait_us(10.0 + $urandom_range(50));
     if ($urandom_range(1)) begin
       int sw = $urandom_range(NumSwitches - 1);
       int port = $urandom_range(1);
@@ -487,11 +503,11 @@ task automatic test_ring_release_random(real run_us);
       case_spoil(sw, port, CaseTest, 8'h00, 8'h00, limit, earlier + 1);
       while (case_spoiled[sw][port] == earlier && $realtime < limit) wait_us(1.0);
       spoils += case_spoiled[sw][port] - earlier;
-      wait_us(10.0 + $urandom_range(60));
+      wait_us(10.0 + $urandom_range(40));
     end
 
     // the outage, from a test frame crossing the cable or from now
-    if ($urandom_range(1)) begin
+    if ($urandom_range(3) != 0) begin
       lrs_wire_record crossing = null;
       realtime since = $realtime;
       realtime limit = since + 150_000.0;
@@ -519,6 +535,7 @@ task automatic test_ring_release_random(real run_us);
   $display("ring_release_random: %0d outages, %0d of 29 us or more, %0d test frames damaged, %0d openings and %0d closings, %0d polls found every ring port forwarding",
            outages, long_outages, spoils, opened, closed, case_loops);
   if (outages == 0) tb_error("no outage was made");
+  release_show_cells("before the end probes");
   rule_end_probes();
 endtask
 
