@@ -113,7 +113,7 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_release_report_repeat``
    * - A closing decided before the failure releases the port before its report arrives. Cable 3 stops carrying frames towards S3 once round k's frame has left S3's port 1 towards S0, so S0 closes first and its copy of the closing change towards S3 is lost, and the cable carries again as in the second way above. A try counts when the closing change left S0 before the earliest moment S3's port can have failed (29 µs after the last frame that reached it), S3 received the closing sequence the other way round only after its port came back, and its first report reached S0 after that.
      - ``ring_release_early_change``
-   * - Random outages under the same traffic for 8 ms per seed: 2 to 45 µs on one cable at a time, one way or both, with both links up, three in four of them started up to 20 µs after a test frame crossed their cable, and between them a bit error on a single test frame into a random ring port every other time. No register poll may find every ring port Forwarding, no station may receive a frame twice, and the ring must close with every port released after the last outage.
+   * - Random outages under the same traffic for 8 ms per seed: 2 to 45 µs (half of them 29 µs or more, which an end can find) on one cable at a time, one way or both, with both links up, three in four of them started up to 20 µs after a test frame crossed their cable, and between them a bit error on a single test frame into a random ring port every other time. No register poll may find every ring port Forwarding, no station may receive a frame twice, and the ring must close with every port released after the last outage.
      - ``ring_release_random``
 
 The tests below check single rules of the ring engine at the pins and registers, with values other than the reset ones where a rule names a register. Each also checks the layout of every ring-control frame it sees (60 bytes, zero outside the fields, a timestamp in test frames only, no flag that its type does not define) and that every relayed frame leaves its client byte for byte as it arrived, while the manager relays none.

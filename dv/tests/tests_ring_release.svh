@@ -126,6 +126,17 @@ function automatic realtime release_return(int seq, int port);
   return -1.0;
 endfunction
 
+// S2 has sent the test frame of a round on toward S3's port 0
+function automatic bit release_relayed(int seq);
+  for (int i = watch.ring_log.size() - 1; i >= 0 && i >= watch.ring_log.size() - 200; i--) begin
+    lrs_wire_record rec = watch.ring_log[i];
+    if (rec.sw == 2 && rec.port == 1 && rec.kind == RING_TEST && rec.seq == seq &&
+        rec.origin == switch_mac(RingManager))
+      return 1;
+  end
+  return 0;
+endfunction
+
 // First topology change of S0 at its pins since a time, marked open or closed
 function automatic lrs_wire_record release_change(realtime since, bit open);
   lrs_wire_record first = null;
@@ -234,8 +245,9 @@ endtask
 
 // Round k, the first after the opening, leaves S0. Cable 3 then stops carrying frames to S3, and
 // S3's port 1 falls silent 29 to 31 us after the last frame reached it. For the early change the
-// cable breaks once round k's other frame has left S3's port 1 towards S0, so S0 closes the ring
-// first, and otherwise as soon as round k's frame has reached S3. S3's flagged continuity frames
+// cable breaks once S2 has sent round k's other frame on to S3, which relays it to S0 well within
+// those 29 us, so S0 closes the ring first and S3's port fails shortly after. Otherwise the cable
+// breaks as soon as round k's frame has reached S3. S3's flagged continuity frames
 // reach S0 with their FCS complemented, which S0 takes as aborted frames, so S0's port 0 keeps
 // hearing S3 and stays up. Cable 3 carries again once the port is silent.
 task automatic release_fail(release_try attempt, bit after_return);
@@ -246,7 +258,7 @@ task automatic release_fail(release_try attempt, bit after_return);
   attempt.round_flags = round.flags;
   attempt.round_at = round.at;
   limit = $realtime + 100_000.0;
-  if (after_return) while ($realtime < limit && release_return(round.seq, 0) < 0.0) wait_us(0.5);
+  if (after_return) while ($realtime < limit && !release_relayed(round.seq)) wait_us(0.5);
   else wait_us(1.0);
   attempt.broken_at = $realtime;
   case_cut(ReleaseCable, -1.0, -1.0, 1);
@@ -473,8 +485,10 @@ endtask
 // random outages
 
 // Outages of 2 to 45 us on one cable at a time, one way or both, with both links up, and bit
-// errors on single test frames between them. Three in four outages start up to 20 us after a
-// test frame crossed their cable, the others at any moment. The traffic runs throughout.
+// errors on single test frames between them. Only outages of 29 us or more can make an end
+// silent, so half of them are drawn from 29 to 45 us and the others from 2 to 45 us. Three in four
+// start up to 20 us after a test frame crossed their cable, the others at any moment. The traffic
+// runs throughout.
 task automatic test_ring_release_random(real run_us);
   realtime stop_at;
   int outages, long_outages, spoils;
@@ -491,7 +505,7 @@ task automatic test_ring_release_random(real run_us);
   while ($realtime < stop_at) begin
     int k = $urandom_range(NumSwitches - 1);
     int direction = $urandom_range(2);
-    real length_us = 2.0 + $urandom_range(4300) / 100.0;
+    real length_us = $urandom_range(1) ? 2.0 + $urandom_range(4300) / 100.0 : 29.0 + $urandom_range(1600) / 100.0;
 
     // a bit error on the next test frame into one ring port
     wait_us(10.0 + $urandom_range(50));
