@@ -94,12 +94,14 @@ task automatic release_settle(real timeout_us, string when);
   end
 endtask
 
-// Free cells of every switch, for the log before the end probes
-task automatic release_show_cells(string when);
+// The station ports run at about four fifths of their rate under this traffic, so their queues can
+// still hold frames for a few hundred microseconds once it stops. The end probes wait for them.
+task automatic release_drain();
   logic [31:0] free[NumSwitches];
+  wait_ring_quiet(20_000.0);
   for (int s = 0; s < NumSwitches; s++) env[s].read(RegFreeCells, free[s]);
-  $display("ring_release: free cells %s: %0d, %0d, %0d and %0d", when, free[0], free[1], free[2],
-           free[3]);
+  $display("ring_release: free cells before the end probes: %0d, %0d, %0d and %0d", free[0],
+           free[1], free[2], free[3]);
 endtask
 
 // frame logs
@@ -478,7 +480,7 @@ task automatic release_case(int wanted, string name);
   case_settle(1_000.0, "at the end");
   sb.change_end();
   $display("ring_release: %0d tries, %0d polls found every ring port forwarding", tries, case_loops);
-  release_show_cells("before the end probes");
+  release_drain();
   rule_end_probes();
 endtask
 
@@ -549,7 +551,7 @@ task automatic test_ring_release_random(real run_us);
   $display("ring_release_random: %0d outages, %0d of 29 us or more, %0d test frames damaged, %0d openings and %0d closings, %0d polls found every ring port forwarding",
            outages, long_outages, spoils, opened, closed, case_loops);
   if (outages == 0) tb_error("no outage was made");
-  release_show_cells("before the end probes");
+  release_drain();
   rule_end_probes();
 endtask
 
