@@ -115,6 +115,8 @@ module lrs_ring_tx
     bytes[OffsetTopoSeq] = req_i.topo_seq[15:8];
     bytes[OffsetTopoSeq+1] = req_i.topo_seq[7:0];
     bytes[OffsetPort] = req_i.port;
+    bytes[OffsetCloseSeq] = req_i.close_seq[15:8];
+    bytes[OffsetCloseSeq+1] = req_i.close_seq[7:0];
     header = bytes;
   end
 
@@ -139,10 +141,12 @@ module lrs_ring_tx
       ctrl_q  <= '0;
     end else begin
       unique case (state_q)
+        // The header follows the request in every idle cycle, so the take, which lies on the
+        // worst path, does not drive the enables of the header registers.
         GEN_IDLE: begin
+          words_q <= header;
           if (start) begin
             state_q <= GEN_SEND;
-            words_q <= header;
             count_q <= '0;
             ctrl_q  <= ctrl_new;
           end
