@@ -62,6 +62,7 @@ module tb_ring_loop
     ring_fields_t fields;
     logic [31:0]  tstamp;
     int           link;
+    bit           continuity;  // seq holds the sender's sequence, for the neighbour input only
   } arrival_t;
 
   mac_addr_t stations[NumStations];
@@ -95,6 +96,11 @@ module tb_ring_loop
   port_state_e [1:0] state[NumStations];
   logic flush[NumStations];
   logic [1:0] window[NumStations];
+  logic [1:0] window_wait[NumStations];
+  ring_seq_t topo_out[NumStations];
+  logic [1:0] echo_out[NumStations];
+  logic [1:0] nbr_valid[NumStations];
+  ring_seq_t [1:0] nbr_seq[NumStations];
   ring_status_t status[NumStations];
   ring_events_t events[NumStations];
   ring_irq_t irq[NumStations];
@@ -126,6 +132,11 @@ module tb_ring_loop
         .state_o       (state[s]),
         .flush_o       (flush[s]),
         .window_open_o (window[s]),
+        .window_wait_o (window_wait[s]),
+        .topo_seq_o    (topo_out[s]),
+        .echo_o        (echo_out[s]),
+        .nbr_valid_i   (nbr_valid[s]),
+        .nbr_seq_i     (nbr_seq[s]),
         .status_o      (status[s]),
         .events_o      (events[s]),
         .irq_o         (irq[s])
@@ -151,6 +162,9 @@ module tb_ring_loop
   longint outage_until[NumLinks][2];
   int drop_topo[NumLinks][2];
   int drop_reports[NumLinks][2];
+  int drop_tests[NumLinks][2];
+  bit echo_pending[NumStations][2];
+  int echoes_sent, echoes_lost;
 
   frame_t queue[NumStations][2][$];
   longint busy_until[NumStations][2];
@@ -172,10 +186,14 @@ module tb_ring_loop
     return (p == 1) ? (s + 1) % NumStations : (s + NumStations - 1) % NumStations;
   endfunction
 
+  // A silent end is Disabled for its engine, still receives, and still sends continuity frames.
+  bit deaf[NumStations][2];
+  bit flagged[NumStations][2];
+
   always_comb begin
     for (int s = 0; s < NumStations; s++) begin
-      link_of[s][0] = link_up[link_at(s, 0)];
-      link_of[s][1] = link_up[link_at(s, 1)];
+      for (int p = 0; p < 2; p++)
+        link_of[s][p] = link_up[link_at(s, p)] && !deaf[s][p] && !flagged[s][p];
     end
   end
 
@@ -259,6 +277,10 @@ module tb_ring_loop
       drop_topo[l][direction]--;
       return;
     end
+    if (f.fields.kind == RING_TEST && drop_tests[l][direction] > 0) begin
+      drop_tests[l][direction]--;
+      return;
+    end
     if ((f.fields.kind == RING_LINK_DOWN || f.fields.kind == RING_LINK_UP) &&
         drop_reports[l][direction] > 0) begin
       drop_reports[l][direction]--;
@@ -269,6 +291,31 @@ module tb_ring_loop
     a.tstamp = 32'(sfd + WireCycles);
     a.at = sfd + WireCycles + FrameCycles + ClassifyCycles;
     a.link = l;
+    a.continuity = 0;
+    add_arrival(far_station(s, p), a);
+  endfunction
+
+  // The continuity frame asked for by a flush leaves after the frame being sent, ahead of the
+  // queue, and carries the sequence of its handover.
+  function automatic void send_continuity(int s, int p);
+    arrival_t a;
+    int l, direction;
+    l = link_at(s, p);
+    direction = (p == 1) ? 0 : 1;
+    busy_until[s][p] = cycle_i + FrameCycles;
+    sending_test[s][p] = 0;
+    sending_other[s][p] = 0;
+    echoes_sent++;
+    if (cut_one_way[l][direction] || in_outage(l, direction)) begin
+      echoes_lost++;
+      return;
+    end
+    a = '{default: 0};
+    a.port = 1 - p;
+    a.fields.seq = topo_out[s];
+    a.at = cycle_i + PreambleCycles + WireCycles + FrameCycles;
+    a.link = l;
+    a.continuity = 1;
     add_arrival(far_station(s, p), a);
   endfunction
 
@@ -298,6 +345,91 @@ module tb_ring_loop
     link_up[l] = 1;
   endfunction
 
+  typedef struct {
+    longint at;
+    int     s;
+    int     p;
+    bit     flag;   // the end hears flagged continuity frames, else it hears nothing
+    bit     value;
+  } silence_event_t;
+
+  silence_event_t silence_events[$];
+  int silences;
+
+  function automatic void silence_at(longint at, int s, int p, bit flag, bit value);
+    silence_event_t e;
+    int i;
+    e.at = at;
+    e.s = s;
+    e.p = p;
+    e.flag = flag;
+    e.value = value;
+    i = 0;
+    while (i < silence_events.size() && silence_events[i].at <= at) i++;
+    silence_events.insert(i, e);
+  endfunction
+
+  always @(negedge clk_i) begin
+    while (silence_events.size() > 0 && silence_events[0].at <= cycle_i) begin
+      silence_event_t e;
+      e = silence_events.pop_front();
+      if (e.flag) flagged[e.s][e.p] = e.value;
+      else deaf[e.s][e.p] = e.value;
+      if (e.value && !e.flag) silences++;
+    end
+  end
+
+  // An outage of length_us on link l in the directions of mask (bit d for direction d), starting
+  // now. Continuity frames are not sent here, so the silence of each end is worked out from where
+  // its last frame would have fallen: an end hears nothing 30 us after the last frame it got, up to
+  // 12 us before the outage, and hears again with the first frame after it. The far end of an end
+  // that hears nothing gets its flagged frames and is silent too, until that end's first unflagged
+  // frame arrives. A frame takes 7 us.
+  function automatic void silent_outage(int l, int mask, int length_us);
+    longint t0, deaf_from[2], deaf_to[2], last[2];
+    int ends_station[2], ends_port[2];
+    t0 = cycle_i;
+    ends_station = '{l, (l + 1) % NumStations};
+    ends_port = '{1, 0};
+    for (int d = 0; d < 2; d++) begin
+      last[d] = t0;
+      if (mask[d]) begin
+        outage(l, d, 0, length_us);
+        last[d] = t0 + longint'(length_us) * TickCycles;
+      end
+    end
+
+    // end e receives direction 1 - e
+    for (int e = 0; e < 2; e++) begin
+      int since_us;
+      since_us = $urandom_range(11);
+      deaf_from[e] = -1;
+      deaf_to[e] = -1;
+      if (mask[1-e] && length_us > 30 - since_us) begin
+        deaf_from[e] = t0 + longint'(30 - since_us) * TickCycles;
+        deaf_to[e] = last[1-e] + longint'($urandom_range(1, 12) + 7) * TickCycles;
+        silence_at(deaf_from[e], ends_station[e], ends_port[e], 0, 1);
+        silence_at(deaf_to[e], ends_station[e], ends_port[e], 0, 0);
+      end
+    end
+
+    // flagged frames from the other end, which cross direction 1 - e once it carries frames
+    for (int e = 0; e < 2; e++) begin
+      longint from, to, open_at;
+      int f;
+      f = 1 - e;
+      if (deaf_from[f] < 0) continue;
+      open_at = last[1-e];
+      from = deaf_from[f] + longint'($urandom_range(1, 12) + 7) * TickCycles;
+      if (from < open_at + 7 * TickCycles) from = open_at + longint'($urandom_range(1, 12) + 7) * TickCycles;
+      to = deaf_to[f] + 7 * TickCycles;
+      if (to < open_at + 7 * TickCycles) to = open_at + 7 * TickCycles;
+      if (from >= to) continue;
+      silence_at(from, ends_station[e], ends_port[e], 1, 1);
+      silence_at(to, ends_station[e], ends_port[e], 1, 0);
+    end
+  endfunction
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumStations; s++) begin
@@ -318,6 +450,7 @@ module tb_ring_loop
           gen_frame[s].fields.seq = tx[s].seq;
           gen_frame[s].fields.topo_seq = tx[s].topo_seq;
           gen_frame[s].fields.port = tx[s].port;
+          gen_frame[s].fields.close_seq = tx[s].close_seq;
           gen_frame[s].fields.origin = stations[s];
           gen_frame[s].stamp = (tx[s].kind == RING_TEST);
           gen_mask[s] = tx[s].mask;
@@ -337,16 +470,34 @@ module tb_ring_loop
 
         // transmitters
         for (int p = 0; p < 2; p++) begin
+          if (echo_out[s][p] && cfg[s].enable) echo_pending[s][p] = 1;
+          if (!link_up[link_at(s, p)]) echo_pending[s][p] = 0;
           if (!link_of[s][p]) queue[s][p].delete();
-          else if (queue[s][p].size() > 0 && cycle_i >= busy_until[s][p])
+          if (echo_pending[s][p] && cycle_i >= busy_until[s][p]) begin
+            echo_pending[s][p] = 0;
+            send_continuity(s, p);
+          end else if (link_of[s][p] && queue[s][p].size() > 0 && cycle_i >= busy_until[s][p]) begin
             transmit(s, p, next_frame(s, p));
+          end
         end
       end
 
       // receivers: hand the frame to the engine, and relay it on a client
       for (int s = 0; s < NumStations; s++) begin
         rx_valid[s] <= 1'b0;
-        if (arrivals[s].size() > 0 && arrivals[s][0].at <= cycle_i) begin
+        nbr_valid[s] <= '0;
+        // continuity frames go to the neighbour input, one per port and cycle
+        for (int i = 0; i < arrivals[s].size(); i++) begin
+          if (arrivals[s][i].at > cycle_i) break;
+          if (arrivals[s][i].continuity && !nbr_valid[s][arrivals[s][i].port]) begin
+            nbr_valid[s][arrivals[s][i].port] <= 1'b1;
+            nbr_seq[s][arrivals[s][i].port] <= arrivals[s][i].fields.seq;
+            arrivals[s].delete(i);
+            break;
+          end
+        end
+        if (arrivals[s].size() > 0 && arrivals[s][0].at <= cycle_i && !arrivals[s][0].continuity)
+            begin
           arrival_t a;
           a = arrivals[s].pop_front();
           rx_valid[s] <= 1'b1;
@@ -823,9 +974,59 @@ module tb_ring_loop
     failed_link_up_round(0);
     failed_link_up_round(1);
     restarted_clients();
+    late_report_after_return();
 
     random_events(25);
     random_outages(30);
+    random_silent_outages(40);
+  endtask
+
+  // Outages of 2 to 45 us, one at a time, in one direction or both, long enough now and then to
+  // make one end silent and then the other, with single test frames lost between them and now and
+  // then the first copy of a report. While the ring is open, half of the outages start one way
+  // just after the next round has crossed the link in that direction, so that the round can close
+  // the ring while the end is silent or just back. The ring must never be whole with every ring
+  // port forwarding, and must settle after the last outage. The model comparison stays off, as for
+  // the random events before, because the ends fall silent at any moment of a tick.
+  task automatic random_silent_outages(int count);
+    int first_silences, opened;
+    scenario = "random short outages with silent ends";
+    first_silences = silences;
+    opened = manager_counts[RCNT_OPENED];
+    for (int k = 0; k < count; k++) begin
+      int l, mask, length;
+      wait_us($urandom_range(20, 260));
+      @(negedge clk_i);
+      l = $urandom_range(NumLinks - 1);
+      mask = $urandom_range(1, 3);
+      length = $urandom_range(2, 45);
+      if (status[0].state == RING_OPEN && link_of[0] == 2'b11 && $urandom_range(1)) begin
+        ring_tx_req_t round;
+        int d, hops;
+        // a frame leaves the manager about 4 us after the take and takes 9 us a hop
+        d = $urandom_range(1);
+        hops = (d == 0) ? l + 1 : NumLinks - l;
+        mask = 1 << d;
+        length = $urandom_range(28, 40);
+        next_round(0, round);
+        wait_us(4 + 9 * hops + $urandom_range(4));
+        @(negedge clk_i);
+      end
+      silent_outage(l, mask, length);
+      if ($urandom_range(3) == 0) drop_reports[$urandom_range(NumLinks - 1)][$urandom_range(1)] = 1;
+      while (silence_events.size() > 0 || in_outage(l, 0) || in_outage(l, 1)) @(posedge clk_i);
+      if ($urandom_range(1)) drop_tests[$urandom_range(NumLinks - 1)][$urandom_range(1)] = 1;
+    end
+    for (int k = 0; k < NumLinks; k++) begin
+      drop_reports[k] = '{0, 0};
+      drop_tests[k] = '{0, 0};
+    end
+    wait_us(40);
+    link_event_at = cycle_i;
+    expect_settled("after random short outages");
+    $display("tb_ring_loop: random short outages: %0d ends silent, %0d openings",
+             silences - first_silences, manager_counts[RCNT_OPENED] - opened);
+    check(silences > first_silences, "no outage was long enough to make an end silent");
   endtask
 
   // outages of 4 to 28 us on one to three links, in one or both directions, starting within 30 us
@@ -995,6 +1196,73 @@ module tb_ring_loop
     check(manager_counts[RCNT_LOSS] > entries, "random outages never reached the loss state");
   endtask
 
+  // The ring is opened by a cut of link 0 and closed again by round u, the first round after its
+  // repair. Round u passes client 2 on port 1, and then link 2 stops carrying frames toward
+  // client 2 long enough for that port to become silent after 30 us, too briefly for a flagged
+  // continuity frame to reach client 3. The report of the failure carries u and reaches the
+  // manager after u has closed the ring, and the port is back, held with u noted, before the
+  // closing change reaches it. That change carries closing round u, which must leave the port
+  // held, so the late report opens the ring at a held port. A release by the change's newer
+  // topology-change sequence, the rule before, made the ring a loop from the opening on.
+  task automatic late_report_after_return();
+    ring_tx_req_t round;
+    longint heard_at, closing_at, limit;
+    bit opened_held;
+    scenario = "late report of a port that came back before the closing change";
+    at_phase();
+    cut(0);
+    expect_opened_by_report(scenario);
+    wait_us(Repeats * SpacingUs);
+    at_phase();
+    restore(0);
+    next_round(0, round);
+
+    // round u reaches client 2 on port 1
+    limit = cycle_i + 80 * TickCycles;
+    heard_at = -1;
+    while (heard_at < 0 && cycle_i < limit) begin
+      @(posedge clk_i);
+      if (rx_valid[2] && rx_port[2] == 1 && rx[2].kind == RING_TEST && rx[2].seq == round.seq)
+        heard_at = cycle_i;
+    end
+    check(heard_at >= 0, $sformatf("round %0d never reached client 2 on port 1", round.seq));
+    if (heard_at < 0) return;
+    @(negedge clk_i);
+    outage_from[2][1] = cycle_i;
+    outage_until[2][1] = cycle_i + 200 * TickCycles;
+
+    // the closing change of round u
+    limit = cycle_i + 80 * TickCycles;
+    closing_at = -1;
+    while (closing_at < 0 && cycle_i < limit) begin
+      @(posedge clk_i);
+      if (tx_valid[0] && tx_ready[0] && tx[0].kind == RING_TOPO && tx[0].flags == 8'h00)
+        closing_at = cycle_i;
+    end
+    check(closing_at >= 0 && closing_at < heard_at + 30 * TickCycles, $sformatf(
+          "closing change of round %0d taken at %0d, the port is silent from %0d", round.seq,
+          closing_at, heard_at + 30 * TickCycles));
+    @(negedge clk_i);
+    if (closing_at < 0 || closing_at >= heard_at + 30 * TickCycles) begin
+      outage_until[2][1] = cycle_i;
+      return;
+    end
+    outage_until[2][1] = closing_at + 12 * TickCycles;
+    silence_at(heard_at + 30 * TickCycles, 2, 1, 0, 1);
+    silence_at(closing_at + 15 * TickCycles, 2, 1, 0, 0);
+
+    // the report opens the ring, and client 2's port must still be held then
+    opened_held = 0;
+    limit = cycle_i + 100 * TickCycles;
+    while (status[0].state != RING_OPEN && cycle_i < limit) @(posedge clk_i);
+    opened_held = status[2].held[1];
+    check(status[0].state == RING_OPEN && opened_held, $sformatf(
+          "after closing round %0d: manager %s, client 2 port 1 held %0d", round.seq,
+          status[0].state.name(), opened_held));
+    link_event_at = cycle_i;
+    expect_settled(scenario);
+  endtask
+
   // Random link events, one-way faults and lost changes at any time. The engines' timers and
   // these events can meet within a tick, where the model cannot say which comes first, so the
   // model comparison stops here and only the invariants and the settling are checked.
@@ -1054,6 +1322,13 @@ module tb_ring_loop
       rx_tstamp[s] = '0;
       frame_busy[s] = '0;
       link_before[s] = '1;
+      nbr_valid[s] = '0;
+      nbr_seq[s] = '0;
+      for (int p = 0; p < 2; p++) begin
+        deaf[s][p] = 0;
+        flagged[s][p] = 0;
+        echo_pending[s][p] = 0;
+      end
     end
     for (int l = 0; l < NumLinks; l++) begin
       link_up[l] = 1;
@@ -1062,10 +1337,15 @@ module tb_ring_loop
       outage_until[l] = '{0, 0};
       drop_topo[l] = '{0, 0};
       drop_reports[l] = '{0, 0};
+      drop_tests[l] = '{0, 0};
     end
+    silences = 0;
+    echoes_sent = 0;
+    echoes_lost = 0;
     wait (start_i === 1'b1);
     run_scenarios();
     invariants_on = 0;
+    @(negedge clk_i);
     for (int s = 0; s < NumStations; s++) cfg[s].enable = 1'b0;
     repeat (4 * (Early + Late)) @(posedge clk_i);
     for (int s = 0; s < NumStations; s++) begin
@@ -1077,6 +1357,8 @@ module tb_ring_loop
     end
     $display("tb_ring_loop: %0d frames relayed, %0d relays dropped, %0d test frames replaced",
              relayed, relay_dropped, replaced);
+    $display("tb_ring_loop: %0d continuity frames after flushes, %0d of them lost", echoes_sent,
+             echoes_lost);
     errors_o = errors;
     checks_o = checks;
     done_o   = 1'b1;
