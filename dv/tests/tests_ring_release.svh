@@ -20,7 +20,7 @@ class release_try;
   bit [7:0] round_flags;
   int      change = -1;       // sequence of the closing change
   realtime opened_at = -1.0;  // opening change at S0's pins
-  realtime cut_round_at = -1.0;  // round in which cable 1 went down, at S0's pins
+  realtime cut_round_at = -1.0;  // start of the round in which cable 1 went down
   realtime round_at = -1.0;   // the round's frame ended on S0 port 0
   realtime broken_at = -1.0;  // cable 3 stopped carrying frames to S3
   realtime back_at = -1.0;    // end of the round's later return at S0
