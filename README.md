@@ -89,7 +89,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 
 ## Known issues
 
-- The ring tests of late link-down reports (`ring_release_late_report`, `ring_release_report_repeat`, `ring_release_early_change` and `ring_release_random`) run as known issues. In the runs of seed 1 in both simulators (`make run-top-tb_ring_ring_release_late_report_s1` and the like) each reached its case with no loop, no frame received twice and no port released by a closing round that is not newer than its note, but the ring checks failed them. Their check of the continuity frame after a flush does not pass over the urgent frames that the specification lets go first, and the runs also showed a data frame looked up before a flush that left after that continuity frame, a closing round carried by an opening change and test frames although no change marked closed had carried it, and one continuity frame flagged as hearing nothing 27.8 µs after a good frame arrived. None of these has been traced to the RTL or to the checks yet.
+- The ring tests of late link-down reports (`ring_release_late_report`, `ring_release_report_repeat`, `ring_release_early_change` and `ring_release_random`) run as known issues. The three directed tests reached their cases with seed 1 in both simulators (`make run-top-tb_ring_ring_release_late_report_s1`, `make run-top-vl-tb_ring_ring_release_late_report_s1` and the like), and `ring_release_random` ran seeds 1 to 3 in the simulator, with no loop, no frame received twice and no port released by a closing round that is not newer than its note. The ring checks still fail them. Their check of the continuity frame after a flush does not pass over the urgent frames that the specification lets go first, and the runs also showed a data frame looked up before a flush that left after that continuity frame, a closing round carried by an opening change and test frames although no change marked closed had carried it, and continuity frames flagged as hearing nothing 27.8 µs after a good frame arrived (seen before this RTL too). None of these has been traced to the RTL or to the checks yet.
 - The clean-clone run of `.ci/run` on commit 340a7ea with an empty HOME took 35 minutes on an 8-core machine that other test runs shared for its first part, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 226 CPU-minutes, most of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
 - The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,762 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
