@@ -451,5 +451,60 @@ Two cases remained after the continuity change (L5 and L6 above). An outage shor
    * - N9
      - Protocol model, open: a client enabled again after it lost every copy of a topology change takes its sequences from its next test frame without a flush, so a stale forwarding entry toward the old path stays until it ages out.
      - low
-     - None in this change. Listed in the README's known issues.
-     - not covered
+     - Closed by R5 below: a client flushes whenever a test frame moves its topology-change sequence, the first one after its enable included.
+     - ``tb_ring_engine`` ``client_first_test``, ``restart_moves_sequence``
+
+Frames that went all the way round
+----------------------------------
+
+Three cases still let a station receive a frame twice after the opening rule above. A link-down report could open the ring after its port had come back and been released, a data frame sent through the secondary while the ring was open could keep ahead of the non-urgent closing change and come back to its source, and a data frame queued at a neighbour whose first copy of an opening change was lost could come back through the secondary. The rules were changed in the specification first (the closing round in "Opening and closing" and "Clients", the neighbour's shown sequence and the window wait in "Drop windows"), modelled in the protocol model, and each case was then written as a four-switch test that fails on the RTL before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - With P = 100 µs, N = 3, R = 3 and S = 124 µs, a one-way outage made switch 3's port 1 silent after round 20 had passed it, and the port came back held. Round 20 returned both ways through the held port and closed the ring, the closing change released the port, and the port's first link-down report (sequence 20) then reached the manager, was not stale and opened the ring with every port forwarding.
+     - high
+     - Test frames and topology changes carry the closing round in bytes 22 and 23. A held port is released by a frame marked closed only when its closing round is newer than the port's noted test sequence, which every report of its failure carries at most, so a report of a released port is always stale. A closed manager answers a link-up report whose noted test sequence is not older than the closing round, so a port that a closing leaves held asks for another.
+     - ``ring_release_late_report``, ``ring_release_random``, ``tb_ring_engine`` ``closed_change_release``, ``closed_test_release``, ``link_up_answers``, ``late_report_after_return``
+   * - R2
+     - As R1, but the report that opened was the second copy of a report whose first copy reached the open manager, sent S later, after the closing change of a round that had passed both ends before they fell silent.
+     - high
+     - As R1.
+     - ``ring_release_report_repeat``
+   * - R3
+     - As R1, but the closing change had been decided before the port failed, and it reached the end of the link 0.1 µs after the port came back, ahead of the port's report.
+     - high
+     - As R1. The closing round of that change is the round the port had already seen, so the port stays held.
+     - ``ring_release_early_change``
+   * - R4
+     - Under bursts of full-size frames, a broadcast sent through the open secondary stayed ahead of the secondary's closing change, which is not urgent, reached the far end of the repaired link after the change from the primary's side had released it, and entered the manager's primary after the primary's window had closed. The station that sent it received it back.
+     - high
+     - Every switch shows its topology-change sequence in its continuity frames, sends one after every flush behind every frame taken before it, and moves the sequence only with a flush. A window opened for a change waits until the port's neighbour has shown that change, so a frame looked up before the change is dropped at the first switch that took the change before the frame arrived.
+     - ``ring_purge_closing``, ``tb_ring_engine`` ``manager_window_wait``, ``echo_after_flush``, ``neighbour_shown``
+   * - R5
+     - A first copy of an opening change lost to a bit error let a frame that the neighbour had queued before the change reach the secondary after its window had closed, and come back to its source. The specification accepted it and the scoreboard let that one copy through.
+     - high
+     - As R4. A port whose neighbour has not taken the change keeps its window open until a repeat or a test frame reaches the neighbour. The scoreboard's allowance is gone. Found while working R4: a switch whose sequence moved without a flush (a client's first test frame, a restart frame) would show a change it had not acted on, so such a frame now flushes and opens the window of its relay port.
+     - ``ring_purge_lost_opening``, ``tb_ring_engine`` ``restart_moves_sequence``, ``client_first_test``
+   * - R6
+     - Found while working R4: a client's released port, and a manager's returned port that starts to forward at a closing, forwarded the neighbour's frames at once, also where the neighbour had not taken the change.
+     - medium
+     - A port that starts to forward after a return opens its window and waits for the neighbour to show the switch's current sequence, also when a manager port's returned mark is set and cleared in one cycle.
+     - ``tb_ring_engine`` ``release_waits``, ``return_waits``, ``return_waits_other``
+   * - R7
+     - Found while working R4: the continuity frame that follows a flush could leave ahead of a data frame that the egress had taken before the flush but whose first word was still being read, and it went ahead of an urgent frame relayed at the moment of the flush, which then waited 17 to 19 µs on that hop.
+     - medium
+     - The egress shows a frame taken but not yet offered, and the continuity frame waits for it. An urgent frame goes ahead of a waiting continuity frame, so it still waits behind at most one continuity frame per hop.
+     - ``link_urgent_wait``, ``ring_abort_resend``, the link unit's assertions
+   * - R8
+     - Found while working R4: after a manager's restart a neighbour could still show a larger sequence from before it and end the restarted manager's window wait early, and a restart frame, which carries closing round 0, could release a held port whose note lay in the upper half of the sequence space.
+     - low
+     - A wait ends only when the neighbour's last shown sequence lies between the change and the switch's own sequence. A restart frame releases no port.
+     - ``tb_ring_engine`` ``neighbour_shown``, ``restart_releases_nothing``
