@@ -7,7 +7,8 @@
 RUMUR ?= rumur
 MODEL_DIR := $(BUILD)/model
 MODEL_THREADS ?= 2
-MODEL_SIZES := ring ring_outage ring_silent ring_repair_oneway ring_repair_link ring_restart ring_client
+MODEL_SIZES := ring ring_outage ring_silent ring_repair_oneway ring_repair_link ring_restart ring_client \
+  ring_close_report ring_close_data
 MODEL_KNOWN := ring_repair_data
 
 # limits of each size, as constant=value over those in model/ring.m
@@ -19,10 +20,14 @@ size_ring_repair_link := MaxLinkEvents=0 FrameLosses=false OneWayFaults=false Ma
 size_ring_repair_data := MaxLinkEvents=0 FrameLosses=false MaxRepairs=1
 size_ring_restart := MaxLinkEvents=2 MaxRestarts=1 MaxFaults=0 DataFrames=0
 size_ring_client := MaxClientRestarts=2 SilentFaults=false DataFrames=0
+size_ring_close_report := MaxLinkEvents=0 ReturnedLink=0 SilentLink=0 FrameLosses=false \
+  SilentLinks=false MaxRepairs=1 DataFrames=0 ReportRepeats=2
+size_ring_close_data := MaxLinkEvents=0 ReturnedLink=0 MaxFaults=0 SilentFaults=false
 
-# Their liveness pass proved a few hundred states a second, so these check
-# the invariants and deadlocks only.
-no_liveness := ring_repair_oneway ring_repair_link ring_repair_data ring_restart
+# Their liveness pass proved a few hundred states a second, or took the size
+# past five minutes, so these check the invariants and deadlocks only.
+no_liveness := ring_repair_oneway ring_repair_link ring_repair_data ring_restart \
+  ring_close_report ring_close_data
 comma := ,
 
 .PHONY: model model-known model-fault

@@ -3,6 +3,7 @@
 const
   Threshold: 2;
   Repeats: 1;
+  ReportRepeats: 1;
   OldAge: 2;
   Ahead: 3;
   MaxLinkEvents: 1;
@@ -15,6 +16,10 @@ const
   FrameLosses: true;
   MaxRepairs: 0;
   DataFrames: 1;
+  -- a link that has just come back on an open ring at the start, and the
+  -- link that silent faults fall on (3 for none and for any)
+  ReturnedLink: 3;
+  SilentLink: 3;
 
   -- Deliberate faults for showing the counterexamples. Every one must be
   -- false for the protocol as specified.
@@ -50,11 +55,9 @@ const
   FaultNoLocate: false;
   FaultAnswerOnDisabled: false;
   FaultFlaggedAnyTime: false;
-    FaultLossEndsPortDown: false;
-
-  -- A rule proposed for an open case and not in the specification: the first
-  -- test frame after a client's enable flushes and opens the drop window.
-  FirstTestFlushes: false;
+  FaultLossEndsPortDown: false;
+  FaultOldRelease: false;
+  FaultWindowNoWait: false;
 
 type
   Station: 0..2;
@@ -64,6 +67,7 @@ type
   Seq: 0..Ahead;
   Count: 0..Threshold;
   Pending: 0..Repeats;
+  ReportPending: 0..ReportRepeats;
   EndId: 0..5;
 
   Kind: enum { Test, Change, LinkDown, LinkUp };
@@ -76,10 +80,10 @@ type
 
   -- test: tseq, cseq, open (ring state not closed), urgent, restart, locate
   -- change: cseq, open, round (release only)
-  -- link reports: origin, concerned, tseq (last test seen at the event),
-  -- and for a link-up report cseq (the change noted at the return); a
-  -- link-down report is unknown when sent before the client's first test
-  -- frame, and then carries no sequences
+  -- both: close (the closing round, set in frames marked closed only)
+  -- link reports: origin, concerned, tseq (last test seen at the event, or
+  -- noted at the return); a link-down report is unknown when sent before the
+  -- client's first test frame, and then carries no sequences
   Frame: record
     kind: Kind;
     open: boolean;
@@ -90,6 +94,7 @@ type
     tseq: Seq;
     cseq: Seq;
     round: Seq;
+    close: Seq;
     origin: Client;
     concerned: Port;
   end;
@@ -112,6 +117,8 @@ var
   port: array[Station] of array[Port] of PortState;
   chan: array[Station] of array[Port] of Channel;
   window: array[Station] of array[Port] of boolean;
+  awaited: array[Station] of array[Port] of Seq;
+  shown: array[Station] of array[Port] of Seq;
   faulty: array[Station] of array[Port] of boolean;
   unheard: array[Station] of array[Port] of boolean;
   flagged: array[Station] of array[Port] of boolean;
@@ -149,7 +156,7 @@ var
   notedChange: array[Client] of array[Port] of Seq;
   lastTest: array[Client] of Seq;
   lastChange: array[Client] of Seq;
-  downPend: array[Client] of array[Port] of Pending;
+  downPend: array[Client] of array[Port] of ReportPending;
   downTest: array[Client] of array[Port] of Seq;
   downChange: array[Client] of array[Port] of Seq;
   upPend: array[Client] of array[Port] of Pending;
@@ -157,7 +164,6 @@ var
 
   -- the flooded data frame and its source address in each table
   injected: boolean;
-  changeLost: boolean;
   source: Station;
   got: array[Station] of boolean;
   learned: array[Station] of Port;
@@ -247,6 +253,7 @@ begin
         if chan[st][p].full[pl] then
           Older(chan[st][p].slot[pl].tseq);
           Older(chan[st][p].slot[pl].round);
+          Older(chan[st][p].slot[pl].close);
         end;
       end;
     end;
@@ -270,6 +277,8 @@ begin
       for pl: Place do
         if chan[st][p].full[pl] then Older(chan[st][p].slot[pl].cseq); end;
       end;
+      Older(shown[st][p]);
+      Older(awaited[st][p]);
     end;
   end;
   for c: Client do
@@ -413,11 +422,57 @@ begin
   end;
 end;
 
--- Drop windows act on data frames only, so a size without the data frame
--- keeps them shut to save states.
-procedure OpenWindow(st: Station; p: Port);
+-- the change that a switch shows in its continuity frames
+function OwnChange(st: Station): Seq;
 begin
-  if DataFrames > 0 then window[st][p] := true; end;
+  if st = 0 then return 0; end;
+  return lastChange[st];
+end;
+
+-- A wait for change k ends while the neighbour's last shown change lies
+-- between k and the switch's own. No neighbour can rightly be ahead of the
+-- manager, so a value from before a restart ends no wait.
+procedure EndWait(st: Station; p: Port);
+begin
+  if !isundefined(awaited[st][p]) & !isundefined(shown[st][p]) &
+     (st = 0 | known[st]) then
+    if !Newer(awaited[st][p], shown[st][p]) & !Newer(shown[st][p], OwnChange(st)) then
+      undefine awaited[st][p];
+    end;
+  end;
+end;
+
+-- Drop windows act on data frames only, so a size without the data frame
+-- keeps them shut to save states. A window opened for change k waits until
+-- the neighbour has shown k or newer, and only then can it close.
+procedure OpenWindow(st: Station; p: Port; k: Seq);
+begin
+  if DataFrames > 0 then
+    window[st][p] := true;
+    if !FaultWindowNoWait then
+      if isundefined(awaited[st][p]) then
+        awaited[st][p] := k;
+      else
+        awaited[st][p] := Latest(k, awaited[st][p]);
+      end;
+      EndWait(st, p);
+    end;
+  end;
+end;
+
+procedure ShutWindow(st: Station; p: Port);
+begin
+  window[st][p] := false;
+  undefine awaited[st][p];
+end;
+
+-- the change that the neighbour on port p showed last, newer or not
+procedure Show(st: Station; p: Port; k: Seq);
+begin
+  if DataFrames > 0 then
+    shown[st][p] := k;
+    EndWait(st, p);
+  end;
 end;
 
 -- Values that no rule reads again before writing them are cleared, so that
@@ -431,9 +486,10 @@ end;
 -- urgent round that can release or clear a mark, and the first locate round
 -- only until the restart ends. A client's last test sequence matters
 -- only when one of its ports fails or returns, and the round-start flag of a
--- direction only while it carries nothing. Once the data frame has left
--- every link, the receipts, the waiver for a lost change and the drop
--- windows act on nothing.
+-- direction only while it carries nothing. The close round is also read by
+-- held ports and link-up reports. A wait is over once the neighbour has
+-- shown its change. Once the data frame has left every link, the receipts,
+-- the drop windows and the shown sequences act on nothing.
 procedure Forget();
 begin
   for st: Station do
@@ -449,9 +505,12 @@ begin
     fresh := false;
   end;
   if !PortEventsLeft() &
-     !exists st: Station do exists p: Port do HoldsKind(chan[st][p], LinkDown) end end &
+     !exists st: Station do exists p: Port do
+        HoldsKind(chan[st][p], LinkDown) | HoldsKind(chan[st][p], LinkUp)
+      end end &
      !exists c: Client do exists p: Port do
-        downPend[c][p] > 0 | (port[c][p] = Disabled & port[c][1 - p] != Disabled)
+        downPend[c][p] > 0 | upPend[c][p] > 0 | held[c][p] |
+        (port[c][p] = Disabled & port[c][1 - p] != Disabled)
       end end then
     undefine closeRound;
   end;
@@ -467,12 +526,43 @@ begin
       if known[c] then lastTest[c] := 0; end;
     end;
   end;
+  for st: Station do
+    for p: Port do EndWait(st, p); end;
+  end;
   if DataFrames = 0 |
      (injected & forall st: Station do forall p: Port do chan[st][p].data = NoCopy end end) then
-    changeLost := false;
     for st: Station do
       got[st] := injected;
-      for p: Port do window[st][p] := false; end;
+      for p: Port do
+        ShutWindow(st, p);
+        undefine shown[st][p];
+      end;
+    end;
+  end;
+end;
+
+function ShowsOther(st: Station; p: Port): boolean;
+var far: Station;
+begin
+  far := PeerStation(st, p);
+  if far != 0 & !known[far] then return false; end;
+  if isundefined(shown[st][p]) then return true; end;
+  return OwnChange(far) != shown[st][p];
+end;
+
+-- A switch shows its change in the continuity frame that every flush sends
+-- at once on both ring ports, after the data frame being sent, and in the
+-- continuity frames that follow. The model shows it at the first moment at
+-- which it can arrive.
+procedure ShowChanges();
+var far: Station;
+begin
+  for st: Station do
+    for p: Port do
+      far := PeerStation(st, p);
+      if linkUp[LinkOf(st, p)] & !faulty[far][1 - p] & chan[far][1 - p].data != OnWire then
+        if ShowsOther(st, p) then Show(st, p, OwnChange(far)); end;
+      end;
     end;
   end;
 end;
@@ -483,6 +573,7 @@ end;
 procedure Watch();
 var far: Station;
 begin
+  if DataFrames > 0 then ShowChanges(); end;
   for st: Station do
     for p: Port do
       far := PeerStation(st, p);
@@ -494,6 +585,15 @@ begin
   Forget();
 end;
 
+-- A port that starts to forward after a return opens its drop window and
+-- waits for the neighbour to show the switch's own change, because the
+-- neighbour may still queue frames looked up before it.
+procedure ForwardAfterReturn(st: Station; p: Port; k: Seq);
+begin
+  port[st][p] := Forwarding;
+  if !FaultWindowNoWait then OpenWindow(st, p, k); end;
+end;
+
 -- manager actions
 
 -- The mark of a returned primary clears once the secondary blocks, and
@@ -502,7 +602,7 @@ procedure FollowMarks();
 begin
   if back[0] != Steady & port[0][1] = Blocking then
     back[0] := Steady;
-    if port[0][0] = Blocking then port[0][0] := Forwarding; end;
+    if port[0][0] = Blocking then ForwardAfterReturn(0, 0, 0); end;
   end;
   if back[1] != Steady & mode != Open then
     back[1] := Steady;
@@ -517,7 +617,7 @@ begin
   undefine changeRound;
   for p: Port do
     if port[0][p] != Disabled then changePend[p] := Repeats; else changePend[p] := 0; end;
-    if port[0][p] != Disabled & !FaultLateWindow then OpenWindow(0, p); end;
+    if port[0][p] != Disabled & !FaultLateWindow then OpenWindow(0, p, 0); end;
   end;
   Flush(0);
 end;
@@ -619,10 +719,11 @@ begin
 end;
 
 procedure ManagerReceive(p: Port; f: Frame);
-var d: Port;
+var d: Port; answered: boolean;
 begin
   switch f.kind
   case Test:
+    Show(0, p, f.cseq);
     d := 1 - p;
     if f.tseq = 0 & !returned[d] then
       if !sent[d] then error "return of a direction that was not sent"; end;
@@ -641,6 +742,7 @@ begin
     end;
 
   case Change:
+    Show(0, p, f.cseq);
     Flush(0);
 
   -- A current report that carries the round under way, or a newer one,
@@ -659,15 +761,19 @@ begin
     case Open:
     end;
 
-  -- A closed manager answers a report once. One noted before its latest
-  -- change is released by that change or by the test frames carrying it.
-  -- A report from a client that has no sequences yet always asks for a round.
+  -- A closed manager ignores a report noted before its close round, whose
+  -- closing released the port. A report from a client that has no sequences
+  -- yet always asks for a round.
   case LinkUp:
-    if isundefined(f.cseq) then
-      if !FaultNoProbe then probeWanted := true; end;
-    elsif !FaultNoProbe & !(mode = Closed & Newer(0, f.cseq)) then
-      probeWanted := true;
+    answered := false;
+    if mode = Closed then
+      if FaultOldRelease then
+        if !isundefined(f.cseq) then answered := Newer(0, f.cseq); end;
+      elsif !isundefined(f.tseq) then
+        answered := Newer(closeRound, f.tseq);
+      end;
     end;
+    if !FaultNoProbe & !answered then probeWanted := true; end;
   end;
 end;
 
@@ -676,7 +782,7 @@ begin
   port[0][p] := Disabled;
   back[p] := Steady;
   changePend[p] := 0;
-  window[0][p] := false;
+  ShutWindow(0, p);
   switch mode
   case Closed, Loss:
     OpenRing();
@@ -709,6 +815,7 @@ begin
           MakeAhead(chan[st][p].slot[pl].tseq);
           MakeAhead(chan[st][p].slot[pl].cseq);
           MakeAhead(chan[st][p].slot[pl].round);
+          MakeAhead(chan[st][p].slot[pl].close);
         end;
       end;
     end;
@@ -717,6 +824,8 @@ begin
     MakeAhead(lastTest[c]);
     MakeAhead(lastChange[c]);
     for p: Port do
+      MakeAhead(shown[c][p]);
+      MakeAhead(awaited[c][p]);
       MakeAhead(notedTest[c][p]);
       MakeAhead(notedChange[c][p]);
       MakeAhead(downTest[c][p]);
@@ -733,6 +842,8 @@ begin
     missDir[p] := 0;
     changePend[p] := 0;
     window[0][p] := false;
+    undefine awaited[0][p];
+    undefine shown[0][p];
     back[p] := Steady;
   end;
   mode := Closed;
@@ -765,10 +876,25 @@ end;
 
 -- client actions
 
+-- The engine notes the change at a return only for the older release rules
+-- that the deliberate faults put back.
+function NotesChange(): boolean;
+begin
+  return FaultOldRelease | FaultAnyChangeReleases;
+end;
+
+-- A frame marked closed releases a port whose failure its closing round
+-- followed. Both frames of that round passed the client after the return.
+function ClosedReleases(c: Client; p: Port; f: Frame): boolean;
+begin
+  if FaultOldRelease then return Newer(f.cseq, notedChange[c][p]); end;
+  return Newer(f.close, notedTest[c][p]);
+end;
+
 procedure Release(c: Client; p: Port);
 begin
   if held[c][p] then
-    port[c][p] := Forwarding;
+    ForwardAfterReturn(c, p, lastChange[c]);
     held[c][p] := false;
     upPend[c][p] := 0;
     undefine notedTest[c][p];
@@ -795,13 +921,13 @@ procedure TakeChange(c: Client; p: Port; f: Frame; relayed: boolean);
 begin
   Flush(c);
   if port[c][1 - p] != Disabled & (relayed | !FaultWindowNeedsRelay) then
-    OpenWindow(c, 1 - p);
+    OpenWindow(c, 1 - p, f.cseq);
   end;
   StopReports(c, f);
 end;
 
 procedure ClientReceive(c: Client; p: Port; f: Frame; busy: boolean);
-var relayed: boolean; acts: boolean;
+var relayed: boolean; acts: boolean; moved: boolean;
 begin
   if (f.kind = LinkDown | f.kind = LinkUp) & f.origin = c then
     error "client received its own link report";
@@ -809,13 +935,17 @@ begin
   Relay(c, 1 - p, f, busy, relayed);
 
   switch f.kind
-  -- The first test frame after the client's enable gives it the manager's
-  -- sequences and acts as no change. The client cannot tell whether the
-  -- frame carries a change that it missed (an open case, see README.rst).
+  -- A test frame with a newer change acts as that change. The first one
+  -- after the client's enable, and one with the restart flag, give the
+  -- client the manager's sequences instead and release nothing. They flush
+  -- when their change differs from the client's own, because the client's
+  -- sequence never moves without a flush.
   case Test:
-    if !known[c] & FirstTestFlushes then TakeChange(c, p, f, relayed); end;
-    if known[c] then
+    Show(c, p, f.cseq);
+    if known[c] & !(f.restart & !FaultNoRestartFlag) then
       acts := Newer(f.cseq, lastChange[c]);
+      lastTest[c] := Latest(f.tseq, lastTest[c]);
+      lastChange[c] := Latest(f.cseq, lastChange[c]);
       if acts & !FaultTestCarryNoFlush then
         TakeChange(c, p, f, relayed);
       end;
@@ -824,20 +954,30 @@ begin
       if !f.open & !FaultNoTestRelease & (acts | !FaultClosedTestNeedsChange) then
         for q: Port do
           if held[c][q] then
-            if Newer(f.cseq, notedChange[c][q]) then Release(c, q); end;
+            if ClosedReleases(c, q, f) then Release(c, q); end;
           end;
         end;
       end;
-    end;
-    if (f.restart & !FaultNoRestartFlag) | !known[c] then
+    else
+      -- the waits for changes numbered before a restart end
+      if known[c] then
+        for q: Port do undefine awaited[c][q]; end;
+      end;
+      moved := !known[c] | f.cseq != lastChange[c];
       known[c] := true;
       lastTest[c] := f.tseq;
       lastChange[c] := f.cseq;
+      if moved then
+        Flush(c);
+        if port[c][1 - p] != Disabled & (relayed | !FaultWindowNeedsRelay) then
+          OpenWindow(c, 1 - p, f.cseq);
+        end;
+      end;
       for q: Port do
         if held[c][q] then
           notedTest[c][q] := f.tseq;
           Older(notedTest[c][q]);
-          notedChange[c][q] := f.cseq;
+          if NotesChange() then notedChange[c][q] := f.cseq; end;
         end;
         -- the failure came before this round, so its reports stay stale
         -- against a round that closes the ring from here on
@@ -847,9 +987,6 @@ begin
           downChange[c][q] := f.cseq;
         end;
       end;
-    else
-      lastTest[c] := Latest(f.tseq, lastTest[c]);
-      lastChange[c] := Latest(f.cseq, lastChange[c]);
     end;
 
     -- Answer a locate frame for a Disabled port, with the frame's sequences,
@@ -861,7 +998,7 @@ begin
       for q: Port do
         if port[c][q] = Disabled & port[c][1 - q] != Disabled &
            (q != p | FaultAnswerOnDisabled) then
-          downPend[c][q] := Repeats;
+          downPend[c][q] := ReportRepeats;
           downTest[c][q] := f.tseq;
           downChange[c][q] := f.cseq;
         end;
@@ -871,12 +1008,15 @@ begin
   -- Before its first test frame a client cannot compare sequences, so a
   -- change there releases nothing and stops no report.
   case Change:
+    Show(c, p, f.cseq);
+    if known[c] then lastChange[c] := Latest(f.cseq, lastChange[c]); end;
     TakeChange(c, p, f, relayed);
     if !known[c] then return; end;
-    lastChange[c] := Latest(f.cseq, lastChange[c]);
     for q: Port do
       if held[c][q] then
-        if (!f.open | FaultAnyChangeReleases) & Newer(f.cseq, notedChange[c][q]) then
+        if FaultAnyChangeReleases & Newer(f.cseq, notedChange[c][q]) then
+          Release(c, q);
+        elsif !f.open & ClosedReleases(c, q, f) then
           Release(c, q);
         elsif f.open & !isundefined(f.round) then
           if FaultProbeEqualSeq then
@@ -898,14 +1038,14 @@ end;
 procedure ClientLinkDown(c: Client; p: Port);
 begin
   port[c][p] := Disabled;
-  window[c][p] := false;
+  ShutWindow(c, p);
   held[c][p] := false;
   undefine notedTest[c][p];
   undefine notedChange[c][p];
   Flush(c);
   upPend[c][p] := 0;
   if port[c][1 - p] != Disabled then
-    downPend[c][p] := Repeats;
+    downPend[c][p] := ReportRepeats;
     if known[c] then
       downTest[c][p] := lastTest[c];
       downChange[c][p] := lastChange[c];
@@ -928,7 +1068,7 @@ begin
   held[c][p] := true;
   if known[c] then
     notedTest[c][p] := lastTest[c];
-    notedChange[c][p] := lastChange[c];
+    if NotesChange() then notedChange[c][p] := lastChange[c]; end;
   end;
   upPend[c][p] := Repeats;
 end;
@@ -961,6 +1101,7 @@ begin
   f.cseq := 0;
   f.open := mode = Open;
   if !isundefined(changeRound) then f.round := changeRound; end;
+  if !f.open & !isundefined(closeRound) then f.close := closeRound; end;
   return f;
 end;
 
@@ -983,6 +1124,7 @@ begin
   f.kind := LinkUp;
   f.origin := c;
   f.concerned := p;
+  if !isundefined(notedTest[c][p]) then f.tseq := notedTest[c][p]; end;
   if !isundefined(notedChange[c][p]) then f.cseq := notedChange[c][p]; end;
   return f;
 end;
@@ -992,12 +1134,7 @@ end;
 procedure Deliver(st: Station; p: Port);
 var q: Port;
 begin
-  -- a topology change lost on the wire leaves a queue unpurged, which the
-  -- protocol accepts; the copy is dropped here so the run goes on
-  if got[st] then
-    if !changeLost then error "station received the data frame twice"; end;
-    return;
-  end;
+  if got[st] then error "station received the data frame twice"; end;
   got[st] := true;
   learned[st] := p;
   q := 1 - p;
@@ -1182,7 +1319,7 @@ ruleset l: Link do
 
   -- both directions stop carrying frames while the PHY links stay up
   rule "link silent"
-    SilentFaults & SilentLinks & linkUp[l] & faults < MaxFaults
+    SilentFaults & SilentLinks & linkUp[l] & faults < MaxFaults & (SilentLink = 3 | SilentLink = l)
   ==>
   begin
     faulty[l][0] := true;
@@ -1231,7 +1368,6 @@ ruleset st: Station; p: Port do
       FrameLosses & chan[st][p].full[pl] & faults < MaxFaults
     ==>
     begin
-      if chan[st][p].slot[pl].kind = Change then changeLost := true; end;
       Remove(chan[st][p], pl);
       faults := faults + 1;
       Watch();
@@ -1251,7 +1387,8 @@ ruleset st: Station; p: Port do
   end;
 
   rule "one-way fault"
-    SilentFaults & OneWayFaults & linkUp[LinkOf(st, p)] & faults < MaxFaults
+    SilentFaults & OneWayFaults & linkUp[LinkOf(st, p)] & faults < MaxFaults &
+    (SilentLink = 3 | SilentLink = LinkOf(st, p))
   ==>
   begin
     faulty[st][p] := true;
@@ -1342,9 +1479,7 @@ ruleset st: Station; p: Port do
     far := PeerStation(st, p);
     f := chan[far][1 - p].slot[chan[far][1 - p].out];
     Remove(chan[far][1 - p], chan[far][1 - p].out);
-    if faulty[far][1 - p] then
-      if f.kind = Change then changeLost := true; end;
-    else
+    if !faulty[far][1 - p] then
       if port[st][p] = Disabled & !Silent(st, p) then error "control frame on a disabled port"; end;
       if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, false); end;
       if unheard[st][p] then Heard(st, p, false); end;
@@ -1369,9 +1504,7 @@ ruleset st: Station; p: Port do
       pl := NextPlace(chan[far][1 - p]);
       f := chan[far][1 - p].slot[pl];
       Remove(chan[far][1 - p], pl);
-      if faulty[far][1 - p] then
-        if f.kind = Change then changeLost := true; end;
-      else
+      if !faulty[far][1 - p] then
         if port[st][p] = Disabled & !Silent(st, p) then error "control frame on a disabled port"; end;
         if st = 0 then ManagerReceive(p, f); else ClientReceive(st, p, f, busy); end;
         if unheard[st][p] then Heard(st, p, false); end;
@@ -1396,9 +1529,10 @@ ruleset st: Station; p: Port do
   end;
 
   -- W covers one hop, so the window can shut once the last topology change
-  -- or test frame has been handed on
+  -- or test frame has been handed on and the wait is over
   rule "drop window closes"
-    window[st][p] & !HoldsKind(chan[st][p], Test) & !HoldsKind(chan[st][p], Change) &
+    window[st][p] & isundefined(awaited[st][p]) &
+    !HoldsKind(chan[st][p], Test) & !HoldsKind(chan[st][p], Change) &
     (st != 0 | changePend[p] = 0)
   ==>
   begin
@@ -1513,7 +1647,7 @@ ruleset passed: boolean; remember: boolean do
         end;
         for p: Port do
           if back[p] = Armed then
-            port[0][p] := Forwarding;
+            ForwardAfterReturn(0, p, 0);
             back[p] := Steady;
           end;
         end;
@@ -1550,6 +1684,7 @@ ruleset passed: boolean; remember: boolean do
     f.tseq := 0;
     f.cseq := 0;
     f.open := mode != Closed;
+    if !f.open & !isundefined(closeRound) then f.close := closeRound; end;
     f.urgent := urgent;
     f.restart := restarting;
     f.locate := mode = Loss | mode = OneWay | (urgent & (mode = Closed | probe | arming));
@@ -1574,7 +1709,7 @@ begin
     if changePend[p] > 0 then
       Enqueue(chan[0][p], f);
       changePend[p] := changePend[p] - 1;
-      OpenWindow(0, p);
+      OpenWindow(0, p, 0);
     end;
   end;
   Watch();
@@ -1603,7 +1738,8 @@ ruleset c: Client do
       undefine notedChange[c][p];
       undefine downTest[c][p];
       undefine downChange[c][p];
-      window[c][p] := false;
+      ShutWindow(c, p);
+      undefine shown[c][p];
       if Silent(c, p) then
         unheard[c][p] := false;
         flagged[c][p] := false;
@@ -1655,10 +1791,40 @@ ruleset c: Client; p: Port do
   end;
 end;
 
-startstate "ring closed"
+-- An open ring whose link l has just come back: its ends are held or
+-- marked returned, and the change of the opening has reached every switch.
+-- The round under way lost its frames at the break.
+procedure LinkReturned(l: Link);
+var st: Station; q: Port;
+begin
+  mode := Open;
+  undefine closeRound;
+  fresh := true;
+  port[0][1] := Forwarding;
+  for p: Port do
+    sent[p] := LinkOf(0, p) != l;
+    returned[p] := false;
+  end;
+  for e: Port do
+    if e = 0 then st := l; q := 0; else st := (l + 1) % 3; q := 1; end;
+    port[st][q] := Blocking;
+    if st = 0 then
+      back[q] := Waiting;
+    else
+      held[st][q] := true;
+      notedTest[st][q] := 0;
+      if NotesChange() then notedChange[st][q] := 0; end;
+      upPend[st][q] := Repeats;
+    end;
+  end;
+end;
+
+startstate "start"
 begin
   undefine port;
   undefine chan;
+  undefine awaited;
+  undefine shown;
   for st: Station do
     for p: Port do
       port[st][p] := Forwarding;
@@ -1715,10 +1881,11 @@ begin
   clientRestarts := 0;
 
   injected := false;
-  changeLost := false;
   undefine source;
   for st: Station do got[st] := false; end;
   undefine learned;
+
+  if ReturnedLink < 3 then LinkReturned(ReturnedLink); end;
 end;
 
 -- A ring with every port Forwarding loops only if one way round it carries
