@@ -7,16 +7,22 @@
 RUMUR ?= rumur
 MODEL_DIR := $(BUILD)/model
 MODEL_THREADS ?= 2
-MODEL_SIZES := ring ring_outage ring_silent ring_repair_oneway ring_repair_link ring_restart ring_client \
-  ring_close_report ring_close_data
+MODEL_SIZES := ring ring_outage ring_silent_oneway ring_silent_link \
+  $(foreach link,0 1 2,ring_repair_oneway$(link) ring_repair_link$(link)) \
+  ring_restart ring_client ring_close_report ring_close_data
 MODEL_KNOWN := ring_repair_data
 
 # limits of each size, as constant=value over those in model/ring.m
 size_ring := SilentFaults=false
 size_ring_outage := MaxLinkEvents=0 MaxFaults=5 SilentFaults=false
-size_ring_silent := MaxLinkEvents=0 FrameLosses=false
-size_ring_repair_oneway := MaxLinkEvents=0 FrameLosses=false SilentLinks=false MaxRepairs=1 DataFrames=0
-size_ring_repair_link := MaxLinkEvents=0 FrameLosses=false OneWayFaults=false MaxRepairs=1 DataFrames=0
+size_ring_silent_oneway := MaxLinkEvents=0 FrameLosses=false SilentLinks=false
+size_ring_silent_link := MaxLinkEvents=0 FrameLosses=false OneWayFaults=false
+# One silent fault falls on one link, so the three sizes of each repair
+# together cover a fault on any link.
+repair_oneway := MaxLinkEvents=0 FrameLosses=false SilentLinks=false MaxRepairs=1 DataFrames=0
+repair_link := MaxLinkEvents=0 FrameLosses=false OneWayFaults=false MaxRepairs=1 DataFrames=0
+$(foreach link,0 1 2,$(eval size_ring_repair_oneway$(link) := $(repair_oneway) SilentLink=$(link)))
+$(foreach link,0 1 2,$(eval size_ring_repair_link$(link) := $(repair_link) SilentLink=$(link)))
 size_ring_repair_data := MaxLinkEvents=0 FrameLosses=false MaxRepairs=1
 size_ring_restart := MaxLinkEvents=2 MaxRestarts=1 MaxFaults=0 DataFrames=0
 size_ring_client := MaxClientRestarts=2 SilentFaults=false DataFrames=0
@@ -26,8 +32,8 @@ size_ring_close_data := MaxLinkEvents=0 ReturnedLink=0 MaxFaults=0 SilentFaults=
 
 # Their liveness pass proved a few hundred states a second, or took the size
 # past five minutes, so these check the invariants and deadlocks only.
-no_liveness := ring_repair_oneway ring_repair_link ring_repair_data ring_restart \
-  ring_close_report ring_close_data
+no_liveness := $(foreach link,0 1 2,ring_repair_oneway$(link) ring_repair_link$(link)) \
+  ring_repair_data ring_restart ring_close_report ring_close_data
 comma := ,
 
 .PHONY: model model-known model-fault
