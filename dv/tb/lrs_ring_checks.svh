@@ -991,9 +991,10 @@ class lrs_ring_watch;
   endfunction
 
   // After each flush every ring port whose link is up sends a continuity frame ahead of any frame
-  // from its queues. Frames whose SFD falls within FlushHandover of the flush may have been handed
-  // over before it and are passed over, and so is an older continuity frame that was. A data frame
-  // that left after that continuity frame must have been looked up after the flush.
+  // from its queues but urgent ones. Frames whose SFD falls within FlushHandover of the flush may
+  // have been handed over before it and are passed over, and so is an older continuity frame that
+  // was. A data frame that left after that continuity frame must have been looked up after the
+  // flush.
   function void judge_echoes(int s, ref realtime flush_at[$], ref int flush_value[$],
                              ref bit flush_moved[$], ref lrs_wire_record sent[2][$],
                              ref realtime ingress[longint]);
@@ -1012,6 +1013,7 @@ class lrs_ring_watch;
             echo = rec;
             break;
           end
+          if (rec.ring && urgent_frame(rec)) continue;
           if (rec.sfd > f + FlushHandover) break;
         end
         echo_checked++;
@@ -1031,6 +1033,11 @@ class lrs_ring_watch;
         end
       end
     end
+  endfunction
+
+  function bit urgent_frame(lrs_wire_record rec);
+    return rec.kind == RING_LINK_DOWN || (rec.kind == RING_TOPO && rec.flags[FlagOpen]) ||
+        (rec.kind == RING_TEST && rec.flags[FlagUrgent]);
   endfunction
 
   // End of each data frame's reception at switch s, from its neighbours and its stations
