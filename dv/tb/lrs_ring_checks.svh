@@ -101,15 +101,15 @@ class lrs_ring_watch;
   // A manager's change leaves after one frame in progress on its port, at most a 1522-byte one,
   // and the continuity frame after its flush goes out ahead of it.
   localparam realtime ChangeDelay = 140_000.0;
-  // The continuity frame after a flush waits for the frame being handed over at most. A frame
-  // whose first word was offered before the flush has its SFD within FlushHandover of it, also
-  // one that waits at the MAC behind a continuity frame then being handed over. A flush falls
-  // up to 1 us before the poll that saw its frame end, and a frame reaches the pins at least
-  // 0.75 us after its first word is handed over.
-  localparam realtime EchoLimit = 135_000.0;
-  localparam realtime FlushHandover = 9_500.0;
-  localparam realtime EchoSettle = 2_500.0;
+  // The continuity frame after a flush waits for the frames offered to the MAC before it, at most
+  // a 1522-byte frame and a continuity frame. A flush falls up to 1 us before the poll that saw
+  // its frame end, and a frame reaches an idle MAC's pins 0.75 to 1.5 us after its first word is
+  // offered. Two frames less than BackToBack apart at the pins left back to back.
+  localparam realtime EchoLimit = 140_000.0;
   localparam realtime FlushEarly = 900.0;
+  localparam realtime HandoverSfd = 2_000.0;
+  localparam realtime BackToBack = 2_500.0;
+  localparam realtime MacLead = 4_500.0;
 
   lrs_rmii_phy   phy[NumSwitches][4];
   lrs_cable      cable[NumSwitches];
@@ -990,11 +990,26 @@ class lrs_ring_watch;
     end
   endfunction
 
+  // Whether frame i of a port may have been offered to the MAC before time f: its SFD follows f
+  // too closely for an idle MAC, or it left back to back behind a frame that was being handed
+  // over at f (the MAC takes the last byte of a frame about 4 us before it ends at the pins), or
+  // behind one that may itself have been offered before f and waited.
+  function bit handed_before(ref lrs_wire_record sent[$], input int i, input realtime f,
+                             input int depth = 2);
+    bit back_to_back;
+    if (sent[i].sfd <= f + HandoverSfd) return 1;
+    if (i == 0 || depth == 0) return 0;
+    back_to_back = sent[i].sfd - sent[i-1].stop <= BackToBack;
+    if (!back_to_back) return 0;
+    return sent[i-1].stop - MacLead <= f || handed_before(sent, i - 1, f, depth - 1);
+  endfunction
+
   // After each flush every ring port whose link is up sends a continuity frame ahead of any frame
-  // from its queues but urgent ones. Frames whose SFD falls within FlushHandover of the flush may
-  // have been handed over before it and are passed over, and so is an older continuity frame that
-  // was. A data frame that left after that continuity frame must have been looked up after the
-  // flush.
+  // from its queues but urgent ones, and behind the frames it had offered to the MAC before. A
+  // continuity frame that may have been offered before the flush may be that frame or an older
+  // one, so a queue frame may still follow it before the continuity frame of the flush. A
+  // continuity frame of the idle count that comes later does not count. A data frame that left
+  // after the flush's continuity frame must have been received after the flush.
   function void judge_echoes(int s, ref realtime flush_at[$], ref int flush_value[$],
                              ref bit flush_moved[$], ref lrs_wire_record sent[2][$],
                              ref realtime ingress[longint]);
@@ -1003,33 +1018,50 @@ class lrs_ring_watch;
       if (f + EchoLimit > $realtime || engine_moved(s, f - 2_000.0, f + EchoLimit)) continue;
       for (int p = 0; p < 2; p++) begin
         lrs_wire_record echo = null;
+        lrs_wire_record maybe = null;
+        lrs_wire_record ahead = null;
         int k = 0;
+        int at = -1;
         if (port_was_off(s, p, f - 2_000.0, f + EchoLimit)) continue;
         while (k < sent[p].size() && sent[p][k].sfd <= f - FlushEarly) k++;
-        for (; k < sent[p].size(); k++) begin
-          lrs_wire_record rec = sent[p][k];
-          if (rec.continuity && !(flush_moved[i] && rec.sfd <= f + EchoSettle &&
-                                  newer16(flush_value[i], frame_seq(rec.frame, OffsetSeq)))) begin
-            echo = rec;
-            break;
-          end
+        for (int j = k; j < sent[p].size() && echo == null && ahead == null; j++) begin
+          lrs_wire_record rec = sent[p][j];
+          bit early = handed_before(sent[p], j, f);
           if (rec.ring && urgent_frame(rec)) continue;
-          if (rec.sfd > f + FlushHandover) break;
+          if (rec.continuity) begin
+            bit older = flush_moved[i] && newer16(flush_value[i], frame_seq(rec.frame, OffsetSeq));
+            if (!early) begin
+              if (maybe != null && sent[p][j].sfd - sent[p][j-1].stop > BackToBack) echo = maybe;
+              else echo = rec;
+            end else if (!older) begin
+              if (maybe == null) maybe = rec;
+              else echo = rec;
+            end
+          end else if (!early) begin
+            if (maybe != null) echo = maybe;
+            else ahead = rec;
+          end
         end
+        if (echo == null) echo = maybe;
         echo_checked++;
-        if (echo == null || echo.sfd > f + EchoLimit) begin
-          seq_error(1, $sformatf("S%0d.port%0d: no continuity frame followed the flush at %.3f us%s",
-                              s, p, f / 1000.0, (k < sent[p].size()) ?
-                              $sformatf(" before %s", sent[p][k].describe()) : ""));
+        if (ahead != null) begin
+          seq_error(1, $sformatf("S%0d.port%0d: %s left ahead of the continuity frame of the flush at %.3f us",
+                                 s, p, ahead.describe(), f / 1000.0));
           continue;
         end
-        for (int j = k + 1; j < sent[p].size() && sent[p][j].sfd < echo.sfd + 300_000.0; j++) begin
+        if (echo == null || echo.sfd > f + EchoLimit) begin
+          seq_error(1, $sformatf("S%0d.port%0d: no continuity frame followed the flush at %.3f us within %.0f us",
+                                 s, p, f / 1000.0, EchoLimit / 1000.0));
+          continue;
+        end
+        foreach (sent[p][j]) if (sent[p][j] == echo) at = j;
+        for (int j = at + 1; j < sent[p].size() && sent[p][j].sfd < echo.sfd + 300_000.0; j++) begin
           lrs_wire_record rec = sent[p][j];
           if (rec.ring || rec.id < 0 || !ingress.exists(rec.id)) continue;
           if (ingress[rec.id] < f - 1_500.0)
             seq_error(2, $sformatf("%s, received at %.3f us, left after the continuity frame at %.3f us that follows the flush at %.3f us",
-                                rec.describe(), ingress[rec.id] / 1000.0, echo.sfd / 1000.0,
-                                f / 1000.0));
+                                   rec.describe(), ingress[rec.id] / 1000.0, echo.sfd / 1000.0,
+                                   f / 1000.0));
         end
       end
     end
