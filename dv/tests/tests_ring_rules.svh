@@ -1107,6 +1107,9 @@ task automatic test_ring_window_hold();
                        drops, missing));
   $display("ring_window_hold: S2 dropped %0d broadcasts in two windows", drops);
   case_settle(1_000.0, "after the second window");
+  // The closing change that the link-up report brings opens windows that a test frame can hold
+  // for W more, so the probes wait until those have closed.
+  wait_us(2.0 * Window);
   rule_end_probes();
 endtask
 
