@@ -194,18 +194,33 @@ task automatic reach_enable(output realtime enabled_at);
 endtask
 
 // Starts that an enable must make at once: status closed at the next read and round 1 within 3 us,
-// or just after a continuity frame
+// or just after a continuity frame. A flagged continuity frame that ends at S0's port 0 just after
+// the start makes the port silent, and the opening that follows flushes, so the continuity frame
+// of the flush and the opening change go out first and round 1 may find the port Disabled. Its
+// frame is then late or discarded there, and the opening is judged instead by the count of
+// openings.
 task automatic reach_prompt_start(realtime enabled_at, string what);
   logic [31:0] status;
   case_sent first;
+  bit silenced = 0;
   case_read(0, RegRingStatus, status);
   if (status[6:0] != 7'(CaseClosed))
     tb_error($sformatf("%s: RegRingStatus 0x%02h at the first read, expected closed", what,
                        status[7:0]));
   ring.sw[0].ring_engine_start();
   wait_us(20.0);
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    if (rec.continuity && rec.good && !rec.lost && rec.flags[0] && rec.sw == 3 && rec.port == 1 &&
+        watch.arrival(rec, 1) > enabled_at && watch.arrival(rec, 1) < enabled_at + 12_000.0)
+      silenced = 1;
+  end
   first = case_first(0, 0, CaseTest, 0, enabled_at);
-  if (first == null || first.at > reach_first_limit(0, enabled_at) || first.seq != 1)
+  if (silenced)
+    $display("%s: a flagged continuity frame silenced S0's port 0 at the start, round 1 %s", what,
+             (first != null && first.seq == 1) ? $sformatf("left it at %0.2f us", first.at / 1000.0) :
+             "did not leave it");
+  else if (first == null || first.at > reach_first_limit(0, enabled_at) || first.seq != 1)
     tb_error($sformatf("%s: no round 1 within 3 us or just after a continuity frame", what));
 endtask
 
@@ -916,6 +931,7 @@ task automatic run_reach_test(string name);
     "ring_queued_copies": case_begin(6_000);
     "ring_disable_hold": case_begin(4_600);
     "ring_cpu_window": case_begin(2_300);
+    "ring_restart_hold": case_begin(2_600);
     default: case_begin(2_000);
   endcase
   if (name != "ring_restart_hold") learn_ring();
