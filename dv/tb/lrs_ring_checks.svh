@@ -991,17 +991,17 @@ class lrs_ring_watch;
   endfunction
 
   // Whether frame i of a port may have been offered to the MAC before time f: its SFD follows f
-  // too closely for an idle MAC, or it left back to back behind a frame that was being handed
-  // over at f (the MAC takes the last byte of a frame about 4 us before it ends at the pins), or
-  // behind one that may itself have been offered before f and waited.
-  function bit handed_before(ref lrs_wire_record sent[$], input int i, input realtime f,
-                             input int depth = 2);
-    bit back_to_back;
+  // too closely for an idle MAC, or it left back to back behind a frame whose last byte the MAC
+  // had taken by f (about 4 us before that frame ends at the pins), or behind a continuity frame
+  // that was being handed over at f, which a frame offered meanwhile waits for.
+  function bit handed_before(ref lrs_wire_record sent[$], input int i, input realtime f);
     if (sent[i].sfd <= f + HandoverSfd) return 1;
-    if (i == 0 || depth == 0) return 0;
-    back_to_back = sent[i].sfd - sent[i-1].stop <= BackToBack;
-    if (!back_to_back) return 0;
-    return sent[i-1].stop - MacLead <= f || handed_before(sent, i - 1, f, depth - 1);
+    if (i == 0 || sent[i].sfd - sent[i-1].stop > BackToBack) return 0;
+    if (sent[i-1].stop - MacLead <= f) return 1;
+    if (!sent[i-1].continuity) return 0;
+    if (sent[i-1].sfd <= f + HandoverSfd) return 1;
+    return i >= 2 && sent[i-1].sfd - sent[i-2].stop <= BackToBack &&
+        sent[i-2].stop - MacLead <= f;
   endfunction
 
   // After each flush every ring port whose link is up sends a continuity frame ahead of any frame
