@@ -438,7 +438,18 @@ task automatic test_ring_second_return();
   // S3's port 1 heard nothing from the primary and stays silent until the primary's first
   // continuity frame has reached it, up to 19 us after the primary's link returns, and a frame
   // that it relays meanwhile is discarded. Cable 1 holds the urgent frame back past that.
+  // S1's port 0 is silent too, and its flagged continuity frames make the secondary silent again
+  // for a few microseconds once its link is back, until S1 has heard it. A round that starts then
+  // finds no port up and uses up the urgent round, so the secondary comes back just after a round
+  // has started, which the manager's test sequence shows.
   cable[1].delay = 15_000.0;
+  begin
+    int seq_before, seq_now, topo;
+    realtime limit = $realtime + 200_000.0;
+    ring_seq(0, seq_before, topo);
+    do ring_seq(0, seq_now, topo); while (seq_now == seq_before && $realtime < limit);
+    if (seq_now == seq_before) tb_error("S0 started no round in 200 us with both ring ports down");
+  end
   restore_ring_cable(0);
   back_at = $realtime;
   first_urgent = null;
