@@ -225,7 +225,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_one_way_second_break``
    * - Two urgent test frames dropped behind late test frames being sent open an intact ring. Continuity frames move the data frames' ends and the urgent frames by up to a 64-byte frame time, so ten attempts cover 15 µs of instants.
      - ``ring_model_test_cut``
-   * - A frame queued before a topology change whose first copy was lost comes back to its source. The scoreboard takes one returned copy at each sink of the source switch, between the loss and the first frame that purges the neighbour (a repeat, a test frame that carries the change, or the link-down report from the silent far end of the cut), and every other second copy fails a station's duplicate check.
+   * - A frame queued before a topology change whose first copy was lost comes back to its source.
      - ``ring_model_lost_change``
    * - A test frame sent before a manager restart releases a held port at a client
      - ``ring_model_restart_hold``

@@ -33,18 +33,6 @@ class lrs_scoreboard;
   int      strays_in_change;
   longint  repeated_ids[$];
 
-  // Returned copies. When the first copy of a topology change is lost, a data frame that a
-  // neighbour queued before the change can come back once to the switch it came from, before a
-  // repeat purges the neighbour. A return window names the sinks of that switch and the span in
-  // which such a copy is taken: one per sink and frame, of a frame expected before the span.
-  // Closing the window judges the copies taken while its end was still open.
-  int      returns_taken;
-  protected bit      return_sinks[string];
-  protected realtime return_from = -1.0;
-  protected realtime return_to = -1.0;
-  protected realtime returned_at[string][longint];
-  protected bit      return_used[string][longint];
-
   protected lrs_expectation expected[string][longint];
   protected bytes_t known_data[longint];
   protected realtime known_time[longint];
@@ -103,39 +91,6 @@ class lrs_scoreboard;
     if (change_stop.size() > 0 && change_stop[$] < 0.0) change_stop[$] = at;
   endfunction
 
-  function void return_begin(string sinks[$], realtime at = $realtime);
-    return_sinks.delete();
-    foreach (sinks[i]) return_sinks[sinks[i]] = 1;
-    return_from = at;
-    return_to = -1.0;
-  endfunction
-
-  function void return_end(realtime at = $realtime);
-    return_to = at;
-    foreach (returned_at[sink, id])
-      if (returned_at[sink][id] > at)
-        error($sformatf("%s took frame %0d again at %.3f us, after the return window closed at %.3f us",
-                        sink, id, returned_at[sink][id] / 1000.0, at / 1000.0));
-  endfunction
-
-  // Asked by a sink's own duplicate check for the second copy of a frame
-  function bit take_return(string sink, longint id, realtime at = $realtime);
-    if (return_from < 0.0 || !return_sinks.exists(sink)) return 0;
-    if (at < return_from || (return_to >= 0.0 && at > return_to)) return 0;
-    if (!known_time.exists(id) || known_time[id] >= return_from) return 0;
-    if (returned_at.exists(sink) && returned_at[sink].exists(id)) return 0;
-    returned_at[sink][id] = at;
-    returns_taken++;
-    return 1;
-  endfunction
-
-  protected function bit returned_copy(string sink, longint id);
-    if (!returned_at.exists(sink) || !returned_at[sink].exists(id)) return 0;
-    if (return_used.exists(sink) && return_used[sink].exists(id)) return 0;
-    return_used[sink][id] = 1;
-    return 1;
-  endfunction
-
   // time falls in a change, or in the lag before one
   function bit in_change(realtime at);
     foreach (change_start[i])
@@ -152,7 +107,6 @@ class lrs_scoreboard;
     reference = known_data[id];
     if (!stray_seen.exists(sink) || !stray_seen[sink].exists(id)) stray_seen[sink][id] = 0;
     stray_seen[sink][id]++;
-    if (stray_seen[sink][id] == 2 && returned_copy(sink, id)) return 1;
     if (stray_seen[sink][id] > 1) begin
       repeated_ids.push_back(id);
       error($sformatf("%s received frame %0d %0d times during a topology change", sink, id,
@@ -180,7 +134,6 @@ class lrs_scoreboard;
     end
     item = expected[sink][id];
     item.seen++;
-    if (item.seen == 2 && returned_copy(sink, id)) return;
     if (item.seen > 1) begin
       repeated_ids.push_back(id);
       error($sformatf("%s received frame %0d %0d times", sink, id, item.seen));
@@ -268,12 +221,6 @@ class lrs_scoreboard;
     if (change_start.size() > 0)
       $display("%s: %0d topology changes, %0d frames lost and %0d flooded copies in them", name,
                change_start.size(), lost_in_change, strays_in_change);
-    if (returns_taken > 0)
-      $display("%s: %0d returned copies taken", name, returns_taken);
-    foreach (returned_at[sink, id])
-      if (!return_used.exists(sink) || !return_used[sink].exists(id))
-        error($sformatf("%s: returned copy of frame %0d was taken by the station but never seen",
-                        sink, id));
     return errors;
   endfunction
 

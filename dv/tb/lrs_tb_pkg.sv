@@ -659,13 +659,6 @@ package lrs_tb_pkg;
   // End-station scoreboard. Frames come in through put(), from a PHY or an
   // AXI4-Stream collector. Duplicates and damaged payloads are reported at
   // once, losses and strays at check_end().
-  // Judges a second copy of a frame at a station. The base class takes none.
-  class lrs_repeat_filter;
-    virtual function bit accept(string station, lrs_frame frame);
-      return 0;
-    endfunction
-  endclass
-
   class lrs_station extends lrs_frame_sink;
     string          name;
     mac_t           mac;
@@ -677,8 +670,6 @@ package lrs_tb_pkg;
     int             bad_fcs_allowed;
     lrs_frame       received[$];
     lrs_frame_sink  monitors[$];
-    lrs_repeat_filter repeat_filter;  // second copies it accepts are not errors
-    int             accepted_repeats;
     int unsigned    seen[int unsigned];
     bit             expected[int unsigned];
     int             foreign;          // frames without a test payload
@@ -708,13 +699,8 @@ package lrs_tb_pkg;
       else begin
         if (seen.exists(frame.uid)) begin
           seen[frame.uid]++;
-          if (seen[frame.uid] == 2 && repeat_filter != null && repeat_filter.accept(name, frame)) begin
-            accepted_repeats++;
-            $display("%s: second copy of frame %0d taken as a returned copy", name, frame.uid);
-          end else begin
-            tb_error($sformatf("%s: frame %0d received %0d times", name, frame.uid,
-                               seen[frame.uid]));
-          end
+          tb_error($sformatf("%s: frame %0d received %0d times", name, frame.uid,
+                             seen[frame.uid]));
         end else seen[frame.uid] = 1;
       end
       received.push_back(frame);

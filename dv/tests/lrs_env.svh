@@ -61,21 +61,6 @@ class lrs_cpu_tap extends lrs_sb_tap;
   endfunction
 endclass
 
-// Hands a station's second copy of a frame to the scoreboard's return rule
-class lrs_return_filter extends lrs_repeat_filter;
-  lrs_model_pkg::lrs_scoreboard sb;
-  string sink;
-
-  function new(lrs_model_pkg::lrs_scoreboard sb, string sink);
-    this.sb = sb;
-    this.sink = sink;
-  endfunction
-
-  virtual function bit accept(string station, lrs_frame frame);
-    return sb.take_return(sink, longint'(frame.uid));
-  endfunction
-endclass
-
 // One switch as the tests drive it: APB with the model kept in step, stations, CPU streams
 class lrs_switch_env;
   string name;
@@ -101,7 +86,6 @@ class lrs_switch_env;
                lrs_model_pkg::lrs_scoreboard sb, lrs_apb_master apb, lrs_station station[4],
                lrs_station cpu, lrs_rmii_phy phy[4], lrs_axis_master axis_tx,
                lrs_axis_collector axis_rx);
-    lrs_return_filter filter;
     this.name = name;
     this.model = model;
     this.sb = sb;
@@ -125,14 +109,10 @@ class lrs_switch_env;
       if (station[p] == null) continue;
       station[p].strict = 0;
       station[p].monitors.push_back(tap[p]);
-      filter = new(sb, sink_name[p]);
-      station[p].repeat_filter = filter;
     end
     if (cpu != null) begin
       cpu.strict = 0;
       cpu.monitors.push_back(tap[4]);
-      filter = new(sb, sink_name[4]);
-      cpu.repeat_filter = filter;
     end
   endfunction
 

@@ -237,19 +237,14 @@ endtask
 // has closed. S3's end of cable 3 falls silent about 30 us after the cut, and its link-down
 // report purges S1 about 15 us later. The window closes about 27 us after the cut, so the
 // broadcast ends about 23 us after the cut and the multicast follows the test frame that waited
-// behind it. The specification accepts this one returned copy, so the scoreboard takes one second
-// copy at each of S0's own sinks between the cut and the first frame that purges S1, and every
-// other second copy, at S0 after that or at any other switch, fails the duplicate checks of the
-// stations. S0's CPU filters the group, so the copy shows at its two stations only.
+// behind it. S0's CPU filters the group, so a copy that comes back shows at its two stations only.
 task automatic test_ring_model_lost_change();
-  localparam realtime ReturnMargin = 20_000.0;
   // long enough to hold the multicast, short enough to pass between two test frames
   localparam int BigLen = 1250;
   case_sent last;
   lrs_frame big, probe;
   realtime sent, latency, round_at, cut_at, purge_at, report_at, at;
   int copies, spoiled, topo_seq, at_source, at_neighbour;
-  string own_sinks[$];
 
   case_watch_start();
 
@@ -284,8 +279,6 @@ task automatic test_ring_model_lost_change();
   sb.change_begin();
   case_spoil(1, 0, CaseChange, 1 << FlagOpen, 1 << FlagOpen, $realtime + 200_000.0, 1);
   cut_at = $realtime;
-  for (int p = 2; p < 5; p++) own_sinks.push_back(env[0].sink_name[p]);
-  sb.return_begin(own_sinks, cut_at);
   case_cut(3, -1.0, 0.0);
   case_wait_state(0, CaseOpen, 50.0, "after cable 3 failed at S0's end", at);
   wait_us(300.0);
@@ -318,21 +311,14 @@ task automatic test_ring_model_lost_change();
   end
   if (report_at < 0.0) tb_error("S2 relayed no link-down report of S3 towards S1 after the cut");
   else if (purge_at < 0.0 || report_at < purge_at) purge_at = report_at;
-  if (purge_at < 0.0) begin
-    tb_error("S0 sent nothing after its spoiled opening change that purges S1");
-    sb.return_end(cut_at);
-  end else begin
-    // A copy that S1 had handed to its MAC before the purge still reaches S0's stations after
-    // the store and forward of one 64-byte frame at each end.
-    sb.return_end(purge_at + ReturnMargin);
-  end
+  if (purge_at < 0.0) tb_error("S0 sent nothing after its spoiled opening change that purges S1");
 
   // one copy leaves S1 again before the purge, none after
   copies = model_copies(1, 0, probe.uid, cut_at);
   at_source = station[0][0].count(probe.uid);
   at_neighbour = station[0][1].count(probe.uid);
-  $display("ring_model_lost_change: multicast %0d sent again %0d times by S1, %0d copies at its source and %0d at S0's station 3, %0d returned copies taken, purge at %0.2f us",
-           probe.uid, copies, at_source, at_neighbour, sb.returns_taken, purge_at / 1000.0);
+  $display("ring_model_lost_change: multicast %0d sent again %0d times by S1, %0d copies at its source and %0d at S0's station 3, purge at %0.2f us",
+           probe.uid, copies, at_source, at_neighbour, purge_at / 1000.0);
   if (copies != 1)
     tb_error($sformatf("S1 sent the queued multicast %0d times after the cut, expected the one queued copy",
                        copies));
