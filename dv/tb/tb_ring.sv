@@ -301,6 +301,7 @@ module tb_ring;
   `include "tests_cover.svh"
   `include "tests_ring_reach.svh"
   `include "tests_ring_loss.svh"
+  `include "tests_ring_purge.svh"
 
   initial begin
     string name;
@@ -315,6 +316,7 @@ module tb_ring;
     else if (cover_ring_test(name)) run_cover_ring_test(name);
     else if (reach_test(name)) run_reach_test(name);
     else if (loss_test(name)) run_loss_test(name);
+    else if (purge_test(name)) run_purge_test(name);
     else run_test(name);
     finish_test(name);
   end
