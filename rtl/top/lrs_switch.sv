@@ -358,10 +358,13 @@ module lrs_switch
   // egress units
   logic [NumPorts-1:0] tail_drop;
   logic [NumPorts-1:0] discard;
-  // Only the ring ports have a ring-control queue, so the other ports' flags go unused.
+  // Only the ring ports have a ring-control queue and a link unit, so the other ports' flags go
+  // unused.
   // verilator lint_off UNUSEDSIGNAL
   lrs_ring_pkg::ring_room_t [NumPorts-1:0] ring_room;
   logic [NumPorts-1:0] notify_busy;
+  logic [NumPorts-1:0] tx_pending;
+  logic [NumPorts-1:0] tx_urgent;
   // verilator lint_on UNUSEDSIGNAL
   lrs_ring_pkg::ring_hold_t [NumPorts-1:0] ring_hold;
 
@@ -399,6 +402,8 @@ module lrs_switch
         .tx_ready_i   (tx_ready[port]),
         .tx_held_i    (tx_held[port]),
         .tx_word_o    (tx_word[port]),
+        .tx_pending_o (tx_pending[port]),
+        .tx_urgent_o  (tx_urgent[port]),
         .tail_drop_o  (tail_drop[port]),
         .discard_o    (discard[port]),
         .ring_room_o  (ring_room[port]),
@@ -462,6 +467,11 @@ module lrs_switch
   logic                       [NumRingPorts-1:0] ring_rx_busy;
   logic                                          ring_run;
   lrs_ring_pkg::ring_status_t                    ring_status_shown;
+  lrs_ring_pkg::ring_seq_t                       ring_topo_seq;
+  logic                       [NumRingPorts-1:0] ring_echo;
+  logic                       [NumRingPorts-1:0] ring_nbr_valid;
+  lrs_ring_pkg::ring_seq_t    [NumRingPorts-1:0] ring_nbr_seq;
+  logic                       [NumRingPorts-1:0] ring_window_wait;
 
   // A silent ring port counts as down for the engine, as it does for the port state.
   assign ring_link_up = link_up[NumRingPorts-1:0] & ~rmii_down[NumRingPorts-1:0];
@@ -489,6 +499,11 @@ module lrs_switch
       .state_o      (ring_state),
       .flush_o      (ring_flush),
       .window_open_o(ring_window_open),
+      .window_wait_o(ring_window_wait),
+      .topo_seq_o   (ring_topo_seq),
+      .echo_o       (ring_echo),
+      .nbr_valid_i  (ring_nbr_valid),
+      .nbr_seq_i    (ring_nbr_seq),
       .status_o     (ring_status),
       .events_o     (ring_events),
       .irq_o        (ring_irq),
@@ -507,29 +522,35 @@ module lrs_switch
       lrs_ring_link #(
           .Port(port)
       ) u_link (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_n),
-          .enable_i     (ring_cfg.enable),
-          .run_i        (ring_run),
-          .link_i       (ring_link_up[port]),
-          .tick_us_i    (tick_us),
-          .station_i    (cfg.station),
-          .group_i      (cfg.ring_group),
-          .etype_i      (cfg.ring_etype),
-          .queue_valid_i(tx_valid[port]),
-          .queue_ready_o(tx_ready[port]),
-          .queue_held_o (tx_held[port]),
-          .queue_word_i (tx_word[port]),
-          .mac_valid_o  (mac_tx_valid[port]),
-          .mac_ready_i  (mac_tx_ready[port]),
-          .mac_word_o   (mac_tx_word[port]),
-          .rx_word_i    (src_fire[port]),
-          .rx_data_i    (src_word[port].data),
-          .rx_end_i     (src_fire[port] && src_word[port].last),
-          .rx_err_i     (src_status[port].err),
-          .rx_taken_i   (rec_valid[port] && rec_ready[port]),
-          .silent_o     (ring_silent[port]),
-          .rx_busy_o    (ring_rx_busy[port])
+          .clk_i          (clk_i),
+          .rst_ni         (rst_n),
+          .enable_i       (ring_cfg.enable),
+          .run_i          (ring_run),
+          .link_i         (ring_link_up[port]),
+          .tick_us_i      (tick_us),
+          .station_i      (cfg.station),
+          .group_i        (cfg.ring_group),
+          .etype_i        (cfg.ring_etype),
+          .topo_seq_i     (ring_topo_seq),
+          .echo_i         (ring_echo[port]),
+          .queue_valid_i  (tx_valid[port]),
+          .queue_pending_i(tx_pending[port]),
+          .queue_urgent_i (tx_urgent[port]),
+          .queue_ready_o  (tx_ready[port]),
+          .queue_held_o   (tx_held[port]),
+          .queue_word_i   (tx_word[port]),
+          .mac_valid_o    (mac_tx_valid[port]),
+          .mac_ready_i    (mac_tx_ready[port]),
+          .mac_word_o     (mac_tx_word[port]),
+          .rx_word_i      (src_fire[port]),
+          .rx_data_i      (src_word[port].data),
+          .rx_end_i       (src_fire[port] && src_word[port].last),
+          .rx_err_i       (src_status[port].err),
+          .rx_taken_i     (rec_valid[port] && rec_ready[port]),
+          .silent_o       (ring_silent[port]),
+          .rx_busy_o      (ring_rx_busy[port]),
+          .nbr_valid_o    (ring_nbr_valid[port]),
+          .nbr_seq_o      (ring_nbr_seq[port])
       );
     end else begin : g_local
       assign mac_tx_valid[port] = tx_valid[port];
@@ -571,7 +592,7 @@ module lrs_switch
       .time_i     (time_bin),
       .margin_us_i(ring_cfg.window_us),
       .open_i     (ring_window_open),
-      .busy_i     (notify_busy[NumRingPorts-1:0] | ring_tx_notify_busy),
+      .busy_i     (notify_busy[NumRingPorts-1:0] | ring_tx_notify_busy | ring_window_wait),
       .window_o   (window)
   );
 
