@@ -107,7 +107,7 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_outage_return``
    * - Clients restarted on a running ring (P = 1,000 µs). S2 and S3 are disabled 60 µs after round 1 has passed every switch and enabled 5 µs later, and cable 2 goes down at both ends 20 to 200 µs after that (drawn from the seed). The first report of each end must carry flag bit 3 and sequences 0, none may be taken as stale, and the opening change must reach every switch within 200 µs of the cut, measured as in ``ring_link_down_heal``. The ring is then repaired and closes, and the held ends are released.
      - ``ring_restarted_ends``
-   * - Frames queued on the secondary's side at a closing (P = 100 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). The stations on port 2 of S0 and S1 send broadcasts of 64 to 200 bytes about every 12 µs, and every other station sends bursts of 30 frames at line rate, one in three of 1518 bytes and the rest of 64 to 1518 bytes, two in three unicast to a station of another switch and the rest broadcast, so the ring ports have full-size frames queued. Cable 3 fails with its links, the manager opens, and the cable is repaired 150 to 400 µs later, 64 times. At each closing a frame is at risk when it leaves S2 on port 1 ahead of the closing change from S0's secondary and reaches S3 after the change from S0's primary has released S3's port 1, and it is a hazard when a copy of it crossed S0's secondary while the ring was open. At least one closing must have a hazard frame, and every ring port must send a 1518-byte frame between 300 µs before each closing and 150 µs after it. No station may receive a frame twice or one that it sent, and broadcasts reach every station once afterwards.
+   * - Frames queued on the secondary's side at a closing (P = 100 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). The stations on port 2 of S0 and S1 send broadcasts of 64 to 200 bytes about every 12 µs, and every other station sends bursts of 30 frames at line rate, one in three of 1518 bytes and the rest of 64 to 1518 bytes, two in three unicast to a station of another switch and the rest broadcast, so the ring ports have full-size frames queued. Cable 3 fails with its links, the manager opens, and the cable is repaired 150 to 400 µs later, 64 times. At each closing a frame is at risk when it leaves S2 on port 1 ahead of the closing change from S0's secondary and reaches S3 after the change from S0's primary has released S3's port 1, and it is a hazard when a copy of it crossed S0's secondary while the ring was open. At least one closing must have a hazard frame. The run also counts the closings at which every ring port sent a 1518-byte frame between 300 µs before and 150 µs after them, which is not required, because a full queue refuses a long frame before a short one. No station may receive a frame twice or one that it sent, and broadcasts reach every station once afterwards.
      - ``ring_purge_closing``
    * - The first copy of an opening change spoiled on each link and direction that such a copy crosses, one opening each, under the traffic of ``ring_purge_closing``. The link of one ring port drops for 5 µs while the cable keeps carrying frames: the manager's primary (copies spoiled into S1 port 0, S2 port 0 and S3 port 0), S1's port 1 (into S3 port 1 and S2 port 1) and the manager's secondary (into S1 port 1). The spoiled frame must be the first copy of the manager's opening change on its link, and the receiver must count an FCS error. In the first five openings the open ring's line differs from the closed ring's, and in them together at least one data frame must leave the receiver back over the spoiled link between the moment the copy would have purged it and its next purge. The copies into the manager are not spoiled, because the manager made the change. No station may receive a frame twice or one that it sent.
      - ``ring_purge_lost_opening``
