@@ -302,6 +302,7 @@ module tb_ring;
   `include "tests_ring_reach.svh"
   `include "tests_ring_loss.svh"
   `include "tests_ring_release.svh"
+  `include "tests_ring_purge.svh"
 
   initial begin
     string name;
@@ -317,6 +318,7 @@ module tb_ring;
     else if (reach_test(name)) run_reach_test(name);
     else if (loss_test(name)) run_loss_test(name);
     else if (release_test(name)) run_release_test(name);
+    else if (purge_test(name)) run_purge_test(name);
     else run_test(name);
     finish_test(name);
   end
