@@ -801,7 +801,7 @@ A cable cut is found by its two ends within about 30 µs (see Link continuity), 
 
 The minimum wait of 60 µs covers an urgent frame's trip around a ring of four switches under any data load, at about 11 µs per hop (a cut data frame and the gap after it, store-and-forward of the 64-byte frame, and the switch's own latency), or about 13.5 µs on a hop where a continuity frame is being sent ahead of it. On a longer ring P must be chosen so that P/2 covers the trip. A normal round under load can come back late, which only makes the next round urgent, so the load does not open an intact ring as long as the urgent trip stays within U.
 
-The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. Such a frame releases no held port, whatever its closing round. Every drop window wait of the client ends (see Drop windows), and if the frame's topology-change sequence differs from the client's, the client flushes ports 0 and 1 and opens the drop window of the other ring port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes a link-down report as stale (and counts it so) unless it carries no flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, and that round is kept as the round that last closed the ring. A link that is down at the enable is found in this way, through the answers to the locate flag.
+The first test frames after an enable carry the restart flag (bit 3), and so does every round until one returns in both directions. A client that receives a test frame with the restart flag takes its test and topology-change sequences as the latest seen, even if they are older than its own, and notes them again for each held port, with the test sequence one less. When the client has already taken that test sequence from the other frame of the same round, a held port notes the sequence itself instead, because that frame may have passed the client before the port failed, and the round then does not show that the port's link carried frames after its return. Such a frame releases no held port, whatever its closing round. Every drop window wait of the client ends (see Drop windows), and if the frame's topology-change sequence differs from the client's, the client flushes ports 0 and 1 and opens the drop window of the other ring port. For each link failure whose reports it is still repeating, it takes the topology-change sequence and the test sequence before the frame's (one less), so a manager that was disabled and enabled again is not ignored because of its restarted sequences. Copies of such a report that still wait behind the one offered to the generator go out with the new sequences, and only the copy already offered keeps the old ones. The restart hold keeps the manager from starting while any of its earlier test frames or topology changes can still be on the ring. From the enable until a round returns in both directions, the manager takes a link-down report as stale (and counts it so) unless it carries no flag bit 3 and its test sequence lies between the first round since the enable that carried the locate flag and the current round, both included, and that round is kept as the round that last closed the ring. A link that is down at the enable is found in this way, through the answers to the locate flag.
 
 Stored sequences are kept comparable. The manager counts the rounds since the ring last closed, and once 16,384 rounds have started no link-down report is stale. A round counts as newer than the opening when it started after the opening, which is kept as a flag, not compared by sequence. A round that starts in the cycle of the opening does not count as started after it.
 
