@@ -185,6 +185,7 @@ module lrs_ring_client
   // that the client will hold when it does. A frame can follow another in the next cycle, so
   // those values include what the frame before decides.
   logic             newer_test_q;
+  logic             same_test_q;
   logic             newer_topo_q;
   logic             differ_topo_q;
   ports_t           newer_noted_test_q;
@@ -245,6 +246,7 @@ module lrs_ring_client
   logic   test_first;
   logic   test_later;
   logic   test_restart;
+  logic   test_again;
   logic   test_take;
   logic   test_newer;
   logic   test_change;
@@ -272,6 +274,7 @@ module lrs_ring_client
   assign test_later = rx_test && client_q.test_seen;
   assign rx_closed = (test_later || (rx_topo && !in_flags_q[FlagRelease])) && !in_flags_q[FlagOpen];
   assign test_restart = rx_test && in_flags_q[FlagRestart];
+  assign test_again = test_restart && client_q.test_seen && same_test_q;
   assign test_take = test_restart || test_first;
   assign test_newer = test_later && newer_test_q;
   assign test_change = test_later && newer_topo_q;
@@ -320,17 +323,22 @@ module lrs_ring_client
 
   ring_seq_t                    last_test_next;
   ring_seq_t                    last_topo_next;
+  ring_seq_t                    restart_note;
   ring_seq_t [NumRingPorts-1:0] noted_test_next;
   ring_seq_t [NumRingPorts-1:0] noted_topo_next;
   ring_seq_t [NumRingPorts-1:0] down_test_next;
   ring_seq_t [NumRingPorts-1:0] down_topo_next;
 
   // The sequences of a restarted manager, and those of the first test frame after the enable,
-  // are taken even when older. Held ports and reports
-  // still being repeated note the round before the frame's. The round that closes the ring
-  // next may be the frame's own, and a note one less keeps the reports stale after it and lets
-  // a release naming it free the ports. A port whose link changes notes the sequences after the
-  // frame's, and a locate answer carries the frame's own.
+  // are taken even when older. Held ports and reports still being repeated note the round before
+  // the frame's. The round that closes the ring next may be the frame's own, and a note one less
+  // keeps the reports stale after it and lets a release naming it free the ports. A held port
+  // notes the round itself when we have already taken it from the round's other frame, because
+  // that frame may have passed us before the port failed, and a closing by that round must then
+  // leave the port held. A port whose link changes notes the sequences after the frame's, and a
+  // locate answer carries the frame's own.
+  assign restart_note = test_again ? in_seq_q : in_seq_less_q;
+
   always_comb begin
     last_test_next = client_q.last_test;
     last_topo_next = client_q.last_topo;
@@ -351,7 +359,7 @@ module lrs_ring_client
       down_test_next[p]  = client_q.down_test[p];
       down_topo_next[p]  = client_q.down_topo[p];
       if (test_take && held_kept[p]) begin
-        noted_test_next[p] = in_seq_less_q;
+        noted_test_next[p] = restart_note;
         noted_topo_next[p] = in_topo_q;
       end
       if (test_take && down_kept[p]) begin
@@ -377,6 +385,7 @@ module lrs_ring_client
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       newer_test_q        <= 1'b0;
+      same_test_q         <= 1'b0;
       newer_topo_q        <= 1'b0;
       differ_topo_q       <= 1'b0;
       newer_noted_test_q  <= '0;
@@ -384,6 +393,7 @@ module lrs_ring_client
       newer_down_topo_q   <= '0;
     end else if (rx_valid_i) begin
       newer_test_q  <= seq_newer(rx_i.seq, last_test_next);
+      same_test_q   <= (rx_i.seq == last_test_next);
       newer_topo_q  <= seq_newer(rx_change_seq, last_topo_next);
       differ_topo_q <= (rx_i.topo_seq != last_topo_next);
       for (int p = 0; p < NumRingPorts; p++) begin
@@ -693,6 +703,7 @@ module lrs_ring_client
   logic      request_flags_ok;
   ring_seq_t in_close_q;
   ports_t    released_q;
+  ring_seq_t acted_seq_q;
 
   // Only a link-down report in the request register carries a flag, and only bit 3.
   assign request_flags_ok = client_q.tx.flags == '0
@@ -709,12 +720,14 @@ module lrs_ring_client
       busy_before_q <= '0;
       in_close_q    <= '0;
       released_q    <= '0;
+      acted_seq_q   <= '0;
     end else begin
       answered_q    <= enable_i ? locate_answer : '0;
       answer_test_q <= in_seq_q;
       answer_topo_q <= in_topo_q;
       busy_before_q <= busy;
       released_q    <= enable_i ? release_port : '0;
+      acted_seq_q   <= in_seq_q;
       if (rx_valid_i) begin
         in_close_q <= rx_i.close_seq;
       end
@@ -795,6 +808,19 @@ module lrs_ring_client
     `LRS_ASSERT(RestartReleasesNothing,
                 enable_i && test_restart && client_q.held[p] && !down_edge[p] |=> client_q.held[p],
                 clk_i, rst_ni)
+    `LRS_ASSERT(RestartSameRoundNotesRound,
+                enable_i && test_restart && client_q.test_seen && in_seq_q == client_q.last_test
+                && client_q.held[p] && !down_edge[p] |=> client_q.noted_test[p] == acted_seq_q,
+                clk_i, rst_ni)
+    `LRS_ASSERT(RestartNewRoundNotesRoundBefore,
+                enable_i && test_restart && !(client_q.test_seen && in_seq_q == client_q.last_test)
+                && client_q.held[p] && !down_edge[p]
+                |=> client_q.noted_test[p] == ring_seq_t'(acted_seq_q - 1'b1),
+                clk_i, rst_ni)
+    `LRS_ASSERT(RestartReportsRoundBefore,
+                enable_i && test_restart && down_kept[p] && !down_edge[p] && !locate_answer[p]
+                |=> client_q.down_test[p] == ring_seq_t'(acted_seq_q - 1'b1),
+                clk_i, rst_ni)
     `LRS_ASSERT(ClosedReleaseNeedsNewerRound,
                 release_port[p] && rx_closed |-> seq_newer(
                     in_close_q, client_q.noted_test[p]
@@ -812,6 +838,8 @@ module lrs_ring_client
   // early compares against the sequences held when the frame acts
   `LRS_ASSERT(EarlyTest, in_valid_q |-> newer_test_q == seq_newer(in_seq_q, client_q.last_test),
               clk_i, rst_ni)
+  `LRS_ASSERT(EarlySameTest, in_valid_q |-> same_test_q == (in_seq_q == client_q.last_test), clk_i,
+              rst_ni)
   `LRS_ASSERT(EarlyTopo, in_valid_q |-> newer_topo_q == seq_newer(in_change_seq_q,
                                                                   client_q.last_topo), clk_i,
               rst_ni)
