@@ -6,7 +6,7 @@
 // and link-up copies that have fallen due and not yet gone to the generator, with whether the
 // link-down copies carry the unknown flag. Like the client, it acts on a received frame one cycle
 // after the frame is presented. The properties compare the client's outputs with the shadow, and
-// one states the closing-round rule of a release directly.
+// three state the closing-round rule of a release and the notes of a restart frame directly.
 module lrs_ring_client_props
   import lrs_pkg::*;
   import lrs_ring_pkg::*;
@@ -37,7 +37,7 @@ module lrs_ring_client_props
     input ring_seq_t    [NumRingPorts-1:0]            wait_seq_o,
     input logic                                       wait_clear_o,
     input ring_status_t                               status_o,
-    // client state, read by the induction lemmas only
+    // client state, read by the induction lemmas and the restart note check
     input logic         [NumRingPorts-1:0]            link_q,
     input logic                                       test_seen_q,
     input ring_seq_t    [NumRingPorts-1:0]            noted_test_q,
@@ -83,7 +83,7 @@ module lrs_ring_client_props
 
   // received frame decoded
   logic f_test, f_first, f_later, f_topo, f_down, f_change, f_open, f_restart, f_closed, f_newer;
-  logic f_locate, f_moves;
+  logic f_locate, f_moves, f_again;
   ring_seq_t f_change_seq;
 
   // shadow state
@@ -149,6 +149,7 @@ module lrs_ring_client_props
     f_change_seq = f_topo ? f_q.seq : f_q.topo_seq;
     f_open = f_q.flags[FlagOpen];
     f_restart = f_test && f_q.flags[FlagRestart];
+    f_again = f_restart && s_test_seen_q && f_q.seq == s_seen_test_q;
     f_locate = f_test && f_q.flags[FlagLocate];
     f_closed = (f_later || (f_topo && !f_q.flags[FlagRelease])) && !f_open;
     f_moves = (f_restart || f_first) && f_q.topo_seq != s_seen_topo_q;
@@ -237,15 +238,17 @@ module lrs_ring_client_props
       end
     end
 
-    // Restart frame, and the first test frame after the enable. A
-    // restart frame leaves the copy already offered as it is, while the first test frame also
-    // converts an offered copy with the unknown flag, which goes out again if it is held back.
+    // Restart frame, and the first test frame after the enable. Held ports note the test
+    // sequence one less, or the sequence itself for a restart frame whose round the client has
+    // already taken. A restart frame leaves the copy already offered as it is, while the first
+    // test frame also converts an offered copy with the unknown flag, which goes out again if it
+    // is held back.
     if (f_restart || f_first) begin
       s_seen_test_d = f_q.seq;
       s_seen_topo_d = f_q.topo_seq;
       for (int p = 0; p < NumRingPorts; p++) begin
         if (s_held_d[p]) begin
-          s_noted_test_d[p] = f_q.seq - 1'b1;
+          s_noted_test_d[p] = f_again ? f_q.seq : f_q.seq - 1'b1;
           s_noted_topo_d[p] = f_q.topo_seq;
           s_age_d[p] = '0;
         end
@@ -494,8 +497,9 @@ module lrs_ring_client_props
   // restart test frame that moves the sequence flushes and opens a window as a change does, and a
   // released port opens its own window and waits for the latest sequence seen.
   logic flush_due_q, clear_due_q;
-  logic [NumRingPorts-1:0] window_due_q, closing_bad_q, restart_bad_q;
+  logic [NumRingPorts-1:0] window_due_q, closing_bad_q, restart_bad_q, note_due_q;
   ring_seq_t [NumRingPorts-1:0] wait_due_q;
+  ring_seq_t note_expected_q;
   logic offer_new;
   logic tx_valid_q;
 
@@ -507,6 +511,8 @@ module lrs_ring_client_props
       wait_due_q <= '0;
       closing_bad_q <= '0;
       restart_bad_q <= '0;
+      note_due_q <= '0;
+      note_expected_q <= '0;
       tx_valid_q <= 1'b0;
     end else begin
       flush_due_q <= enable_i && (f_change || f_moves || f_down || down_edge != '0);
@@ -518,6 +524,8 @@ module lrs_ring_client_props
       end
       closing_bad_q <= closing_bad;
       restart_bad_q <= restart_bad;
+      note_due_q <= restart_bad;
+      note_expected_q <= f_again ? f_q.seq : f_q.seq - 1'b1;
       tx_valid_q <= tx_valid_o;
     end
   end
@@ -527,7 +535,7 @@ module lrs_ring_client_props
 
   // checks
   logic held_forwards, held_unreturned, held_released, seq_wrong, state_wrong, flush_wrong;
-  logic window_wrong, wait_wrong, closing_release, restart_release;
+  logic window_wrong, wait_wrong, closing_release, restart_release, restart_note_wrong;
   logic [NumRingPorts-1:0] down_early, down_missing, down_fields_wrong, unknown_taken_wrong;
   logic [NumRingPorts-1:0] up_early, up_missing, up_fields_wrong;
 
@@ -557,10 +565,12 @@ module lrs_ring_client_props
     wait_wrong = wait_start_o != window_due_q || wait_clear_o != clear_due_q;
     closing_release = 1'b0;
     restart_release = 1'b0;
+    restart_note_wrong = 1'b0;
     for (int p = 0; p < NumRingPorts; p++) begin
       wait_wrong |= window_due_q[p] && wait_seq_o[p] != wait_due_q[p];
       closing_release |= closing_bad_q[p] && !status_o.held[p];
       restart_release |= restart_bad_q[p] && !status_o.held[p];
+      restart_note_wrong |= note_due_q[p] && noted_test_q[p] != note_expected_q;
     end
   end
 
@@ -613,6 +623,7 @@ module lrs_ring_client_props
       client_wait_on_window : assert (!wait_wrong);
       client_release_closing : assert (!closing_release);
       client_restart_holds : assert (!restart_release);
+      client_restart_note : assert (!restart_note_wrong);
       client_down_not_early : assert (down_early == '0);
       client_down_on_time : assert (down_missing == '0);
       client_down_fields : assert (down_fields_wrong == '0);
@@ -707,6 +718,10 @@ module lrs_ring_client_props
   a_client_restart_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !restart_release)
   else $error("%m: held port released by a test frame with the restart flag");
+  a_client_restart_note :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restart_note_wrong)
+  else $error("%m: held ports %b noted test sequences %0d and %0d after a restart frame, %0d due",
+              note_due_q, noted_test_q[1], noted_test_q[0], note_expected_q);
   a_client_down_not_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni) down_early == '0)
   else $error("%m: link-down report taken before it fell due");

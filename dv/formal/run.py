@@ -36,7 +36,7 @@ JOBS = [
       "client_state_seen", "client_flush_rules", "client_window_on_change", "client_down_not_early",
       "client_down_on_time", "client_down_fields", "client_unknown_gate", "client_up_not_early",
       "client_up_on_time", "client_up_fields", "client_wait_on_window",
-      "client_release_closing", "client_restart_holds"]),
+      "client_release_closing", "client_restart_holds", "client_restart_note"]),
     ("ring_roles", "ring_roles.sby", None, "proof",
      ["ring_roles_apart", "ring_idle_role_quiet", "ring_held_blocks", "ring_hold_start",
       "ring_hold_quiet", "ring_echo_after_flush", "ring_seq_shown", "ring_wait_while_up"]),
