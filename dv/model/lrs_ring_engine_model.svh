@@ -1310,9 +1310,10 @@ class lrs_ring_engine_model;
     end
     case (f.kind)
       RING_TEST: begin
-        bit acts;
+        bit acts, same_round;
         ring_seq_t topo_before;
         topo_before = status.topo_seq;
+        same_round = (f.seq == status.test_seq);
         // A restart frame ends every wait. Its own wait may start again below.
         if (f.flags[FlagRestart]) end_waits();
         acts = seq_newer(f.topo_seq, status.topo_seq);
@@ -1333,7 +1334,9 @@ class lrs_ring_engine_model;
         end
 
         // A restarted manager's sequences are taken even when older, and noted again for the
-        // held ports with the test sequence one less.
+        // held ports with the test sequence one less. When the client has already taken this
+        // round from its other frame, the note is the round itself, because that frame may have
+        // passed before the port failed and the round's closing must then not free the port.
         if (f.flags[FlagRestart]) begin
           status.test_seq = f.seq;
           status.topo_seq = f.topo_seq;
@@ -1343,7 +1346,7 @@ class lrs_ring_engine_model;
           end
           for (int h = 0; h < 2; h++) begin
             if (status.held[h]) begin
-              noted_test[h]  = f.seq - 1'b1;
+              noted_test[h]  = same_round ? f.seq : f.seq - 1'b1;
               noted_topo[h]  = f.topo_seq;
               held_rounds[h] = 0;
             end
