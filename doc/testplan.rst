@@ -327,6 +327,10 @@ The directed tests below each check one rule of the ring engine section, with ev
      - ``restart_moves_sequence``
    * - A restart frame releases no held port, even marked closed with a newer change and closing round
      - ``restart_releases_nothing``
+   * - Round 1 of a restarted manager passes a client on one port, and the other port fails and comes back held with round 1 noted. The other frame of round 1 then arrives through the held port and leaves the note at 1, which its link-up repeats carry. Round 2 with closing round 1 and the link-up round 3 leave the port held, and the closing change with closing round 3 releases it. The test runs with round 1 taken first on port 0 and on port 1.
+     - ``restart_same_round_note``
+   * - A client has taken restart round 1 and holds a port noted 1. The frame of restart round 2 arrives through the held port, the first of that round at the client, so the port is noted 1 as before. A test frame with closing round 1 leaves it held and one with closing round 2 releases it, with either port held.
+     - ``restart_newer_round_note``
    * - Continuity frames, changes and test frames show a sequence, reports do not. A wait ends only with the last shown value between the change and the switch's own, every frame replaces the value, and nothing is known after an enable.
      - ``neighbour_shown``
    * - A manager's opening makes both ports wait. A port whose neighbour does not show the change keeps its window open, and it closes W after the neighbour shows it

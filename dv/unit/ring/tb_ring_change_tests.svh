@@ -297,6 +297,138 @@ task automatic restart_releases_nothing();
 endtask
 
 // ---------------------------------------------------------------------------------------
+// Held port noted by a restart frame
+// ---------------------------------------------------------------------------------------
+
+// The model must hold the port with the note that the case is about, so that a wrong model
+// cannot make these tests pass. The engine's held bit and port state must then equal the model's.
+task automatic expect_note(int p, bit held, ring_seq_t note, string what);
+  bit model_held;
+  model_held = unit.chk.model.status.held[p];
+  check(model_held == held && (!held || unit.chk.model.noted_test[p] == note), $sformatf(
+        "%s: model holds port %0d %0d with note %0d, expected %0d and %0d", what, p, model_held,
+        unit.chk.model.noted_test[p], held, note));
+  check(status.held[p] == model_held && state[p] == unit.chk.model.port_state(p), $sformatf(
+        "%s: port %0d held %0d and %s, model %0d and %s", what, p, status.held[p],
+        state[p].name(), model_held, unit.chk.model.port_state(p).name()));
+endtask
+
+// the link-up reports of port p since a cycle, which must carry the note of the model
+task automatic expect_link_up_note(int p, longint since, string what);
+  int found;
+  ring_seq_t note, topo;
+  note = unit.chk.model.noted_test[p];
+  topo = unit.chk.model.noted_topo[p];
+  check(sent_with(RING_LINK_UP, since, p, note, topo, found) && found >= 1, $sformatf(
+        "%s: %0d link-up reports of port %0d, expected at least one, all with %0d and %0d", what,
+        found, p, note, topo));
+endtask
+
+// Round 1 of a restarted manager passes the client on port `side`. The other port then fails and
+// comes back held with round 1 noted, and the other frame of round 1 arrives through it with the
+// restart flag. The note stays 1, because that frame says nothing of the port's link after its
+// return. The closing round 1 that ends the restart then frees nothing (a note of 0 would be freed
+// by round 2's test frame), and neither do the frames of the link-up round 3. The closing change
+// of round 3 frees it.
+task automatic restart_same_round_note(int side);
+  int other;
+  longint since;
+  other = 1 - side;
+  $display("tb_ring_engine: restart frame of a round taken on port %0d, held port %0d", side,
+           other);
+  reset_network();
+  start(base_cfg(0));
+
+  // sequences from before the restart
+  inject(side, RING_TEST, 8'h00, 16'd40, 16'd12, 0, Manager, 16'd38);
+  wait_us(5);
+
+  // restart round 1 on one side, then the other port fails and comes back
+  inject(side, RING_TEST, 8'h08, 16'd1, 16'd0, 0, Manager, 16'd0);
+  wait_us(5);
+  check(status.test_seq == 16'd1 && status.topo_seq == 16'd0, $sformatf(
+        "restart round 1: sequences %0d and %0d, expected 1 and 0", status.test_seq,
+        status.topo_seq));
+  set_link(other, 0);
+  wait_us(10);
+  set_link(other, 1);
+  wait_us(10);
+  expect_note(other, 1, 16'd1, "return after round 1");
+
+  // the other frame of round 1 through the held port
+  since = cycle;
+  inject(other, RING_TEST, 8'h08, 16'd1, 16'd0, 0, Manager, 16'd0);
+  wait_us(3);
+  expect_note(other, 1, 16'd1, "other frame of restart round 1");
+  wait_us(160);
+  expect_link_up_note(other, since, "after the other frame of round 1");
+
+  // round 2 carries closing round 1 from the end of the restart
+  inject(side, RING_TEST, 8'h00, 16'd2, 16'd0, 0, Manager, 16'd1);
+  wait_us(3);
+  expect_note(other, 1, 16'd1, "round 2 with closing round 1");
+  inject(other, RING_TEST, 8'h00, 16'd2, 16'd0, 0, Manager, 16'd1);
+  wait_us(3);
+  expect_note(other, 1, 16'd1, "round 2 through the held port");
+
+  // the link-up round and its closing change
+  wait_us(40);
+  inject(side, RING_TEST, 8'h06, 16'd3, 16'd0, 0, Manager, 16'd1);
+  inject(other, RING_TEST, 8'h06, 16'd3, 16'd0, 0, Manager, 16'd1);
+  wait_us(3);
+  expect_note(other, 1, 16'd1, "link-up round 3");
+  inject(side, RING_TOPO, 8'h00, 16'd1, 16'd1, 0, Manager, 16'd3);
+  wait_us(3);
+  expect_note(other, 0, 16'd0, "closing change of round 3");
+  check(state[other] == PORT_FORWARDING, $sformatf(
+        "closing change with closing round 3 left port %0d %s", other, state[other].name()));
+  wait_us(20);
+  stop();
+endtask
+
+// The held port is noted with round 1 when the restart frame of round 2 arrives, the first frame
+// of that round at the client. The note is one less than the frame's, as for any restart frame of
+// a round not yet taken, so a closing round 1 frees nothing and a closing round 2 frees the port.
+task automatic restart_newer_round_note(int side);
+  int other;
+  longint since;
+  other = 1 - side;
+  $display("tb_ring_engine: restart frame of a newer round through held port %0d", 1 - side);
+  reset_network();
+  start(base_cfg(0));
+  inject(side, RING_TEST, 8'h00, 16'd40, 16'd12, 0, Manager, 16'd38);
+  wait_us(5);
+  inject(side, RING_TEST, 8'h08, 16'd1, 16'd0, 0, Manager, 16'd0);
+  wait_us(5);
+  set_link(other, 0);
+  wait_us(10);
+  set_link(other, 1);
+  wait_us(10);
+  expect_note(other, 1, 16'd1, "return after round 1");
+
+  // urgent restart round 2 with the locate flag, through the held port only
+  since = cycle;
+  inject(other, RING_TEST, 8'h0E, 16'd2, 16'd0, 0, Manager, 16'd0);
+  wait_us(3);
+  check(status.test_seq == 16'd2, $sformatf("restart round 2: test sequence %0d", status.test_seq));
+  expect_note(other, 1, 16'd1, "restart frame of round 2");
+  wait_us(160);
+  expect_link_up_note(other, since, "after the restart frame of round 2");
+
+  // closing round 1 frees nothing, closing round 2 frees the port
+  inject(side, RING_TEST, 8'h00, 16'd3, 16'd0, 0, Manager, 16'd1);
+  wait_us(3);
+  expect_note(other, 1, 16'd1, "round 3 with closing round 1");
+  inject(side, RING_TEST, 8'h00, 16'd4, 16'd0, 0, Manager, 16'd2);
+  wait_us(3);
+  expect_note(other, 0, 16'd0, "round 4 with closing round 2");
+  check(state[other] == PORT_FORWARDING, $sformatf(
+        "test frame with closing round 2 left port %0d %s", other, state[other].name()));
+  wait_us(20);
+  stop();
+endtask
+
+// ---------------------------------------------------------------------------------------
 // Neighbour-shown sequence
 // ---------------------------------------------------------------------------------------
 
@@ -583,4 +715,8 @@ task automatic run_change_tests();
   return_waits(0);
   return_waits(1);
   return_waits_other();
+  restart_same_round_note(0);
+  restart_same_round_note(1);
+  restart_newer_round_note(0);
+  restart_newer_round_note(1);
 endtask
