@@ -1,10 +1,9 @@
-# Ring manager opening, releases and return marks against link-down indications, bounded
+# Ring manager opening, releases and return marks against link-down indications
 [options]
-mode bmc
-depth 130
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -D MGR_INDICATION -I . lrs_pkg.sv lrs_ring_pkg.sv lrs_ring_timer.sv lrs_ring_round.sv lrs_ring_rtt.sv lrs_ring_mgr_rx.sv lrs_ring_mgr_ind.sv lrs_ring_mgr_other.sv lrs_ring_mgr.sv lrs_ring_mgr_props.sv lrs_ring_mgr_bind.sv lrs_ring_mgr_fv.sv --top lrs_ring_mgr_fv

@@ -28,7 +28,7 @@ JOBS = [
      ["ring_one_blocks", "mgr_windows_together", "mgr_return_waits", "mgr_change_opens",
       "mgr_flush_cause",
       "mgr_change_holds_windows"]),
-    ("ring_mgr_ind", "ring_mgr_ind.sby", None, "bounded",
+    ("ring_mgr_ind", "ring_mgr_ind.sby", None, "proof",
      ["mgr_open_indicated", "mgr_secondary_indicated", "mgr_release_indicated",
       "mgr_mark_indicated"]),
     ("ring_client", "ring_client.sby", None, "proof",

@@ -103,7 +103,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - Test-frame loss never opens the ring, so a break that its ends do not report and that the locate rounds do not find keeps the ring closed in the loss state, with the segment behind the break cut off. Every lasting outage on a ring link makes its ends silent within about 30 µs, so such a break needs a fault that passes continuity frames but loses every test frame, or a client that cannot send its report (both of its ring ports down). Software sees the loss state in `RegRingStatus` and the test-loss interrupt.
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
 - The ring tests of short outages (`ring_urgent_bit_errors`, `ring_short_outages`, `ring_outage_link_up`, `ring_outage_return`) keep their outages to 4 to 7 µs both ways and 8 to 12 µs one way, well below the silence. Outages of about 10 to 30 µs, which an end may or may not find, are covered only by the ring of engines in the unit testbench, which has no link continuity. In every cut of `ring_cut_timing` a report from an end of the cable reached the manager first, so the path on which every report is lost and only a locate round finds the break is measured only in the unit testbench (`locate_finds_link`, opening within 320 µs of the cut).
-- The manager's formal properties for the new rules (`mgr_open_indicated`, `mgr_secondary_indicated`, `mgr_release_indicated`, `mgr_mark_indicated`) are a bounded check of depth 130 on a constrained harness (P = 50 µs, N = 2, a tick every cycle), and they are weaker than the specification: any link-down report counts as an indication for 4 cycles. The client's formal shadow takes the client's own count of waiting copies in the stretches where a flagged copy may be withdrawn or dropped, so the number of copies kept across them is not checked.
+- The manager's formal properties for the new rules (`mgr_open_indicated`, `mgr_secondary_indicated`, `mgr_release_indicated`, `mgr_mark_indicated`) are proved by PDR on a constrained harness (P = 50 µs, N = 2, a tick every cycle), and they are weaker than the specification. A fault in them may show only as a time-out of that proof (a failure), because PDR gave no answer within 900 s on a planted fault that opens the ring on a shared loss: any link-down report counts as an indication for 4 cycles. The client's formal shadow takes the client's own count of waiting copies in the stretches where a flagged copy may be withdrawn or dropped, so the number of copies kept across them is not checked.
 - Power at the flow's default switching activity rose from 76.0 mW to 91.4 mW at the slow corner with this release's ring engine and link changes, for about 2% more cells. Power has no target, and the cause was not traced.
 - Two continuity frames lost in a row on an idle ring link leave about 31 µs without a frame, at the edge of the 29 to 31 µs silence, so the port may or may not be taken as failed. One lost frame never is, and three always are.
 - With the engine enabled, test frames take about 6.7% of each ring port at P = 100 µs (13% at 50 µs), so a ring port offered 64-byte data at full line rate is oversubscribed and tail-drops. The line-rate test runs with the engine disabled.
