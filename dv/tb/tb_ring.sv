@@ -303,6 +303,7 @@ module tb_ring;
   `include "tests_ring_loss.svh"
   `include "tests_ring_release.svh"
   `include "tests_ring_purge.svh"
+  `include "tests_ring_restart.svh"
 
   initial begin
     string name;
@@ -319,6 +320,7 @@ module tb_ring;
     else if (loss_test(name)) run_loss_test(name);
     else if (release_test(name)) run_release_test(name);
     else if (purge_test(name)) run_purge_test(name);
+    else if (restart_test(name)) run_restart_test(name);
     else run_test(name);
     finish_test(name);
   end
