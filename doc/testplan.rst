@@ -115,6 +115,8 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_release_early_change``
    * - Random outages under the same traffic for 8 ms per seed: 2 to 45 µs (half of them 29 µs or more, which an end can find) on one cable at a time, one way or both, with both links up, three in four of them started up to 20 µs after a test frame crossed their cable, and between them a bit error on a single test frame into a random ring port every other time. No register poll may find every ring port Forwarding, no station may receive a frame twice, and the ring must close with every port released after the last outage.
      - ``ring_release_random``
+   * - A manager restart whose first closing round passed a client before the client's port failed (P = 200 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). S0 is disabled for 5 µs and enabled again while a 1518-byte frame from S1 to S2 is being sent on S1's port 1, so round 1's frame of direction 1 waits there, and its frame of direction 0 passes S3 at once. Cable 2 then stops carrying frames towards S3, whose port 0 falls silent, reports test sequence 1 and comes back held once the cable carries again, before round 1's other frame crosses it with the restart flag. S3's flagged continuity frames reach S2 with their FCS complemented, so only S3's end fails. The copies of S3's report that follow the restart frame must carry test sequence 0, so only a delayed first copy can still carry 1, and the cables never delay a frame. The testbench therefore holds that copy back (S0 receives it as an aborted frame) and plays the same bytes into S0's primary once round 2, marked closed with closing round 1, has passed S3. A try counts when these steps are seen at the pins in this order, round 1 came back in both directions before round 2 started, and S0 has not closed on a newer round when the copy arrives. Up to three tries are made, with the full-size frame starting 5 and 25 µs before the enable and 4 µs after it, and none counting fails the test. S3's port 0 must then stay Blocking until a closing round newer than 1 reaches S3, no register poll may find every ring port Forwarding, and no station may receive a frame twice.
+     - ``ring_restart_note``
    * - Frames queued on the secondary's side at a closing (P = 100 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). The stations on port 2 of S0 and S1 send broadcasts of 64 to 200 bytes about every 12 µs, and every other station sends bursts of 30 frames at line rate, one in three of 1518 bytes and the rest of 64 to 1518 bytes, two in three unicast to a station of another switch and the rest broadcast, so the ring ports have full-size frames queued. Cable 3 fails with its links, the manager opens, and the cable is repaired 150 to 400 µs later, 64 times. At each closing a frame is at risk when it leaves S2 on port 1 ahead of the closing change from S0's secondary and reaches S3 after the change from S0's primary has released S3's port 1, and it is a hazard when a copy of it crossed S0's secondary while the ring was open. At least one closing must have a hazard frame. The run also counts the closings at which every ring port sent a 1518-byte frame between 300 µs before and 150 µs after them, which is not required, because a full queue refuses a long frame before a short one. No station may receive a frame twice or one that it sent, and broadcasts reach every station once afterwards.
      - ``ring_purge_closing``
    * - The first copy of an opening change spoiled on each link and direction that such a copy crosses, one opening each, under the traffic of ``ring_purge_closing``. The link of one ring port drops for 5 µs while the cable keeps carrying frames: the manager's primary (copies spoiled into S1 port 0, S2 port 0 and S3 port 0), S1's port 1 (into S3 port 1 and S2 port 1) and the manager's secondary (into S1 port 1). The spoiled frame must be the first copy of the manager's opening change on its link, and the receiver must count an FCS error. In the first five openings the open ring's line differs from the closed ring's, and in them together at least one data frame must leave the receiver back over the spoiled link between the moment the copy would have purged it and its next purge. The copies into the manager are not spoiled, because the manager made the change. No station may receive a frame twice or one that it sent.
