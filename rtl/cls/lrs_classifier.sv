@@ -5,6 +5,8 @@
 // without backpressure, wait in a second buffer beside it until their context reaches the head.
 // From its FDB compare to its enqueue, a data frame collects the flushes of every port and loses
 // the destinations that were flushed, so the purge is exact however long the enqueue waits.
+// The ring engine hears of a ring-control frame only when its context leaves the FIFO, and no
+// frame is taken until the engine has acted on it.
 module lrs_classifier
   import lrs_pkg::*;
 (
@@ -35,6 +37,7 @@ module lrs_classifier
     output lrs_ring_pkg::ring_fields_t                    ring_rx_o,
     output logic                       [            31:0] ring_rx_tstamp_o,
     output logic                                          ring_src_done_o,
+    output logic                       [NumRingPorts-1:0] ring_busy_o,
     input  lrs_ring_pkg::drop_window_t [NumRingPorts-1:0] window_i,
     output logic                       [NumRingPorts-1:0] window_drop_o,
     output logic                       [    NumPorts-1:0] blocked_o,
@@ -50,6 +53,10 @@ module lrs_classifier
   localparam int unsigned NumExtPorts = NumMacPorts;
   localparam port_id_t SrcRingId = port_id_t'(SrcRing);
   localparam port_id_t CpuPortId = port_id_t'(CpuPort);
+
+  // The engine raises a flush, the window requests and the new port states two cycles after it
+  // hears of a frame, and the window and the epochs show them one cycle later.
+  localparam int unsigned EngineLag = 2;
 
   typedef enum logic [2:0] {
     KIND_DROP     = 3'd0,
@@ -77,6 +84,7 @@ module lrs_classifier
     logic         ring_test;
     logic         ring_urgent;
     logic         ring_notify;
+    port_mask_t   forwarding;
   } take_t;
 
   // frame waiting for its decision
@@ -97,6 +105,8 @@ module lrs_classifier
     logic         bcast;
     logic         station;
     logic         bin_set;
+    port_mask_t   forwarding;
+    logic         engine;
   } ctx_t;
 
   localparam int unsigned CtxW = $bits(ctx_t);
@@ -142,7 +152,7 @@ module lrs_classifier
   // round-robin take
   logic [NumSources-1:0] take_req, take_grant;
   port_id_t last_q, take_src;
-  logic take_any, take_ready, take_fire;
+  logic take_any, take_ready, take_open, take_fire, ring_hold;
 
   assign take_req = rec_valid_i & parse_done;
 
@@ -167,8 +177,9 @@ module lrs_classifier
     end
   end
 
-  assign take_fire   = take_any && take_ready;
-  assign rec_ready_o = take_ready ? take_grant : '0;
+  assign take_open   = take_ready && !ring_hold;
+  assign take_fire   = take_any && take_open;
+  assign rec_ready_o = take_open ? take_grant : '0;
 
   // frame kind
   port_mask_t forwarding;
@@ -330,30 +341,46 @@ module lrs_classifier
             bin: take_bin,
             ring_test: (take_ring.kind == lrs_ring_pkg::RING_TEST),
             ring_urgent: take_ring_urgent,
-            ring_notify: take_ring_notify
+            ring_notify: take_ring_notify,
+            forwarding: forwarding
         };
       end
     end
   end
 
   // ring-control receive and blocked pulses
-  logic ring_rx_valid_q;
+  // A ring-control frame waits here until its context leaves the FIFO, so every frame taken before
+  // it has its destinations and its learn before the engine can open or close the ring. Takes stop
+  // from then until the engine's flush, windows and port states are seen, which keeps a frame taken
+  // after it from learning across that flush. With the takes stopped, one frame waits at most.
+  logic ring_rx_valid_q, ring_wait_q, ring_pop;
+  logic [EngineLag-1:0] ring_settle_q;
   port_id_t ring_rx_port_q;
   lrs_ring_pkg::ring_fields_t ring_rx_q;
   logic [31:0] ring_rx_tstamp_q;
   logic [NumPorts-1:0] blocked_q;
   logic [NumRingPorts-1:0] window_drop_q;
 
+  assign ring_hold = ring_wait_q || ring_rx_valid_q || (ring_settle_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_rx_valid_q <= 1'b0;
+      ring_wait_q <= 1'b0;
+      ring_settle_q <= '0;
       ring_rx_port_q <= '0;
       ring_rx_q <= '0;
       ring_rx_tstamp_q <= '0;
       blocked_q <= '0;
       window_drop_q <= '0;
     end else begin
-      ring_rx_valid_q <= take_fire && take_kind == KIND_RING;
+      ring_rx_valid_q <= ring_pop;
+      ring_settle_q   <= {ring_settle_q[EngineLag-2:0], ring_rx_valid_q};
+      if (take_fire && take_kind == KIND_RING) begin
+        ring_wait_q <= 1'b1;
+      end else if (ring_pop) begin
+        ring_wait_q <= 1'b0;
+      end
       blocked_q <= (take_fire && take_kind == KIND_BLOCKED) ? take_grant[NumPorts-1:0] : '0;
       window_drop_q <= (take_fire && take_kind == KIND_WINDOW) ? take_grant[NumRingPorts-1:0] : '0;
       if (take_fire && take_kind == KIND_RING) begin
@@ -368,6 +395,15 @@ module lrs_classifier
   assign ring_rx_port_o = ring_rx_port_q;
   assign ring_rx_o = ring_rx_q;
   assign ring_rx_tstamp_o = ring_rx_tstamp_q;
+
+  // The port stays busy for the engine until it has the frame.
+  always_comb begin
+    ring_busy_o = '0;
+    if (ring_wait_q) begin
+      ring_busy_o[ring_rx_port_q[0]] = 1'b1;
+    end
+  end
+
   assign blocked_o = blocked_q;
   assign window_drop_o = window_drop_q;
 
@@ -421,7 +457,9 @@ module lrs_classifier
         group: take_q.da[40],
         bcast: &take_q.da,
         station: take_q.da == cfg_i.station,
-        bin_set: cfg_i.mcast_hash[take_q.bin]
+        bin_set: cfg_i.mcast_hash[take_q.bin],
+        forwarding: take_q.forwarding,
+        engine: 1'b0
     };
 
     unique case (take_q.kind)
@@ -431,6 +469,7 @@ module lrs_classifier
         ctx_in.ring_test = take_q.ring_test;
         ctx_in.urgent = take_q.ring_urgent;
         ctx_in.notify = take_q.ring_notify;
+        ctx_in.engine = 1'b1;
       end
       KIND_DIRECTED: begin
         ctx_in.mask = directed_mask;
@@ -542,13 +581,15 @@ module lrs_classifier
   end
 
   // destination mask
+  // A port must have been Forwarding both when the frame was taken and now, so a frame that ended
+  // before a port opened is not sent through it.
   port_mask_t flood_mask, lookup_mask;
   logic hit_external, cpu_wanted;
 
   always_comb begin
     flood_mask = '0;
     for (int unsigned p = 0; p < NumExtPorts; p++) begin
-      flood_mask[p] = forwarding[p] && ctx.src != port_id_t'(p);
+      flood_mask[p] = forwarding[p] && ctx.forwarding[p] && ctx.src != port_id_t'(p);
     end
 
     hit_external = rsp.hit && rsp.port < port_id_t'(NumExtPorts);
@@ -570,7 +611,8 @@ module lrs_classifier
         (!ctx.group && rsp.hit && rsp.port == CpuPortId) ||
         (ctx.bcast && cfg_i.cpu_bcast) ||
         (ctx.group && !ctx.bcast && ctx.bin_set);
-    lookup_mask[CpuPort] = cpu_wanted && forwarding[CpuPort] && ctx.src != CpuPortId;
+    lookup_mask[CpuPort] = cpu_wanted && forwarding[CpuPort] && ctx.forwarding[CpuPort]
+        && ctx.src != CpuPortId;
   end
 
   // enqueue register
@@ -585,6 +627,7 @@ module lrs_classifier
   assign ctx_ready = ctx_valid && (!ctx.lookup || rsp_valid);
   assign enq_load  = ctx_ready && (!enq_valid_q || enq_ready_i);
   assign ctx_pop   = enq_load;
+  assign ring_pop  = ctx_pop && ctx.engine;
   assign enq_fire  = enq_valid_q && enq_ready_i;
 
   always_comb begin
@@ -669,6 +712,7 @@ module lrs_classifier
   localparam int unsigned RingPendingW = CountW + 2;
 
   logic [CountW-1:0] outstanding_q;
+  logic [CountW-1:0] ring_ahead_q;
   logic [RingPendingW-1:0] ring_pending_q;
   logic [NumCells-1:0] windowed_q;
   port_mask_t mask_last_q;
@@ -677,6 +721,7 @@ module lrs_classifier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
+      ring_ahead_q <= '0;
       ring_pending_q <= '0;
       windowed_q <= '0;
       mask_last_q <= '0;
@@ -686,6 +731,12 @@ module lrs_classifier
           CountW'(fdb_rsp_valid_i);
       ring_pending_q <= ring_pending_q + RingPendingW'(rec_ready_o[SrcRing] && rec_valid_i[SrcRing])
           - RingPendingW'(ring_src_done_o);
+      // contexts ahead of the waiting ring-control frame
+      if (ctx_push && ctx_in.engine) begin
+        ring_ahead_q <= ctx_count - CountW'(ctx_pop);
+      end else if (ctx_pop && ring_ahead_q != '0) begin
+        ring_ahead_q <= ring_ahead_q - 1'b1;
+      end
       // A data frame from a ring port with its SFD in the window must get no destination, whatever
       // else made it go nowhere.
       if (enq_fire) begin
@@ -704,6 +755,10 @@ module lrs_classifier
               enq_valid_o && enq_src_q < port_id_t'(NumPorts) |-> !enq_o.mask[enq_src_q], clk_i,
               rst_ni)
   `LRS_ASSERT(WindowNeverEnqueued, enq_valid_o && windowed_q[enq_o.head] |-> enq_o.mask == '0,
+              clk_i, rst_ni)
+  `LRS_ASSERT(RingNoticeInOrder, ring_pop |-> ring_ahead_q == '0, clk_i, rst_ni)
+  `LRS_ASSERT(LookupOnlyToForwarding,
+              enq_load && ctx.lookup |-> (lookup_mask & ~(forwarding & ctx.forwarding)) == '0,
               clk_i, rst_ni)
   `LRS_ASSERT(RingDoneOncePerRecord, ring_src_done_o |-> ring_pending_q != '0, clk_i, rst_ni)
   `LRS_ASSERT(RingPendingBounded, ring_pending_q <= RingPendingW'(CtxDepth + 3), clk_i, rst_ni)
@@ -735,6 +790,7 @@ module lrs_classifier
                                 ) == '0, clk_i, rst_ni)
   `LRS_ASSERT(RingNeverPurged, enq_valid_o && enq_o.queue == QUEUE_RING |-> enq_lost == '0, clk_i,
               rst_ni)
+  `LRS_ASSERT(RingPopOnlyWaiting, ring_pop |-> ring_wait_q, clk_i, rst_ni)
   `LRS_ASSERT(RingRxFromRingPort, ring_rx_valid_o |-> ring_rx_port_o < port_id_t'(NumRingPorts),
               clk_i, rst_ni)
   `LRS_ASSERT(WindowOnlyRingPorts,

@@ -151,8 +151,8 @@ module lrs_ring_client
   end
 
   // frames arriving on the ring ports
-  // A ring-control frame reaches us one cycle after the classifier takes its record, and we act
-  // on it one cycle later, so the busy flag of its port is stretched by two cycles.
+  // A ring-control frame reaches us one cycle after its port stops being busy, and we act on it
+  // one cycle later, so the busy flag of its port is stretched by two cycles.
   ports_t busy_q;
   ports_t busy_late_q;
   ports_t busy;

@@ -208,6 +208,7 @@ module lrs_switch
   lrs_ring_pkg::drop_window_t [NumRingPorts-1:0] window;
   logic                       [NumRingPorts-1:0] window_drop;
   logic                                          ring_src_done;
+  logic                       [NumRingPorts-1:0] ring_rx_waiting;
   port_mask_t                                    purge_discard;
   logic                                          fdb_req_valid;
   logic                                          fdb_req_ready;
@@ -253,6 +254,7 @@ module lrs_switch
       .window_i        (window),
       .window_drop_o   (window_drop),
       .ring_src_done_o (ring_src_done),
+      .ring_busy_o     (ring_rx_waiting),
       .purge_discard_o (purge_discard),
       .blocked_o       (blocked)
   );
@@ -465,6 +467,7 @@ module lrs_switch
   logic                       [NumRingPorts-1:0] ring_port_up;
   logic                       [NumRingPorts-1:0] ring_tx_notify_busy;
   logic                       [NumRingPorts-1:0] ring_rx_busy;
+  logic                       [NumRingPorts-1:0] ring_rx_arriving;
   logic                                          ring_run;
   lrs_ring_pkg::ring_status_t                    ring_status_shown;
   lrs_ring_pkg::ring_seq_t                       ring_topo_seq;
@@ -480,6 +483,9 @@ module lrs_switch
   for (genvar port = 0; port < NumRingPorts; port++) begin : g_ring_port
     assign ring_port_up[port] = state[port] != PORT_DISABLED;
   end
+
+  // A ring-control frame keeps its port busy while it waits in the classifier after its take.
+  assign ring_rx_busy = ring_rx_arriving | ring_rx_waiting;
 
   lrs_ring u_ring (
       .clk_i        (clk_i),
@@ -548,7 +554,7 @@ module lrs_switch
           .rx_err_i       (src_status[port].err),
           .rx_taken_i     (rec_valid[port] && rec_ready[port]),
           .silent_o       (ring_silent[port]),
-          .rx_busy_o      (ring_rx_busy[port]),
+          .rx_busy_o      (ring_rx_arriving[port]),
           .nbr_valid_o    (ring_nbr_valid[port]),
           .nbr_seq_o      (ring_nbr_seq[port])
       );
