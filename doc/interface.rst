@@ -374,6 +374,12 @@ Where requests meet
    * - FDB flush and lookup
      - A flush command and a lookup in flight
      - A lookup compared 16 or more cycles after the flush sees the flushed entries dead. A frame looked up before the flush loses the flushed destinations at enqueue, or is discarded at dequeue if it was already queued.
+   * - Port state
+     - A state change and a data frame being decided
+     - A data frame goes only to ports that were Forwarding both when it ended and when its destinations are decided. A port that starts to forward in between gets no copy of it. A port that stops forwarding before the decision gets no copy either, and one that stops after it discards the copy at dequeue.
+   * - Ring engine
+     - A ring-control frame and the frames that ended before it
+     - Frames are decided in the order in which they end, except that frames ending within a few cycles of each other go in round-robin order of their ports. The engine acts on a received ring-control frame only after every frame before it in that order has been decided, and a frame after it is judged against the drop windows and port states only once the flush, windows and states that the engine sets on it apply. An opening or closing therefore never changes the destinations or the learn of a frame that ended before the frame that caused it.
    * - One egress queue
      - Enqueues from several sources
      - Frames are enqueued one at a time in the order the forwarding decision completes.
