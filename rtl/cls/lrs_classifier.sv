@@ -54,9 +54,9 @@ module lrs_classifier
   localparam port_id_t SrcRingId = port_id_t'(SrcRing);
   localparam port_id_t CpuPortId = port_id_t'(CpuPort);
 
-  // The engine raises a flush, the window requests and the new port states two cycles after it
-  // hears of a frame, and the window and the epochs show them one cycle later.
-  localparam int unsigned EngineLag = 2;
+  // The engine sets new port states and opens two cycles after it hears of a frame, and a closing
+  // flushes one cycle after its Blocking state. The windows and epochs show a flush a cycle later.
+  localparam int unsigned EngineLag = 3;
 
   typedef enum logic [2:0] {
     KIND_DROP     = 3'd0,
@@ -217,6 +217,21 @@ module lrs_classifier
     end
   end
 
+  // destinations at the take
+  // A frame taken in the cycle in which a port starts to forward ended before that, so the port
+  // is left out of its destinations.
+  port_mask_t forwarding_last_q, take_destinations;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forwarding_last_q <= '0;
+    end else begin
+      forwarding_last_q <= forwarding;
+    end
+  end
+
+  assign take_destinations = forwarding & forwarding_last_q;
+
   always_comb begin
     take_rec = '0;
     take_hdr = '0;
@@ -342,7 +357,7 @@ module lrs_classifier
             ring_test: (take_ring.kind == lrs_ring_pkg::RING_TEST),
             ring_urgent: take_ring_urgent,
             ring_notify: take_ring_notify,
-            forwarding: forwarding
+            forwarding: take_destinations
         };
       end
     end
