@@ -376,7 +376,7 @@ Where requests meet
      - A lookup compared 16 or more cycles after the flush sees the flushed entries dead. A frame looked up before the flush loses the flushed destinations at enqueue, or is discarded at dequeue if it was already queued.
    * - Port state
      - A state change and a data frame being decided
-     - A data frame goes only to ports that were Forwarding both when it ended and when its destinations are decided. A port that starts to forward in between gets no copy of it. A port that stops forwarding before the decision gets no copy either, and one that stops after it discards the copy at dequeue.
+     - A data frame goes only to ports that were Forwarding both when it ended and when its destinations are decided. The end of a frame here is the start of its decision. It follows the last word by a few cycles, and by a few more when a ring-control frame ended just before it, because the decision then waits until the engine has acted on that frame (see the next row). A port that starts to forward after the end, or in the cycle of the end itself, gets no copy of the frame. A port that stops forwarding before the decision gets no copy either, and one that stops after it discards the copy at dequeue.
    * - Ring engine
      - A ring-control frame and the frames that ended before it
      - Frames are decided in the order in which they end, except that frames ending within a few cycles of each other go in round-robin order of their ports. The engine acts on a received ring-control frame only after every frame before it in that order has been decided, and a frame after it is judged against the drop windows and port states only once the flush, windows and states that the engine sets on it apply. An opening or closing therefore never changes the destinations or the learn of a frame that ended before the frame that caused it.
