@@ -464,9 +464,10 @@ module lrs_ring_link
   // frame arriving
   // A frame counts as arriving from its first word until the classifier takes its record, and a
   // ring-control frame stays busy in the classifier after that until the engine has its fields.
-  // The writer takes no word of the next frame before that take. The cycle in which the link returns is flagged too, because the
-  // engine gates its take with its registered view of the port, which keeps the port state off
-  // the generator's timing path. A silent port can only come back at a frame's end.
+  // The writer takes no word of the next frame before that take. The cycle in which the link
+  // returns is flagged too, because the engine gates its take with its registered view of the
+  // port, which keeps the port state off the generator's timing path. A silent port can only come
+  // back at a frame's end.
   logic rx_pending_q;
   logic link_q;
 
