@@ -508,3 +508,13 @@ Three cases still let a station receive a frame twice after the opening rule abo
      - low
      - A wait ends only when the neighbour's last shown sequence lies between the change and the switch's own sequence. A restart frame releases no port.
      - ``tb_ring_engine`` ``neighbour_shown``, ``restart_releases_nothing``
+   * - R9
+     - Found by the protocol model while working R1: after a manager's restart, round r passed a client in one direction, the client's other ring port failed and came back held with note r, and the other frame of round r, which carries the restart flag, noted the port again with r - 1. Round r then closed the ring at the end of the restart, its closing round released the port, and a report of the failure carrying r opened the ring with every port forwarding.
+     - high
+     - A restart frame whose test sequence the client has already taken from the other frame of its round notes a held port with that sequence, not one less, so the closing by that round leaves the port held.
+     - ``ring_restart_note``, ``tb_ring_engine`` ``restart_same_round_note``, ``restart_newer_round_note``, the protocol model's restart sizes and ``FaultRestartNoteLess``, ``client_restart_note`` (``make formal``)
+   * - R10
+     - Found by ``ring_release_late_report`` on seed 1: a data frame ended on the manager's primary two cycles before a link-down report ended on its secondary. The classifier passed the report to the engine at once while the data frame still waited for its lookup, so the frame was decided after the opening, went out of the secondary and reached a station twice, and its source was learned with the epoch after the flush.
+     - high
+     - A frame goes only to ports that forwarded both at its take and at its decision. The engine hears of a ring-control frame only after every frame taken before it has been decided, and no frame is taken until the flush, windows and port states that the engine sets on it are seen.
+     - ``ring_release_late_report``, the classifier's assertions ``LookupOnlyToForwarding`` and ``RingNoticeInOrder``
