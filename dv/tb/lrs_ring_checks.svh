@@ -88,7 +88,9 @@ class lrs_ring_watch;
   // A port hears nothing 29 to 31 us after the end of the last frame it received. The flag is
   // decided when its word is handed to the MAC. The hand-over runs from shortly before the SFD
   // to about 2 us after it, and the flag byte (byte 15) is on the pins 1.2 us after the SFD, so
-  // the decision falls between FlagLead before and FlagLag after the SFD.
+  // the decision falls between FlagLead before and FlagLag after the SFD. A frame that left back
+  // to back behind another was handed over from the moment the MAC took the last byte of that
+  // one, MacLead before it ended, so its decision can be that early.
   localparam realtime HeardLimit = 29_000.0;
   localparam realtime FlagLead = 3_000.0;
   localparam realtime FlagLag = 1_200.0;
@@ -656,15 +658,29 @@ class lrs_ring_watch;
   // sfd: a good frame reached it before the earliest decision and within HeardLimit before the
   // latest one, and fewer than two bad frames followed that one up to the latest decision. A
   // good frame that may have ended after the decision is left out.
-  function bit heard(int sw, int port, realtime sfd);
+  function bit heard(int sw, int port, realtime sfd, realtime earliest);
     int bad = 0;
     for (int i = arrivals[sw][port].size() - 1; i >= 0; i--) begin
       realtime at = arrivals[sw][port][i];
       if (at > sfd + FlagLag) continue;
       if (arrival_bad[sw][port][i]) bad++;
-      else if (at <= sfd - FlagLead) return bad < 2 && at > sfd + FlagLag - HeardLimit;
+      else if (at <= earliest) return bad < 2 && at > sfd + FlagLag - HeardLimit;
     end
     return 0;
+  endfunction
+
+  // Earliest hand-over of a frame that a port sent, from the end of the frame before it
+  function realtime handed_from(lrs_wire_record rec);
+    realtime earliest = rec.sfd - FlagLead;
+    for (int i = records.size() - 1; i >= 0; i--) begin
+      lrs_wire_record previous = records[i];
+      if (previous == rec || previous.sw != rec.sw || previous.port != rec.port || previous.stop > rec.sfd)
+        continue;
+      if (rec.sfd - previous.stop <= BackToBack && previous.stop - MacLead < earliest)
+        earliest = previous.stop - MacLead;
+      break;
+    end
+    return earliest;
   endfunction
 
   // 0 while too little of a frame has arrived to tell, 1 for a continuity frame, 2 for any other
@@ -737,7 +753,7 @@ class lrs_ring_watch;
       error($sformatf("%s: flags 0x%02h, only bit 0 may be set", where, data[OffsetFlags]));
     if ((data[OffsetFlags] & 8'h01) != 0) begin
       flagged[rec.sw][rec.port]++;
-      if (heard(rec.sw, rec.port, rec.sfd))
+      if (heard(rec.sw, rec.port, rec.sfd, handed_from(rec)))
         error($sformatf("%s: flagged as hearing nothing, but a good frame reached the port within %.1f us before",
                         where, (HeardLimit - FlagLag) / 1000.0));
     end
