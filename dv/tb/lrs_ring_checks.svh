@@ -132,6 +132,8 @@ class lrs_ring_watch;
   // manager secondary: blocking from block_from until an opening
   bit             blocking;
   realtime        block_from;
+  int             newest_change = -1;
+  realtime        newest_change_at;
   realtime        open_times[$];
   lrs_wire_record leak_suspects[$];
   int             leaks_checked;
@@ -334,11 +336,17 @@ class lrs_ring_watch;
     stale_port(rec);
   endfunction
 
-  // topology changes: the manager's own ones move its secondary, every one flushes
+  // Topology changes: the manager's own ones move its secondary, every one flushes. A copy of a
+  // change marked closed that was queued before an opening leaves after the urgent change that
+  // overtook it, so a copy older than the newest change since the engine started is skipped.
   function void ring_frame(lrs_wire_record rec, int far_sw);
     if (rec.kind != RING_TOPO) return;
     if (!rec.lost && far_sw != manager) flush_times[far_sw].push_back(arrival(rec, 1));
     if (rec.sw != manager || rec.origin != switch_mac[manager]) return;
+    if (engine_changed[manager] > newest_change_at) newest_change = -1;
+    if (newest_change >= 0 && newer16(newest_change, rec.seq)) return;
+    newest_change = rec.seq;
+    newest_change_at = rec.sfd;
     if (flush_times[manager].size() == 0 || flush_times[manager][$] < rec.sfd - 1_000.0)
       flush_times[manager].push_back(rec.sfd);
     if (rec.flags[FlagOpen]) begin
@@ -360,6 +368,7 @@ class lrs_ring_watch;
     primary = primary_port;
     blocking = 1;
     block_from = at;
+    newest_change = -1;
   endfunction
 
   // A manager whose engine is off takes its ring ports from RegPortState, so the port blocked
@@ -368,6 +377,7 @@ class lrs_ring_watch;
     primary = 1 - blocked_port;
     blocking = 1;
     block_from = at;
+    newest_change = -1;
   endfunction
 
   // A client flushes when a ring port becomes Disabled. A port that fails finds its link down or
