@@ -1007,13 +1007,39 @@ class lrs_ring_watch;
           seen = {seen, $sformatf(" %0d", change_value[j])};
         end
       end
-      if (current == c.seq) fits = 1;
+      if (current == c.seq || (!fits && silent_change(s, c, current))) fits = 1;
       seq_checked++;
       if (!fits)
         seq_error(0, $sformatf("S%0d.port%0d continuity frame at %.3f us carries topology-change sequence %0d, and the switch held %0d%s around it",
                             s, c.port, c.at / 1000.0, c.seq, current,
                             seen == "" ? "" : {" then", seen}));
     end
+  endfunction
+
+  // A manager may decide a change that never leaves. An opening while no ring port is up drops
+  // it, and an opening replaces a closing change that still waits for the generator or in a queue.
+  // Its continuity frames then show a sequence that none of its changes carried in that enable,
+  // newer than the one it held and older than every change it sends from then on.
+  function bit silent_change(int s, lrs_seq_event_t c, int current);
+    realtime from = 0.0;
+    realtime to = $realtime + 1.0;
+    bit manager_role = 0;
+    foreach (engine_log[s][i])
+      if (engine_log[s][i].at <= c.at) begin
+        from = engine_log[s][i].at;
+        manager_role = engine_log[s][i].on && engine_log[s][i].manager;
+      end else if (engine_log[s][i].at < to) begin
+        to = engine_log[s][i].at;
+      end
+    if (!manager_role || !newer16(c.seq, current)) return 0;
+    foreach (ring_log[i]) begin
+      lrs_wire_record rec = ring_log[i];
+      if (rec.sw != s || rec.kind != RING_TOPO || !rec.good || rec.origin != switch_mac[s] ||
+          rec.sfd < from || rec.sfd > to)
+        continue;
+      if (rec.seq == c.seq || (rec.sfd >= c.at - SampleLead && !newer16(rec.seq, c.seq))) return 0;
+    end
+    return 1;
   endfunction
 
   // Whether frame i of a port may have been offered to the MAC before time f: its SFD follows f
