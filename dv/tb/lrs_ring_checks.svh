@@ -174,6 +174,12 @@ class lrs_ring_watch;
   int                close_checked;
   int                seq_errors;
   int                seq_errors_of[4];  // shown sequences, continuity after flushes, order, closing
+  // one enable of the manager, for the closing rounds
+  lrs_wire_record    close_own[$];
+  int                close_value[$];
+  realtime           close_back[int][2];
+  realtime           close_shown_at[$];
+  int                close_shown_seq[$];
 
   function new(lrs_rmii_phy phys[NumSwitches][4], lrs_cable cables[NumSwitches],
                lrs_switch_env envs[NumSwitches]);
@@ -1148,11 +1154,13 @@ class lrs_ring_watch;
   endfunction
 
   // Closing rounds in bytes 22 and 23 of a manager's test frames and topology changes. Each
-  // enable starts from 0. The first round that returns in both directions sets it, and it is the
-  // last round that carries the restart flag. A change marked closed (not a release) sets it to a
-  // round of which both frames came back before the change left, and its test frames may carry
-  // that value from the decision on, ChangeDelay before. The value never goes back, with the same
-  // allowance for a frame that was offered before a change and left after it. Reports carry 0.
+  // enable starts from 0. The end of the restart sets the round that ended it. A closing, or a
+  // link-up round's return on a closed ring, sets that round and decides a change marked closed,
+  // which an opening can replace before it leaves. A new value must therefore be the newest round
+  // back in both directions when a frame first carries it, and apart from the restart round the
+  // continuity frames must show a change decided between that return and that frame, either a
+  // change marked closed that carries the value or one that never left. Values never go back,
+  // allowing ChangeDelay for a frame offered before a change and sent after it. Reports carry 0.
   function void judge_closing(int s);
     realtime starts[$];
     foreach (engine_log[s][i])
@@ -1169,61 +1177,153 @@ class lrs_ring_watch;
     foreach (starts[n]) begin
       realtime from = starts[n];
       realtime to = (n + 1 < starts.size()) ? starts[n+1] : $realtime + 1.0;
-      lrs_wire_record own[$];
-      realtime back[int][2];
+      realtime first_at[int];
+      lrs_wire_record first_of[int];
+      int values[$];
+      bit sent_change[int];
+      bit claimed[int];
+      int newest_change = 0;
       int restart_round = -1;
+      close_own.delete();
+      close_value.delete();
+      close_back.delete();
+      close_shown_at.delete();
+      close_shown_seq.delete();
       foreach (ring_log[i]) begin
         lrs_wire_record rec = ring_log[i];
         if (rec.sw == s && rec.good && rec.origin == switch_mac[s] && rec.sfd > from &&
             rec.sfd < to && rec.kind inside {RING_TEST, RING_TOPO})
-          own.push_back(rec);
+          close_own.push_back(rec);
       end
-      own.sort() with (item.sfd);
+      close_own.sort() with (item.sfd);
+      foreach (close_own[i]) close_value.push_back(frame_seq(close_own[i].frame, OffsetCloseSeq));
       foreach (records[i]) begin
         lrs_wire_record rec = records[i];
         int far_sw, far_port, k, direction;
         if (!rec.ring || rec.kind != RING_TEST || rec.origin != switch_mac[s] || !rec.good ||
-            rec.lost || rec.cut || rec.corrupted || rec.sfd < from || rec.sfd > to || rec.port >= 2)
+            rec.lost || rec.cut || rec.corrupted || rec.inverted || rec.sfd < from ||
+            rec.sfd > to || rec.port >= 2)
           continue;
         far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
         if (far_sw != s) continue;
-        if (!back.exists(rec.seq)) back[rec.seq] = '{-1.0, -1.0};
-        if (back[rec.seq][far_port] < 0.0) back[rec.seq][far_port] = arrival(rec, 1);
+        if (!close_back.exists(rec.seq)) close_back[rec.seq] = '{-1.0, -1.0};
+        if (close_back[rec.seq][far_port] < 0.0) close_back[rec.seq][far_port] = arrival(rec, 1);
       end
-      foreach (own[i]) if (own[i].kind == RING_TEST && own[i].flags[3]) restart_round = own[i].seq;
-      foreach (own[i]) begin
-        lrs_wire_record rec = own[i];
-        int value = frame_seq(rec.frame, OffsetCloseSeq);
+      foreach (shown[s][i])
+        if (shown[s][i].at > from && shown[s][i].at < to) begin
+          close_shown_at.push_back(shown[s][i].at);
+          close_shown_seq.push_back(shown[s][i].seq);
+          if (newer16(shown[s][i].seq, newest_change)) newest_change = shown[s][i].seq;
+        end
+
+      foreach (close_own[i]) begin
+        lrs_wire_record rec = close_own[i];
+        int value = close_value[i];
+        if (rec.kind == RING_TEST && rec.flags[3]) restart_round = rec.seq;
+        if (rec.kind == RING_TOPO) begin
+          sent_change[rec.seq] = 1;
+          if (newer16(rec.seq, newest_change)) newest_change = rec.seq;
+        end
+        if (!first_at.exists(value)) begin
+          first_at[value] = rec.sfd;
+          first_of[value] = rec;
+          values.push_back(value);
+        end
+      end
+
+      // frame by frame
+      foreach (close_own[i]) begin
+        lrs_wire_record rec = close_own[i];
+        int value = close_value[i];
         bit closing = rec.kind == RING_TOPO && !rec.flags[0] && !rec.flags[2];
-        bit allowed = value == 0 || value == restart_round;
+        realtime back_at = both_back(value);
         int floor = 0;
         close_checked++;
-        if (restart_round >= 0 && back.exists(restart_round) && back[restart_round][0] >= 0.0 &&
-            back[restart_round][1] >= 0.0 &&
-            back[restart_round][0] < rec.sfd - ChangeDelay &&
-            back[restart_round][1] < rec.sfd - ChangeDelay)
+        if (restart_round >= 0 && both_back(restart_round) >= 0.0 &&
+            both_back(restart_round) < rec.sfd - ChangeDelay)
           floor = restart_round;
-        foreach (own[j]) begin
-          if (own[j].sfd < rec.sfd - ChangeDelay &&
-              newer16(frame_seq(own[j].frame, OffsetCloseSeq), floor))
-            floor = frame_seq(own[j].frame, OffsetCloseSeq);
-          if (own[j].kind == RING_TOPO && !own[j].flags[0] && !own[j].flags[2] &&
-              own[j].sfd <= rec.sfd + ChangeDelay &&
-              frame_seq(own[j].frame, OffsetCloseSeq) == value)
-            allowed = 1;
-        end
-        if (closing && !(back.exists(value) && back[value][0] >= 0.0 && back[value][1] >= 0.0 &&
-                         back[value][0] < rec.sfd && back[value][1] < rec.sfd))
+        foreach (close_own[j])
+          if (close_own[j].sfd < rec.sfd - ChangeDelay &&
+              newer16(close_value[j], floor))
+            floor = close_value[j];
+        if (closing && !(back_at >= 0.0 && back_at < rec.sfd))
           seq_error(3, $sformatf("%s: closing round %0d, but that round did not come back in both directions before the change",
                               rec.describe(), value));
-        else if (!allowed)
-          seq_error(3, $sformatf("%s: closing round %0d, neither 0, the restart round %0d nor that of a change marked closed",
-                              rec.describe(), value, restart_round));
+        else if (closing && !decided_between(rec.seq, back_at, first_at[value]))
+          seq_error(3, $sformatf("%s: closing round %0d, but the continuity frames show change %0d decided before round %0d came back at %.3f us or after its value was first sent at %.3f us",
+                              rec.describe(), value, rec.seq, value, back_at / 1000.0,
+                              first_at[value] / 1000.0));
         else if (newer16(floor, value))
           seq_error(3, $sformatf("%s: closing round %0d, older than the %0d set more than %.0f us before",
                               rec.describe(), value, floor, ChangeDelay / 1000.0));
       end
+
+      // value by value, from the first frame that carries it
+      foreach (values[i]) begin
+        int value = values[i];
+        lrs_wire_record rec = first_of[value];
+        int newest = newest_back(first_at[value]);
+        bit decided = 0;
+        if (value == 0) continue;
+        if (newest != value) begin
+          seq_error(3, $sformatf("%s: closing round %0d first carried, but %s",
+                              rec.describe(), value,
+                              newest < 0 ? "no round had come back in both directions" :
+                              $sformatf("the newest round back in both directions was %0d", newest)));
+          continue;
+        end
+        if (value == restart_round) continue;
+        foreach (close_own[j])
+          if (close_own[j].kind == RING_TOPO && !close_own[j].flags[0] && !close_own[j].flags[2] &&
+              close_value[j] == value &&
+              decided_between(close_own[j].seq, both_back(value), first_at[value]))
+            decided = 1;
+        for (int k = 1; !decided && !newer16(k, newest_change) && k < 65536; k++)
+          if (!sent_change.exists(k) && !claimed.exists(k) &&
+              decided_between(k, both_back(value), first_at[value])) begin
+            claimed[k] = 1;
+            decided = 1;
+          end
+        if (!decided)
+          seq_error(3, $sformatf("%s: closing round %0d first carried, but neither the restart, a change marked closed nor a change that never left was decided between its return at %.3f us and this frame",
+                              rec.describe(), value, both_back(value) / 1000.0));
+      end
     end
+  endfunction
+
+  // Time at which both frames of a round were back at the manager, or -1
+  function realtime both_back(int round);
+    if (!close_back.exists(round) || close_back[round][0] < 0.0 || close_back[round][1] < 0.0)
+      return -1.0;
+    return (close_back[round][0] > close_back[round][1]) ? close_back[round][0] :
+        close_back[round][1];
+  endfunction
+
+  // Newest round with both frames back before a time, or -1
+  function int newest_back(realtime limit);
+    int newest = -1;
+    foreach (close_back[round]) begin
+      realtime at = both_back(round);
+      if (at >= 0.0 && at < limit && (newest < 0 || newer16(round, newest))) newest = round;
+    end
+    return newest;
+  endfunction
+
+  // Whether the manager decided topology-change sequence k after a round came back and before a
+  // frame left: no frame of its own showed k or a newer one before the return, and every continuity
+  // frame that it handed over after that frame's SFD shows k or a newer one. The return time is an
+  // upper bound and the decision follows it, so a continuity frame counts as earlier only when it
+  // was handed over a microsecond before.
+  function bit decided_between(int k, realtime back_at, realtime sent_at);
+    foreach (close_own[i])
+      if (close_own[i].kind == RING_TOPO && close_own[i].sfd < back_at && !newer16(k, close_own[i].seq))
+        return 0;
+    foreach (close_shown_at[i]) begin
+      if (close_shown_at[i] + SampleLag < back_at - 1_000.0 && !newer16(k, close_shown_seq[i]))
+        return 0;
+      if (close_shown_at[i] - SampleLead > sent_at && newer16(k, close_shown_seq[i])) return 0;
+    end
+    return 1;
   endfunction
 
   function void judge_sequences();
