@@ -56,7 +56,7 @@ Top-level tests
 Ring tests
 ----------
 
-The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` and ``ring_model_restart_reports`` set a hold of their own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs and fewer than two damaged frames have followed it. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end. The checkers also follow each switch's topology-change sequence from the frames its ring ports receive (the client rules) or send (a manager's changes). Bytes 16 and 17 of every continuity frame must hold that sequence around the frame's SFD. After every flush that the pins show (a client's received change, link-down report or test frame that moves its sequence, a manager's received change), each ring port whose link stays up must send a continuity frame within 140 µs, back to back behind the frames it had offered to its MAC before the flush, with no other frame from its queues but an urgent ring-control frame ahead of it, and no data frame that the switch received before the flush may leave after it. Bytes 22 and 23 of the manager's test frames and changes must hold 0, the round that ended its restart or the closing round of one of its changes marked closed (a round whose frames both came back before the change left), never one older than they carried 140 µs before, and reports carry 0. The two ``ring_purge`` tests leave the stale-port suspects unjudged and print their number, because their bursts fill queues that tail-drop the other copies of a flooded unicast frame, which the check cannot tell from a frame sent to a stale port.
+The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` and ``ring_model_restart_reports`` set a hold of their own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs before the flag was handed to the MAC and fewer than two damaged frames have followed it. A continuity frame that leaves back to back behind another frame can be handed over about 4 µs before that frame ends at the pins. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end. The checkers also follow each switch's topology-change sequence from the frames its ring ports receive (the client rules) or send (a manager's changes). Bytes 16 and 17 of every continuity frame must hold that sequence around the frame's SFD. A manager may also show a sequence that none of its changes carried, newer than the last one sent and older than the next, because a change can be decided and never leave. After every flush that the pins show (a client's received change, link-down report or test frame that moves its sequence, a manager's received change), each ring port whose link stays up must send a continuity frame within 140 µs, back to back behind the frames it had offered to its MAC before the flush, with no other frame from its queues but an urgent ring-control frame ahead of it, and no data frame that the switch received before the flush may leave after it. Bytes 22 and 23 of the manager's test frames and changes must hold its closing round, never one older than they carried 140 µs before, and reports carry 0. The value is 0 after the enable and is set by the end of the restart, a closing and the return of a link-up round on a closed ring. A new value must be the newest round whose two frames had come back when a frame first carries it. Apart from the restart round, the continuity frames must show a topology change decided between that return and that frame, either a change marked closed carrying the value or one that never left because an opening replaced it first. The two ``ring_purge`` tests leave the stale-port suspects unjudged and print their number, because their bursts fill queues that tail-drop the other copies of a flooded unicast frame, which the check cannot tell from a frame sent to a stale port.
 
 A test never passes without the check it names. Every wait with a limit (for a state, a counter, a frame at the pins, the ring going quiet before aborts are judged, or delivery to the scoreboard) fails the run with a message when the limit passes, and a wait that a case is timed from ends the run there. The layout and relay checks and the window checks fail when they find no frame to judge. Expected sequence numbers come from the frames at the pins and the protocol rules (for example, an opening and a closing each step the change sequence once), and ``RegRingSeq`` is compared with them rather than taken as the expected value.
 
