@@ -5,6 +5,8 @@ localparam int ReleaseCable = 3;      // S3 port 1 to S0 port 0
 localparam int ReleaseSwitch = 3;
 localparam int ReleasePort = 1;
 localparam int ReleaseTries = 16;
+localparam real ReleaseHoldUs = 45.0;
+localparam mac_t ReleaseHoldMac = 48'h02_00_00_00_02_01;
 
 localparam int ReleaseNone = 0;
 localparam int ReleaseLate = 1;
@@ -21,7 +23,7 @@ class release_try;
   int      change = -1;       // sequence of the closing change
   realtime opened_at = -1.0;  // opening change at S0's pins
   realtime cut_round_at = -1.0;  // start of the round in which cable 1 went down
-  realtime round_at = -1.0;   // the round's frame ended on S0 port 0
+  realtime round_at = -1.0;   // its frame's SFD on S0 port 0, or its start
   realtime broken_at = -1.0;  // cable 3 stopped carrying frames to S3
   realtime back_at = -1.0;    // end of the round's later return at S0
   realtime closed_at = -1.0;  // closing change at S0's pins
@@ -34,6 +36,8 @@ class release_try;
   realtime taken_at = -1.0;     // first frame with the closing sequence or a newer one ends at S3
   realtime first_arrival = -1.0;  // the first report copy ends at S0
   realtime repeat_arrival = -1.0; // the first later copy that ends at S0 after the closing
+  int      hold_length = 0;       // CPU frame that holds round k on S0's port 1
+  longint  hold_uid = -1;
   int      outcome = ReleaseNone;
   string   missing = "";
 
@@ -214,14 +218,14 @@ task automatic release_round_start(output realtime at);
   if (seq == first) $fatal(1, "S0 started no round within 150 us");
 endtask
 
-// Opens the ring at cable 1, whose links drop 60 us after a round started, so that round has
+// Opens the ring at cable 1, whose links drop cut_us after a round started, so that round has
 // crossed it, and brings the cable back as soon as S0 is open. Its ends return held, and the
 // next round closes the ring.
-task automatic release_open(release_try attempt);
+task automatic release_open(release_try attempt, real cut_us = 60.0);
   lrs_wire_record opening = null;
   realtime cut_at, at;
   release_round_start(attempt.cut_round_at);
-  case_wait_until(attempt.cut_round_at + 60_000.0);
+  case_wait_until(attempt.cut_round_at + cut_us * 1000.0);
   cut_at = $realtime;
   case_cut(ReleaseOpenCable, 0.0, 0.0);
   case_wait_state(RingManager, CaseOpen, 200.0, "after cable 1 went down", at);
@@ -233,17 +237,83 @@ task automatic release_open(release_try attempt);
   if (opening != null) attempt.opened_at = opening.sfd;
 endtask
 
-// For the report repeat, round k must not be urgent, so that its frames wait behind the data
-// frames and come back after the first report. One bit error costs round k - 2 a frame, which
-// makes round k - 1 urgent, and the 140 us between urgent rounds then leaves round k a normal one.
-// The bit error is armed once the frames of the round before have passed S1.
+// For the report repeat, round k must be a normal round, so that its frame can wait behind a data
+// frame, and the round before it must then be urgent, because the 140 us between urgent rounds
+// keeps the round after an urgent one normal. The test frame of a normal round is spoiled on its way
+// into S1, which makes the next round urgent. An urgent round is left alone and the next one taken.
 task automatic release_slow_round();
-  case_sent round;
-  case_next_round(0, round);
-  wait_us(15.0);
-  case_spoil(1, 0, CaseTest, 8'h00, 8'h00, $realtime + 150_000.0, case_spoiled[1][0] + 1);
-  case_next_round(0, round);
+  for (int i = 0; i < 3; i++) begin
+    realtime at;
+    int seq, topo;
+    bit seen, spoiled;
+    release_round_start(at);
+    ring_seq(RingManager, seq, topo);
+    release_spoil_round(seq, seen, spoiled);
+    if (spoiled) return;
+  end
+  tb_error("no test frame of a normal round from S0 into S1 could be spoiled in three rounds");
 endtask
+
+// Spoils the test frame of round seq as S1's port 0 receives it, unless the round is urgent, and
+// returns once that frame has started or 90 us have passed, which is before the next round starts
+task automatic release_spoil_round(int seq, output bit seen, output bit spoiled);
+  lrs_rmii_phy target = phy[1][0];
+  realtime limit = $realtime + 90_000.0;
+  seen = 0;
+  spoiled = 0;
+  while (!seen && $realtime < limit) begin
+    lrs_frame current;
+    @(posedge target.vif.ref_clk);
+    current = target.current;
+    if (current == null || current.feed == null || current.feed.data.size() < 24) continue;
+    if (get_mac(current.feed.data, 0) != DefaultGroup ||
+        (current.feed.data[OffsetType] & 8'h0F) != 8'(CaseTest) ||
+        get_be(current.feed.data, OffsetSeq, 2) != 64'(seq))
+      continue;
+    seen = 1;
+    if (current.feed.data[OffsetFlags][FlagUrgent]) continue;
+    current.flips[40] = 8'h08;
+    current.corrupted = 1;
+    case_spoiled[1][0]++;
+    case_spoiled_kind[CaseTest]++;
+    spoiled = 1;
+  end
+endtask
+
+// Holds round k on S0's port 1 behind a directed frame from S0's CPU (queue 3, ahead of the
+// stations' frames), sized to end at the pins ReleaseHoldUs after round k starts. It is sent once
+// S0 has taken back both copies of its opening change, or 10 us before round k, because each copy
+// that comes back flushes S0's ring ports and would purge it from the queue. Its destination is
+// owned by no switch, so S1 floods it to its stations, and the ring checks do not take a frame
+// that is not looked up for one sent to a stale port.
+task automatic release_hold_round(release_try attempt);
+  realtime round_at = attempt.cut_round_at + 100_000.0;
+  realtime ends = round_at + ReleaseHoldUs * 1000.0;
+  lrs_frame frame;
+  int length;
+  while ($realtime < round_at - 10_000.0 && release_own_changes(attempt.opened_at) < 2) wait_us(0.5);
+  // about 2.5 us to the pins and 4 ns a byte through s_axis, then 80 ns a byte on the wire
+  length = int'((ends - $realtime - 2_500.0) / 84.0) - 8;
+  if (length < 64) length = 64;
+  if (length > 1518) length = 1518;
+  frame = lrs_frame::build(ReleaseHoldMac, switch_mac(RingManager) + 48'h10, length);
+  attempt.hold_length = length;
+  attempt.hold_uid = longint'(frame.uid);
+  inject(RingManager, 4, frame, {2'd3, 5'b00010, 1'b1});
+endtask
+
+// S0's own topology changes that came back to it since a time
+function automatic int release_own_changes(realtime since);
+  int count = 0;
+  foreach (watch.ring_log[i]) begin
+    lrs_wire_record rec = watch.ring_log[i];
+    if (rec.kind == RING_TOPO && rec.origin == switch_mac(RingManager) && rec.sfd > since &&
+        release_delivered(rec) &&
+        ((rec.sw == 1 && rec.port == 0) || (rec.sw == NumSwitches - 1 && rec.port == 1)))
+      count++;
+  end
+  return count;
+endfunction
 
 // Round k, the first after the opening, leaves S0. Cable 3 then stops carrying frames to S3, and
 // S3's port 1 falls silent 29 to 31 us after the last frame reached it. For the early change the
@@ -255,7 +325,8 @@ endtask
 task automatic release_fail(release_try attempt, bit after_return);
   case_sent round;
   realtime limit;
-  case_next_round(0, round);
+  release_next_frame(round);
+  if (round == null) return;
   attempt.round = round.seq;
   attempt.round_flags = round.flags;
   attempt.round_at = round.at;
@@ -288,6 +359,15 @@ task automatic release_fail(release_try attempt, bit after_return);
   end
 endtask
 
+// The next test frame that S0 sends on port 0, or null if none leaves within 150 us
+task automatic release_next_frame(output case_sent frame);
+  int seen = case_count(RingManager, 0, CaseTest, 0);
+  realtime limit = $realtime + 150_000.0;
+  while (case_count(RingManager, 0, CaseTest, 0) == seen && $realtime < limit) wait_us(0.5);
+  frame = (case_count(RingManager, 0, CaseTest, 0) == seen) ? null :
+      case_last(RingManager, 0, CaseTest, 0);
+endtask
+
 // S0 port 0 is sending a test frame or topology change marked closed toward S3, which the cable
 // has not cut yet
 function automatic bit release_closed_on_wire(realtime since);
@@ -310,15 +390,16 @@ endfunction
 // soon as that frame has started, so S0's port 0 hears S3 again and its unflagged continuity
 // frame brings S3's port 1 back held, ahead of round k's other frame if the round is slow enough.
 task automatic release_fail_in_turn(release_try attempt, real lead_us);
-  case_sent round;
   realtime limit;
+  int topo;
   case_wait_until(attempt.cut_round_at + 100_000.0 - lead_us * 1000.0);
   attempt.broken_at = $realtime;
   case_cut(ReleaseCable, -1.0, -1.0, 0);
-  case_next_round(0, round);
-  attempt.round = round.seq;
-  attempt.round_flags = round.flags;
-  attempt.round_at = round.at;
+
+  // Round k is taken from RegRingSeq, because a data frame on S0's port 0 can hold its frame
+  // there until the port has fallen silent, and then it never leaves that port.
+  release_round_start(attempt.round_at);
+  ring_seq(RingManager, attempt.round, topo);
   limit = attempt.broken_at + 70_000.0;
   while ($realtime < limit && !release_flagged_left(attempt.broken_at)) wait_us(0.25);
   restore_ring_cable(ReleaseCable);
@@ -341,6 +422,10 @@ function automatic void release_judge(release_try attempt);
   lrs_wire_record closing, reports[$], ups[$];
   realtime returns[2];
   attempt.outcome = ReleaseNone;
+  for (int p = 1; p >= 0; p--) begin
+    case_sent frame = case_test_frame(RingManager, p, attempt.round);
+    if (frame != null) attempt.round_flags = frame.flags;
+  end
   closing = (attempt.opened_at < 0.0) ? null : release_change(attempt.opened_at, 0);
   if (closing != null) begin
     attempt.closed_at = closing.sfd;
@@ -375,6 +460,10 @@ function automatic void release_judge(release_try attempt);
 
   if (attempt.opened_at < 0.0) attempt.missing = "S0 sent no opening change";
   else if (closing == null) attempt.missing = "S0 did not close the ring";
+  else if (closing.frame.data.size() < 24 || get_be(closing.frame.data, 22, 2) != 64'(attempt.round))
+    attempt.missing = $sformatf("S0 closed the ring on round %0d, not on round %0d",
+                                closing.frame.data.size() < 24 ? -1 : int'(get_be(closing.frame.data, 22, 2)),
+                                attempt.round);
   else if (attempt.back_at < 0.0 || attempt.back_at > closing.sfd)
     attempt.missing = $sformatf("round %0d did not return in both directions before the closing", attempt.round);
   else if (reports.size() == 0) attempt.missing = "S3 sent no link-down report for port 1";
@@ -385,22 +474,27 @@ function automatic void release_judge(release_try attempt);
   else if (attempt.taken_at < 0.0 || attempt.taken_at < attempt.returned_at)
     attempt.missing = "S3 took the closing sequence before its port 1 came back";
 
-  // The decision to close falls between the later return and the closing change at the pins,
-  // and the failure between silent_low and S3's first report.
+  // The ring closes on round k in the cycle of its later return, which reaches S0's core within
+  // about 1 us of back_at, and the failure falls between silent_low and S3's first report.
   else if (attempt.report_at < attempt.back_at && attempt.first_arrival > attempt.closed_at &&
            attempt.first_arrival > attempt.returned_at)
     attempt.outcome = ReleaseLate;
   else if (attempt.first_arrival > 0.0 && attempt.first_arrival < attempt.back_at &&
            attempt.repeat_arrival > 0.0)
     attempt.outcome = ReleaseRepeat;
-  else if (attempt.closed_at < attempt.silent_low && attempt.first_arrival > attempt.taken_at)
+  else if (attempt.back_at + 2_000.0 < attempt.silent_low && attempt.first_arrival > attempt.taken_at)
     attempt.outcome = ReleaseEarly;
   else
     attempt.missing = "the report and the closing came in another order";
 endfunction
 
 function automatic void release_show(release_try attempt);
-  $display("ring_release: try %0d, %s%s: opened %0.3f, round %0d (flags 0x%02h) left S0 %0.3f, cable 3 broken %0.3f, round back %0.3f, closing change %0d %0.3f, S3 port 1 failed after %0.3f, report %0d/%0d %0.3f, back %0.3f, closing sequence at S3 %0.3f, report at S0 %0.3f, repeat at S0 %0.3f us",
+  if (attempt.hold_length > 0) begin
+    case_sent other = case_test_frame(RingManager, 1, attempt.round);
+    $display("ring_release: try %0d, round %0d held on S0 port 1 behind a CPU frame of %0d bytes, left %0.3f us",
+             attempt.number, attempt.round, attempt.hold_length, other == null ? -0.001 : other.at / 1000.0);
+  end
+  $display("ring_release: try %0d, %s%s: opened %0.3f, round %0d (flags 0x%02h) at %0.3f, cable 3 broken %0.3f, round back %0.3f, closing change %0d %0.3f, S3 port 1 failed after %0.3f, report %0d/%0d %0.3f, back %0.3f, closing sequence at S3 %0.3f, report at S0 %0.3f, repeat at S0 %0.3f us",
            attempt.number, attempt.name(), attempt.missing == "" ? "" : $sformatf(" (%s)", attempt.missing),
            attempt.opened_at / 1000.0, attempt.round, attempt.round_flags, attempt.round_at / 1000.0, attempt.broken_at / 1000.0,
            attempt.back_at / 1000.0, attempt.change, attempt.closed_at / 1000.0, attempt.silent_low / 1000.0,
@@ -449,15 +543,27 @@ task automatic release_case(int wanted, string name);
   while (!reached && tries < ReleaseTries) begin
     attempt = new();
     attempt.number = ++tries;
-    if (wanted == ReleaseRepeat) release_slow_round();
-    release_open(attempt);
     // Both ways of failing reach the late report now and then, so the tries take them in turn.
+    // The report repeat opens the ring earlier, so that the frame that holds round k can be
+    // queued after S0's flushes of the opening.
     case (wanted)
-      ReleaseLate:
+      ReleaseLate: begin
+        release_open(attempt);
         if (tries % 2) release_fail_in_turn(attempt, 24.0);
         else release_fail(attempt, 0);
-      ReleaseRepeat: release_fail_in_turn(attempt, 20.0);
-      default: release_fail(attempt, 1);
+      end
+      ReleaseRepeat: begin
+        release_slow_round();
+        release_open(attempt, 40.0);
+        fork
+          release_hold_round(attempt);
+          release_fail(attempt, 0);
+        join
+      end
+      default: begin
+        release_open(attempt);
+        release_fail(attempt, 1);
+      end
     endcase
     wait_us(300.0);
     release_judge(attempt);
