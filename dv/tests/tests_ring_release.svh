@@ -37,6 +37,7 @@ class release_try;
   realtime first_arrival = -1.0;  // the first report copy ends at S0
   realtime repeat_arrival = -1.0; // the first later copy that ends at S0 after the closing
   int      hold_length = 0;       // CPU frame that holds round k on S0's port 1
+  realtime blocked_at = -1.0;     // first poll that saw S0's secondary blocking after round k came back
   longint  hold_uid = -1;
   int      outcome = ReleaseNone;
   string   missing = "";
@@ -417,6 +418,20 @@ function automatic bit release_flagged_left(realtime since);
   return 0;
 endfunction
 
+// First poll since a time that saw S0's secondary go from Forwarding to Blocking, or -1
+function automatic realtime release_blocked_at(realtime since);
+  logic [1:0] state = 'x;
+  foreach (case_changes[i]) begin
+    logic [1:0] next;
+    if (case_changes[i].sw != RingManager) continue;
+    next = case_changes[i].ports[3:2];
+    if (case_changes[i].at >= since && state == 2'(CaseForwarding) && next == 2'(CaseBlocking))
+      return case_changes[i].at;
+    state = next;
+  end
+  return -1.0;
+endfunction
+
 // Reads the try from the pins
 function automatic void release_judge(release_try attempt);
   lrs_wire_record closing, reports[$], ups[$];
@@ -434,6 +449,11 @@ function automatic void release_judge(release_try attempt);
   for (int p = 0; p < 2; p++) returns[p] = release_return(attempt.round, p);
   if (returns[0] >= 0.0 && returns[1] >= 0.0)
     attempt.back_at = (returns[0] > returns[1]) ? returns[0] : returns[1];
+
+  // S0 closes on round k when it blocks its secondary in the cycle of round k's later return. The
+  // port polls see that within a few microseconds, and back_at may lie up to 1 us after the return.
+  if (attempt.back_at >= 0.0)
+    attempt.blocked_at = release_blocked_at(attempt.back_at - 2_000.0);
 
   // failure, report and return of S3's port 1
   attempt.silent_low = silent_last_arrival(RingManager, 0, attempt.broken_at) + 29_000.0;
@@ -460,12 +480,10 @@ function automatic void release_judge(release_try attempt);
 
   if (attempt.opened_at < 0.0) attempt.missing = "S0 sent no opening change";
   else if (closing == null) attempt.missing = "S0 did not close the ring";
-  else if (closing.frame.data.size() < 24 || get_be(closing.frame.data, 22, 2) != 64'(attempt.round))
-    attempt.missing = $sformatf("S0 closed the ring on round %0d, not on round %0d",
-                                closing.frame.data.size() < 24 ? -1 : int'(get_be(closing.frame.data, 22, 2)),
-                                attempt.round);
   else if (attempt.back_at < 0.0 || attempt.back_at > closing.sfd)
     attempt.missing = $sformatf("round %0d did not return in both directions before the closing", attempt.round);
+  else if (attempt.blocked_at < 0.0 || attempt.blocked_at > attempt.back_at + 5_000.0)
+    attempt.missing = $sformatf("S0 did not block its secondary at round %0d's return", attempt.round);
   else if (reports.size() == 0) attempt.missing = "S3 sent no link-down report for port 1";
   else if (attempt.report_seq != attempt.round)
     attempt.missing = $sformatf("S3 reported test sequence %0d, not the closing round %0d", attempt.report_seq,
