@@ -107,7 +107,7 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_outage_return``
    * - Clients restarted on a running ring (P = 1,000 µs). S2 and S3 are disabled 60 µs after round 1 has passed every switch and enabled 5 µs later, and cable 2 goes down at both ends 20 to 200 µs after that (drawn from the seed). The first report of each end must carry flag bit 3 and sequences 0, none may be taken as stale, and the opening change must reach every switch within 200 µs of the cut, measured as in ``ring_link_down_heal``. The ring is then repaired and closes, and the held ends are released.
      - ``ring_restarted_ends``
-   * - A link-down report that reaches the manager late, after its port came back held and the ring closed on the round it carries. With P = 100 µs, N = 3, R = 3, S = 124 µs and W = 16 µs, every station sends unicast and broadcast frames of 64 to 604 bytes about every 100 µs. Each try takes cable 1 down 60 µs after a round started and brings it back once S0 is open, so its ends are held and the next round k closes the ring. S3's port 1 then fails in one of two ways, in turn from try to try. Either cable 3 stops carrying frames towards S0 24 µs before round k starts, so S0's port 0 falls silent after sending round k's frame and its flagged continuity frame makes S3's port 1 silent (the cable carries again from that frame on), or cable 3 stops carrying frames towards S3 once round k's frame has reached S3, and S3's flagged continuity frames reach S0 with their FCS complemented so that S0's port 0 stays up. The cable then carries again once S3's port is silent, except that until the port hears again it still loses each frame of S0 marked closed (the closing change and the test frames that carry its sequence), so the port comes back on a frame that does not carry the closing. A try counts when S0 closed the ring on round k (bytes 22 and 23 of the closing change), S3's first report carries round k and left S3 before round k came back, its copy reached S0 after the closing change and after S3's first link-up report, and no frame with the closing change's sequence or a newer one reached S3 before that link-up report. Up to 16 tries are made, and none counting fails the test. S3's port 1 must then stay Blocking until a closing round (bytes 22 and 23) newer than k reaches S3, no register poll may find every ring port Forwarding, whatever cable is broken, and no station may receive a frame twice.
+   * - A link-down report that reaches the manager late, after its port came back held and the ring closed on the round it carries. With P = 100 µs, N = 3, R = 3, S = 124 µs and W = 16 µs, every station sends unicast and broadcast frames of 64 to 604 bytes about every 100 µs. Each try takes cable 1 down 60 µs after a round started and brings it back once S0 is open, so its ends are held and the next round k closes the ring. S3's port 1 then fails in one of two ways, in turn from try to try. Either cable 3 stops carrying frames towards S0 24 µs before round k starts, so S0's port 0 falls silent after sending round k's frame and its flagged continuity frame makes S3's port 1 silent (the cable carries again from that frame on), or cable 3 stops carrying frames towards S3 once round k's frame has reached S3, and S3's flagged continuity frames reach S0 with their FCS complemented so that S0's port 0 stays up. The cable then carries again once S3's port is silent, except that until the port hears again it still loses each frame of S0 marked closed (the closing change and the test frames that carry its sequence), so the port comes back on a frame that does not carry the closing. A try counts when S0 closed the ring on round k (the register polls see its secondary go Blocking within 5 µs of round k's later return), S3's first report carries round k and left S3 before round k came back, its copy reached S0 after the closing change and after S3's first link-up report, and no frame with the closing change's sequence or a newer one reached S3 before that link-up report. Up to 16 tries are made, and none counting fails the test. S3's port 1 must then stay Blocking until a closing round (bytes 22 and 23) newer than k reaches S3, no register poll may find every ring port Forwarding, whatever cable is broken, and no station may receive a frame twice.
      - ``ring_release_late_report``
    * - A repeat of the report opens the ring after the closing change. A bit error costs a normal round k - 2 its test frame into S1, so round k - 1 is urgent and round k a normal round, and cable 1 goes down 40 µs into round k - 1. Once S0 has taken back both copies of its opening change, or 10 µs before round k, S0's CPU sends a directed frame on port 1 in queue 3, to an address that no switch owns, sized to end 45 µs after round k starts, so round k's frame on that port leaves behind it. S3's port 1 fails as in the second way above. A try counts when the first copy of S3's report reached S0 before round k came back and a later copy with round k reached it after the closing change and after the closing sequence had reached S3, with S3's port back before that sequence as above.
      - ``ring_release_report_repeat``
