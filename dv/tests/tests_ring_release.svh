@@ -659,9 +659,15 @@ task automatic test_ring_release_random(real run_us);
       end
       wait_us($urandom_range(20));
     end
-    case_cut(k, -1.0, -1.0, direction);
-    wait_us(length_us);
-    restore_ring_cable(k);
+    begin
+      realtime cut_at = $realtime;
+      case_cut(k, -1.0, -1.0, direction);
+      wait_us(length_us);
+      restore_ring_cable(k);
+      $display("ring_release_random: cable %0d %s from %0.3f to %0.3f us", k,
+               direction == 2 ? "both ways" : $sformatf("from S%0d", direction == 0 ? k : (k + 1) % NumSwitches),
+               cut_at / 1000.0, $realtime / 1000.0);
+    end
     outages++;
     if (length_us >= 29.0) long_outages++;
   end
