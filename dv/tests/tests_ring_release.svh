@@ -38,7 +38,6 @@ class release_try;
   realtime repeat_arrival = -1.0; // the first later copy that ends at S0 after the closing
   int      hold_length = 0;       // CPU frame that holds round k on S0's port 1
   realtime blocked_at = -1.0;     // first poll that saw S0's secondary blocking after round k came back
-  longint  hold_uid = -1;
   int      outcome = ReleaseNone;
   string   missing = "";
 
@@ -246,10 +245,10 @@ task automatic release_slow_round();
   for (int i = 0; i < 3; i++) begin
     realtime at;
     int seq, topo;
-    bit seen, spoiled;
+    bit spoiled;
     release_round_start(at);
     ring_seq(RingManager, seq, topo);
-    release_spoil_round(seq, seen, spoiled);
+    release_spoil_round(seq, spoiled);
     if (spoiled) return;
   end
   tb_error("no test frame of a normal round from S0 into S1 could be spoiled in three rounds");
@@ -257,10 +256,10 @@ endtask
 
 // Spoils the test frame of round seq as S1's port 0 receives it, unless the round is urgent, and
 // returns once that frame has started or 90 us have passed, which is before the next round starts
-task automatic release_spoil_round(int seq, output bit seen, output bit spoiled);
+task automatic release_spoil_round(int seq, output bit spoiled);
   lrs_rmii_phy target = phy[1][0];
   realtime limit = $realtime + 90_000.0;
-  seen = 0;
+  bit seen = 0;
   spoiled = 0;
   while (!seen && $realtime < limit) begin
     lrs_frame current;
@@ -285,8 +284,8 @@ endtask
 // stations' frames), sized to end at the pins ReleaseHoldUs after round k starts. It is sent once
 // S0 has taken back both copies of its opening change, or 10 us before round k, because each copy
 // that comes back flushes S0's ring ports and would purge it from the queue. Its destination is
-// owned by no switch, so S1 floods it to its stations, and the ring checks do not take a frame
-// that is not looked up for one sent to a stale port.
+// owned by no switch, so S1 floods it to its stations. With the address of a switch the ring
+// checks would take it for a frame sent to a stale port, because it is never looked up.
 task automatic release_hold_round(release_try attempt);
   realtime round_at = attempt.cut_round_at + 100_000.0;
   realtime ends = round_at + ReleaseHoldUs * 1000.0;
@@ -299,7 +298,6 @@ task automatic release_hold_round(release_try attempt);
   if (length > 1518) length = 1518;
   frame = lrs_frame::build(ReleaseHoldMac, switch_mac(RingManager) + 48'h10, length);
   attempt.hold_length = length;
-  attempt.hold_uid = longint'(frame.uid);
   inject(RingManager, 4, frame, {2'd3, 5'b00010, 1'b1});
 endtask
 
