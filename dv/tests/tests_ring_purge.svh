@@ -1,13 +1,13 @@
 // Purges around closings and lost opening changes under full-size load, on tb_ring
 
-localparam int PurgeBurst = 30;
-// eight closings keep the run short, and +PURGE_CLOSINGS=64 repeats the count at which the case was first seen
-localparam int PurgeClosings = 8;
+// closings of a default run, +PURGE_CLOSINGS sets another count
+localparam int PurgeClosings = 4;
 // A frame handed to the MAC before a flush can still start this long after it, as in the ring
 // checks
 localparam realtime PurgeFlushMargin = 12_000.0;
 localparam realtime PurgeChangeNs = 64 * 80.0;  // SFD to end of a ring-control frame
 localparam realtime PurgeFlapNs = 5_000.0;
+localparam realtime PurgeFullSizeSpan = 300_000.0;
 
 typedef struct {
   int fail_sw;     // its ring port fail_port loses its link for 5 us
@@ -22,41 +22,43 @@ int purge_sent_from[NumSwitches][2];
 
 // traffic
 
-// Bursts of 30 frames, handed to the station's PHY within about 30 us, two in three unicast to a
-// station of another switch and the rest broadcast. One frame in three has 1518 bytes and the
-// others 64 to 1518. A new burst follows once the PHY has played the last one, so every station
-// sends at line rate and the ring ports' queues stay full.
-task automatic purge_bursts(int sw, int port);
+// Frames back to back at line rate, seven in eight of 1518 bytes and the others 64 to 1518, two in
+// three unicast and the rest broadcast. The PHY never holds more than three, so the stations stop
+// soon after the traffic is turned off. Tail drop refuses a long frame while a short one still
+// fits, so long frames must dominate for every ring port to carry them. The unicast frames of S0
+// and S1 go to the stations of S3, so that while the ring is open most frames that reach S2's
+// port 1 have crossed S0's secondary.
+task automatic purge_line_rate(int sw, int port);
   lrs_rmii_phy source = phy[sw][port];
   while (purge_traffic_on) begin
-    if (source.pending.size() > 1) begin
-      wait_us(10.0);
+    mac_t da = BroadcastMac;
+    if (source.pending.size() > 2) begin
+      wait_us(4.0);
       continue;
     end
-    for (int i = 0; i < PurgeBurst && purge_traffic_on; i++) begin
-      mac_t da = BroadcastMac;
-      if ($urandom_range(2) != 0)
-        da = station_mac((sw + 1 + $urandom_range(NumSwitches - 2)) % NumSwitches,
-                         2 + $urandom_range(1));
-      inject(sw, port, lrs_frame::build(da, station_mac(sw, port),
-                                        ($urandom_range(2) == 0) ? 1518 : $urandom_range(1518, 64)));
-      wait_us(1.0);
-    end
+    if ($urandom_range(2) != 0)
+      da = (sw < 2) ? station_mac(3, 2 + $urandom_range(1)) :
+          station_mac((sw + 1 + $urandom_range(NumSwitches - 2)) % NumSwitches, 2 + $urandom_range(1));
+    inject(sw, port, lrs_frame::build(da, station_mac(sw, port),
+                                      ($urandom_range(7) != 0) ? 1518 : $urandom_range(1518, 64)));
   end
 endtask
 
-// Broadcasts of 64 to 200 bytes from one station, about one every 12 us, so that frames from
-// that station wait in every queue they pass through
+// Broadcasts of 64 to 200 bytes from one station, about one every 40 us. They carry PCP 2, which
+// the reset PCP map puts in queue 1, so they leave every ring port ahead of the long frames and
+// are often in flight at a closing. In the queue of the long frames tail drop would also prefer
+// them to the long ones.
 task automatic purge_stream(int sw, int port);
   lrs_rmii_phy source = phy[sw][port];
   while (purge_traffic_on) begin
-    if (source.pending.size() < 4)
-      inject(sw, port, lrs_frame::build(BroadcastMac, station_mac(sw, port), $urandom_range(200, 64)));
-    wait_us(8.0 + $urandom_range(8));
+    if (source.pending.size() < 2)
+      inject(sw, port, lrs_frame::build(BroadcastMac, station_mac(sw, port), $urandom_range(200, 64),
+                                        0, 1, 3'd2));
+    wait_us(30.0 + $urandom_range(20));
   end
 endtask
 
-// Port 2 of S0 and of S1 streams short broadcasts, every other station sends bursts
+// Port 2 of S0 and of S1 streams short broadcasts, every other station sends at line rate
 task automatic purge_traffic_start();
   purge_traffic_on = 1;
   for (int s = 0; s < NumSwitches; s++)
@@ -66,15 +68,15 @@ task automatic purge_traffic_start();
       purge_sent_from[s][l] = station[s][l].sent.size();
       fork
         if (sw < 2 && port == 2) purge_stream(sw, port);
-        else purge_bursts(sw, port);
+        else purge_line_rate(sw, port);
       join_none
     end
 endtask
 
-// Stops the bursts and waits until every station has played what it was given and the ring has
+// Stops the traffic and waits until every station has played what it was given and the ring has
 // drained
 task automatic purge_traffic_stop();
-  realtime limit = $realtime + 5_000_000.0;
+  realtime limit = $realtime + 1_000_000.0;
   bit busy = 1;
   purge_traffic_on = 0;
   wait_us(40.0);
@@ -84,14 +86,14 @@ task automatic purge_traffic_stop();
       for (int p = 2; p < 4; p++) busy |= phy[s][p].pending.size() > 0 || phy[s][p].playing;
     if (busy) wait_us(10.0);
   end
-  if (busy) tb_error("the stations still had frames to play 5 ms after the bursts stopped");
+  if (busy) tb_error("the stations still had frames to play 1 ms after the traffic stopped");
   wait_ring_quiet();
 endtask
 
 // judging
 
 // Frames that came back to the station that sent them, and frames a station or CPU received
-// more than once, since the bursts started
+// more than once, since the traffic started
 task automatic purge_count_returns(output int own, output int repeated);
   own = 0;
   repeated = 0;
@@ -128,47 +130,98 @@ function automatic realtime purge_change_end(int sw, int port, realtime sfd);
   return rule_arrival(sw, port, sfd) + PurgeChangeNs;
 endfunction
 
-// First frame on a port log that carries topology-change sequence seq: the change itself, from
-// the manager, or a test frame with that sequence
-function automatic case_sent purge_first_carrier(int sw, int port, int seq, realtime since);
-  foreach (case_log[sw][port].frames[i]) begin
-    case_sent entry = case_log[sw][port].frames[i];
-    if (!entry.ring || !entry.good || entry.at < since || entry.origin != switch_mac(RingManager))
-      continue;
-    if ((entry.kind == CaseChange && entry.seq == seq) || (entry.kind == CaseTest && entry.topo == seq))
-      return entry;
+// First frame that sw sent on port after since by which it shows topology-change sequence seq or
+// a newer one to its neighbour: a continuity frame or topology change (bytes 16 and 17) or a test
+// frame (bytes 18 and 19)
+function automatic lrs_wire_record purge_first_show(int sw, int port, int seq, realtime since);
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    int shown;
+    if (rec.sw != sw || rec.port != port || !rec.ring || !rec.good || rec.sfd < since) continue;
+    if (rec.continuity || rec.kind == RING_TOPO) shown = rec.seq;
+    else if (rec.kind == RING_TEST) shown = rec.topo_seq;
+    else continue;
+    if (shown == seq || watch.newer16(shown, seq)) return rec;
   end
   return null;
 endfunction
 
 // Whether a data frame went toward S0's secondary, or left S0 through it, between two times
 function automatic bit purge_crossed_secondary(longint uid, realtime from, realtime to);
-  foreach (case_log[0][1].frames[i])
-    if (case_log[0][1].frames[i].uid == uid && case_log[0][1].frames[i].good &&
-        case_log[0][1].frames[i].at >= from && case_log[0][1].frames[i].at <= to)
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    if (rec.id == uid && rec.good && ((rec.sw == 0 && rec.port == 1) || (rec.sw == 1 && rec.port == 0)) &&
+        rec.sfd >= from && rec.sfd <= to)
       return 1;
-  foreach (case_log[1][0].frames[i])
-    if (case_log[1][0].frames[i].uid == uid && case_log[1][0].frames[i].good &&
-        case_log[1][0].frames[i].at >= from && case_log[1][0].frames[i].at <= to)
-      return 1;
+  end
   return 0;
 endfunction
 
-// Whether a data frame left S3 on port 1 after a time
-function automatic bit purge_left_s3(longint uid, realtime since);
-  foreach (case_log[3][1].frames[i])
-    if (case_log[3][1].frames[i].uid == uid && case_log[3][1].frames[i].at >= since) return 1;
-  return 0;
+// Data frames with a test id that sw sent whole on a ring port between two times
+function automatic void purge_data_sent(int sw, int port, realtime from, realtime to,
+                                        ref lrs_wire_record found[$]);
+  found.delete();
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    if (rec.sw == sw && rec.port == port && !rec.ring && rec.good && rec.id >= 0 && rec.sfd > from &&
+        rec.sfd < to)
+      found.push_back(rec);
+  end
 endfunction
 
-// Whether every ring port sent a data frame of 1518 bytes between two times. The log
-// is kept in order of frame ends, so it is read backwards from the newest frame.
+// Length of a data frame as the station built it, read from its payload header, so that a frame
+// cut short by an urgent frame still counts. Zero for a frame without that header.
+function automatic int purge_built_length(lrs_frame frame);
+  byte_q_t data = frame.data;
+  int offset;
+  if (data.size() < 14) return 0;
+  offset = (get_be(data, 12, 2) == 64'(VlanEtype)) ? 18 : 14;
+  if (data.size() < offset + 8 || get_be(data, offset, 2) != 64'(PayloadMagic)) return 0;
+  return int'(get_be(data, offset + 6, 2)) + offset + 4;
+endfunction
+
+// Good copies of a data frame that reached switch sw from its ring neighbours by a time
+function automatic int purge_copies_into(int sw, longint uid, realtime by);
+  int copies = 0;
+  foreach (watch.records[i]) begin
+    lrs_wire_record rec = watch.records[i];
+    int far_sw, far_port, k, direction;
+    if (rec.id != uid || rec.port >= 2 || !rec.good || rec.lost || rec.cut || rec.corrupted) continue;
+    watch.far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
+    if (far_sw == sw && watch.arrival(rec, 1) <= by) copies++;
+  end
+  return copies;
+endfunction
+
+// First copy of a data frame that switch sw sent on any port after a time, or null
+function automatic lrs_wire_record purge_sent_by(int sw, longint uid, realtime since);
+  foreach (watch.records[i])
+    if (watch.records[i].sw == sw && watch.records[i].id == uid && watch.records[i].sfd > since)
+      return watch.records[i];
+  return null;
+endfunction
+
+// A data frame that reached switch sw while its drop window waited for the neighbour to show a
+// change must be dropped there. A frame that sw sends on later is judged only when no other copy
+// had reached sw by then, so that a copy from the other side of the ring is not taken for it.
+function automatic bit purge_passed(int sw, longint uid, realtime arrived, string what);
+  lrs_wire_record out = purge_sent_by(sw, uid, arrived);
+  if (out == null || purge_copies_into(sw, uid, out.sfd) != 1) return 0;
+  tb_error($sformatf("%s, and S%0d sent it on in %s", what, sw, out.describe()));
+  watch.trace(uid);
+  return 1;
+endfunction
+
+// Whether every ring port started a data frame of 1518 bytes between two times, sent whole or cut
+// by an urgent frame. The log is kept in order of frame ends, so it is read backwards from the
+// newest frame.
 function automatic bit purge_full_size_everywhere(realtime from, realtime to, output string idle);
   bit found[NumSwitches][2];
   for (int i = watch.records.size() - 1; i >= 0; i--) begin
     lrs_wire_record rec = watch.records[i];
     if (rec.stop < from) break;
-    if (rec.port < 2 && !rec.ring && rec.frame.size() >= 1518 && rec.sfd >= from && rec.sfd <= to)
+    if (rec.port < 2 && !rec.ring && rec.sfd >= from && rec.sfd <= to &&
+        purge_built_length(rec.frame) >= 1518)
       found[rec.sw][rec.port] = 1;
   end
   idle = "";
@@ -178,16 +231,19 @@ function automatic bit purge_full_size_everywhere(realtime from, realtime to, ou
   return idle == "";
 endfunction
 
-// One closing after the repair of cable 3. A frame at risk left S2 on port 1 ahead of the
-// secondary's closing change and reached S3 after the change from S0's primary had released
-// S3's port 1. It is a hazard when a copy of it had already crossed S0's secondary while the ring
-// was open, because a copy that S3 passes on reaches S0's primary once more.
-task automatic purge_judge_closing(int index, realtime repaired, realtime opened, output int hazards,
-                                   output int passed, output bit full_size);
-  case_sent primary, behind;
-  realtime released, passes_s2, decided;
-  int at_risk = 0;
+// One closing after the repair of cable 3. S3 takes the closing change from S0's primary first and
+// waits on its port 0 until S2 shows the change. A frame at risk left S2 on port 1 before S2 showed
+// it and reached S3 after S3 had taken it, so S3 must drop it. It is a hazard frame when a copy of
+// it had crossed S0's secondary while the ring was open, because a copy that S3 passes on reaches
+// S0's primary once more.
+task automatic purge_judge_closing(int index, realtime opened, realtime repaired, output int at_risk,
+                                   output int hazards, output int passed);
+  case_sent primary;
+  lrs_wire_record shown;
+  lrs_wire_record sent[$];
+  realtime taken, decided;
   string idle;
+  at_risk = 0;
   hazards = 0;
   passed = 0;
 
@@ -197,39 +253,39 @@ task automatic purge_judge_closing(int index, realtime repaired, realtime opened
     return;
   end
   decided = primary.at;
-  released = purge_change_end(RingManager, 0, primary.at);
-  behind = purge_first_carrier(2, 1, primary.seq, decided);
-  if (behind == null) begin
-    tb_error($sformatf("closing %0d: no frame carrying change %0d left S2 on port 1", index,
-                       primary.seq));
+  taken = purge_change_end(RingManager, 0, primary.at);
+  shown = purge_first_show(2, 1, primary.seq, opened);
+  if (shown == null) begin
+    tb_error($sformatf("closing %0d: S2 never showed change %0d on port 1", index, primary.seq));
     return;
   end
-  passes_s2 = behind.at;
-  // A full queue refuses a 1518-byte frame before a short one, so the long frames of the bursts
-  // do not reach every ring port at every closing. The run counts the closings at which they did.
-  full_size = purge_full_size_everywhere(decided - 300_000.0, decided + 150_000.0, idle);
+  if (!purge_full_size_everywhere(decided - PurgeFullSizeSpan, decided + PurgeFullSizeSpan, idle))
+    tb_error($sformatf("closing %0d: no 1518-byte frame started on%s within %0.0f us of the closing, so the case was not reached",
+                       index, idle, PurgeFullSizeSpan / 1000.0));
 
-  foreach (case_log[2][1].frames[i]) begin
-    case_sent entry = case_log[2][1].frames[i];
-    if (entry.ring || !entry.good || entry.uid < 0 || entry.at >= passes_s2) continue;
-    if (rule_arrival(2, 1, entry.at) <= released) continue;
+  purge_data_sent(2, 1, opened, shown.sfd, sent);
+  foreach (sent[i]) begin
+    realtime arrived = rule_arrival(2, 1, sent[i].sfd);
+    if (arrived <= taken) continue;
     at_risk++;
-    if (!purge_crossed_secondary(entry.uid, opened, decided)) continue;
-    hazards++;
-    if (purge_left_s3(entry.uid, released)) passed++;
+    if (purge_crossed_secondary(sent[i].id, opened, decided)) hazards++;
+    passed += purge_passed(3, sent[i].id, arrived,
+                           $sformatf("closing %0d: frame %0d left S2 on port 1 at %0.3f us, before S2 showed change %0d at %0.3f us, and reached S3 after S3 took that change at %0.3f us",
+                                     index, sent[i].id, sent[i].sfd / 1000.0, primary.seq,
+                                     shown.sfd / 1000.0, taken / 1000.0));
   end
-  $display("ring_purge_closing: closing %0d, change %0d on S0's primary at %0.3f us, S3 released by %0.3f us, the change passed S2 on port 1 at %0.3f us, %0d frames at risk, %0d of them had crossed the secondary, %0d passed S3, no 1518-byte frame on:%s",
-           index, primary.seq, decided / 1000.0, released / 1000.0, passes_s2 / 1000.0, at_risk,
-           hazards, passed, full_size ? " none" : idle);
+  $display("ring_purge_closing: closing %0d, change %0d on S0's primary at %0.3f us, taken by S3 at %0.3f us, shown by S2 on port 1 at %0.3f us, %0d frames at risk, %0d of them had crossed the secondary, %0d passed S3",
+           index, primary.seq, decided / 1000.0, taken / 1000.0, shown.sfd / 1000.0, at_risk,
+           hazards, passed);
 endtask
 
-// Cable 3 fails with its links, so the manager opens at once, and is repaired 150 to 400 us
+// Cable 3 fails with its links, so the manager opens at once, and is repaired 150 to 300 us
 // later, so S3 holds its port 1 and S0's primary returns. The next round back both ways closes
-// the ring. This repeats while every station sends bursts at line rate.
+// the ring. This repeats while every station sends at line rate.
 task automatic test_ring_purge_closing();
-  realtime cut_at, opened_at, repaired_at, closed_at;
-  int hazards, passed, total_hazards, total_passed, reached, full_closings;
-  bit full_size;
+  realtime cut_times[$], repair_times[$];
+  realtime opened_at, closed_at;
+  int at_risk, hazards, passed, total_risk, total_hazards, total_passed, reached;
   int own, repeated;
   int closings = PurgeClosings;
   bit cut[NumSwitches];
@@ -240,44 +296,45 @@ task automatic test_ring_purge_closing();
   case_watch_start();
   sb.change_begin();
   purge_traffic_start();
-  wait_us(400.0);
+  wait_us(300.0);
+  total_risk = 0;
   total_hazards = 0;
   total_passed = 0;
   reached = 0;
-  full_closings = 0;
 
   for (int c = 0; c < closings; c++) begin
-    cut_at = $realtime;
+    cut_times.push_back($realtime);
     case_cut(3, 0.0, 0.0);
     case_wait_state(RingManager, CaseOpen, 50.0, $sformatf("after cut %0d of cable 3", c), opened_at);
-    wait_us(150.0 + $urandom_range(250));
-    repaired_at = $realtime;
+    wait_us(150.0 + $urandom_range(150));
+    repair_times.push_back($realtime);
     restore_ring_cable(3);
     case_wait_state(RingManager, CaseClosed, 1_000.0, $sformatf("after repair %0d of cable 3", c),
                     closed_at);
     // the repeats of the closing change, and the windows after the last one
-    wait_us(300.0 + $urandom_range(100));
-    purge_judge_closing(c, repaired_at, cut_at, hazards, passed, full_size);
-    full_closings += full_size;
-    total_hazards += hazards;
-    total_passed += passed;
-    if (hazards != 0) reached++;
-    purge_count_returns(own, repeated);
-    if (own != 0 || repeated != 0)
-      $display("ring_purge_closing: after closing %0d, %0d frames back at their source and %0d received twice",
-               c, own, repeated);
+    wait_us(300.0 + $urandom_range(50));
   end
 
   purge_traffic_stop();
-  case_wait_state(RingManager, CaseClosed, 10.0, "after the bursts", closed_at);
-  case_settle(1_000.0, "after the bursts");
+  case_wait_state(RingManager, CaseClosed, 10.0, "after the traffic", closed_at);
+  case_settle(1_000.0, "after the traffic");
   sb.change_end();
+
+  // Judged once the ring has drained, so that every frame around a closing has ended and every
+  // copy that a switch sent on is in the log
+  foreach (cut_times[c]) begin
+    purge_judge_closing(c, cut_times[c], repair_times[c], at_risk, hazards, passed);
+    total_risk += at_risk;
+    total_hazards += hazards;
+    total_passed += passed;
+    if (hazards != 0) reached++;
+  end
   purge_count_returns(own, repeated);
-  $display("ring_purge_closing: %0d closings, %0d with a hazard frame, %0d hazard frames, %0d of them passed S3, %0d with a 1518-byte frame on every ring port, %0d frames back at their source, %0d received twice",
-           closings, reached, total_hazards, total_passed, full_closings, own, repeated);
+  $display("ring_purge_closing: %0d closings, %0d frames at risk, %0d closings with a hazard frame, %0d hazard frames, %0d frames passed S3, %0d frames back at their source, %0d received twice",
+           closings, total_risk, reached, total_hazards, total_passed, own, repeated);
   purge_expect_no_returns("around the closings");
   if (reached == 0)
-    tb_error($sformatf("in %0d closings no frame that had crossed S0's secondary left S2 ahead of the closing change and reached S3 after its release, so the case was not reached",
+    tb_error($sformatf("in %0d closings no frame that had crossed S0's secondary left S2 before S2 showed the closing change and reached S3 after S3 took it, so the case was not reached",
                        closings));
 
   case_cnt_is(RingManager, RCNT_OPENED, closings, "after the closings");
@@ -351,8 +408,11 @@ task automatic purge_lost_opening(int index, output int unpurged);
   int spoiled_before = case_spoiled[row.sw][row.port];
   int unsigned fcs_before, fcs_after;
   case_sent round, first, opening;
-  lrs_wire_record spoiled;
+  lrs_wire_record spoiled, shown;
+  lrs_wire_record sent[$];
   realtime failed_at, at, purged_at, spoiled_end;
+  int at_risk = 0;
+  int passed = 0;
   string link;
   unpurged = 0;
 
@@ -407,18 +467,31 @@ task automatic purge_lost_opening(int index, output int unpurged);
   spoiled_end = watch.arrival(spoiled, 1);
   purged_at = purge_first_purge(row.sw, opening.seq, spoiled.sfd);
   if (purged_at < 0.0) tb_error($sformatf("opening %0d: nothing purged S%0d after the spoiled change", index, row.sw));
-  foreach (case_log[row.sw][row.port].frames[i]) begin
-    case_sent entry = case_log[row.sw][row.port].frames[i];
-    if (entry.ring || entry.uid < 0 || !entry.good) continue;
-    if (entry.at > spoiled_end + PurgeFlushMargin && entry.at < purged_at) unpurged++;
+
+  // Every data frame that the receiver sent back over the link before it showed the change there
+  // reached the sender of the spoiled copy while that port's window waited, so it is dropped
+  shown = purge_first_show(row.sw, row.port, opening.seq, spoiled.sfd);
+  if (shown == null)
+    tb_error($sformatf("opening %0d: S%0d never showed change %0d on port %0d", index, row.sw,
+                       opening.seq, row.port));
+  purge_data_sent(row.sw, row.port, spoiled.sfd, $realtime, sent);
+  foreach (sent[i]) begin
+    if (sent[i].sfd > spoiled_end + PurgeFlushMargin && sent[i].sfd < purged_at) unpurged++;
+    if (shown == null || sent[i].sfd >= shown.sfd) continue;
+    at_risk++;
+    passed += purge_passed(up_sw, sent[i].id, rule_arrival(row.sw, row.port, sent[i].sfd),
+                           $sformatf("opening %0d: frame %0d left S%0d on port %0d at %0.3f us, after the spoiled change and before S%0d showed it at %0.3f us",
+                                     index, sent[i].id, row.sw, row.port, sent[i].sfd / 1000.0,
+                                     row.sw, shown.sfd / 1000.0));
   end
-  $display("ring_purge_lost_opening: opening %0d, change %0d spoiled on %s at %0.3f us, next purge of S%0d at %0.3f us, %0d data frames sent back over the link in between%s",
+  $display("ring_purge_lost_opening: opening %0d, change %0d spoiled on %s at %0.3f us, next purge of S%0d at %0.3f us, %0d data frames sent back over the link in between, %0d before S%0d showed the change at %0.3f us, %0d of them passed S%0d%s",
            index, opening.seq, link, spoiled.sfd / 1000.0, row.sw, purged_at / 1000.0, unpurged,
+           at_risk, row.sw, shown == null ? -1.0 : shown.sfd / 1000.0, passed, up_sw,
            row.line_moves ? "" : " (the open ring keeps the closed ring's line)");
   purge_expect_no_returns($sformatf("after opening %0d", index));
 endtask
 
-// Six openings under line-rate bursts, each with the first copy of its change spoiled on another
+// Six openings under line-rate traffic, each with the first copy of its change spoiled on another
 // link and direction. The copies into the manager are not spoiled, because it made the change.
 task automatic test_ring_purge_lost_opening();
   int unpurged, moved;
@@ -428,7 +501,7 @@ task automatic test_ring_purge_lost_opening();
   case_watch_start();
   sb.change_begin();
   purge_traffic_start();
-  wait_us(400.0);
+  wait_us(300.0);
   moved = 0;
   purge_fill_openings();
   for (int i = 0; i < $size(purge_openings); i++) begin
@@ -436,7 +509,7 @@ task automatic test_ring_purge_lost_opening();
     if (purge_openings[i].line_moves) moved += unpurged;
   end
   purge_traffic_stop();
-  case_settle(1_000.0, "after the bursts");
+  case_settle(1_000.0, "after the traffic");
   sb.change_end();
   purge_expect_no_returns("after the openings");
   if (moved == 0)
@@ -470,7 +543,7 @@ task automatic run_purge_test(string name);
   // A full queue that tail-drops the other copies of a flooded unicast frame makes it look as if
   // it went to a stale port, which the stale-port check cannot tell apart, so its suspects are
   // left unjudged in these runs.
-  $display("%s: %0d stale-port suspects not judged, because the bursts tail-drop flooded copies",
+  $display("%s: %0d stale-port suspects not judged, because the full queues tail-drop flooded copies",
            name, watch.stale_suspects.size());
   watch.stale_suspects.delete();
   watch.stale_flush.delete();
