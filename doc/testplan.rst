@@ -56,7 +56,7 @@ Top-level tests
 Ring tests
 ----------
 
-The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` and ``ring_model_restart_reports`` set a hold of their own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs and fewer than two damaged frames have followed it. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end. The checkers also follow each switch's topology-change sequence from the frames its ring ports receive (the client rules) or send (a manager's changes). Bytes 16 and 17 of every continuity frame must hold that sequence around the frame's SFD. After every flush that the pins show (a client's received change, link-down report or test frame that moves its sequence, a manager's received change), each ring port whose link stays up must send a continuity frame within 140 µs, back to back behind the frames it had offered to its MAC before the flush, with no other frame from its queues but an urgent ring-control frame ahead of it, and no data frame that the switch received before the flush may leave after it. Bytes 22 and 23 of the manager's test frames and changes must hold 0, the round that ended its restart or the closing round of one of its changes marked closed (a round whose frames both came back before the change left), never one older than they carried 140 µs before, and reports carry 0. The two ``ring_purge`` tests leave the stale-port suspects unjudged and print their number, because their bursts fill queues that tail-drop the other copies of a flooded unicast frame, which the check cannot tell from a frame sent to a stale port.
+The ring tests run on ``tb_ring``, four switches with S0 as manager and S1 to S3 as clients. Before any engine is enabled, every ring test writes 0 to ``RegRingHold`` on every switch, because the ring has just been reset and no earlier frame of the manager can be on it. With the reset value the manager's first enable would wait 2.4 ms after the reset. Only ``ring_restart_hold`` and ``ring_model_restart_reports`` set a hold of their own. Every test that enables the engines runs the invariant checkers of ``dv/tb/lrs_ring_checks.svh``: once the ring is closed and quiet, exactly one manager ring port blocks (register polls every 25 µs, and no data frame crosses the blocked port at the pins); no station or CPU receives a frame twice, also during topology changes; and after a flush seen at the pins a unicast frame leaves on one ring port alone only towards where its destination has been seen since. During a topology change the scoreboard accepts loss but never a duplicate or a damaged frame. A run with the engines on fails if no register poll judged the manager's ports. The same checkers watch link continuity at the pins: a ring port whose engine is enabled, whose link is up and whose RMII domain is out of reset must start a frame within 18 µs of the end of its last one (10 µs of idle hand-over, one 64-byte frame time and the MAC's latency), and every continuity frame must leave a ring port of an enabled engine with the layout of the specification. Its flag bit 0 must be clear while a good frame has reached the sending port in the last 29 µs and fewer than two damaged frames have followed it. That a port which hears nothing does set the flag is checked only through the silence it causes at the far end. The checkers also follow each switch's topology-change sequence from the frames its ring ports receive (the client rules) or send (a manager's changes). Bytes 16 and 17 of every continuity frame must hold that sequence around the frame's SFD. After every flush that the pins show (a client's received change, link-down report or test frame that moves its sequence, a manager's received change), each ring port whose link stays up must send a continuity frame within 140 µs, back to back behind the frames it had offered to its MAC before the flush, with no other frame from its queues but an urgent ring-control frame ahead of it, and no data frame that the switch received before the flush may leave after it. Bytes 22 and 23 of the manager's test frames and changes must hold 0, the round that ended its restart or the closing round of one of its changes marked closed (a round whose frames both came back before the change left), never one older than they carried 140 µs before, and reports carry 0. The two ``ring_purge`` tests leave the stale-port suspects unjudged and print their number, because their traffic fills queues that tail-drop the other copies of a flooded unicast frame, which the check cannot tell from a frame sent to a stale port.
 
 A test never passes without the check it names. Every wait with a limit (for a state, a counter, a frame at the pins, the ring going quiet before aborts are judged, or delivery to the scoreboard) fails the run with a message when the limit passes, and a wait that a case is timed from ends the run there. The layout and relay checks and the window checks fail when they find no frame to judge. Expected sequence numbers come from the frames at the pins and the protocol rules (for example, an opening and a closing each step the change sequence once), and ``RegRingSeq`` is compared with them rather than taken as the expected value.
 
@@ -115,9 +115,9 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_release_early_change``
    * - Random outages under the same traffic for 8 ms per seed: 2 to 45 µs (half of them 29 µs or more, which an end can find) on one cable at a time, one way or both, with both links up, three in four of them started up to 20 µs after a test frame crossed their cable, and between them a bit error on a single test frame into a random ring port every other time. No register poll may find every ring port Forwarding, no station may receive a frame twice, and the ring must close with every port released after the last outage.
      - ``ring_release_random``
-   * - Frames queued on the secondary's side at a closing (P = 100 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). The stations on port 2 of S0 and S1 send broadcasts of 64 to 200 bytes about every 12 µs, and every other station sends bursts of 30 frames at line rate, one in three of 1518 bytes and the rest of 64 to 1518 bytes, two in three unicast to a station of another switch and the rest broadcast, so the ring ports have full-size frames queued. Cable 3 fails with its links, the manager opens, and the cable is repaired 150 to 400 µs later, 64 times. At each closing a frame is at risk when it leaves S2 on port 1 ahead of the closing change from S0's secondary and reaches S3 after the change from S0's primary has released S3's port 1, and it is a hazard when a copy of it crossed S0's secondary while the ring was open. At least one closing must have a hazard frame. The run also counts the closings at which every ring port sent a 1518-byte frame between 300 µs before and 150 µs after them, which is not required, because a full queue refuses a long frame before a short one. No station may receive a frame twice or one that it sent, and broadcasts reach every station once afterwards.
+   * - Frames queued on the secondary's side at a closing (P = 100 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). The stations on port 2 of S0 and S1 send broadcasts of 64 to 200 bytes with PCP 2 (queue 1) about every 40 µs. Every other station sends back to back at line rate, seven in eight frames of 1518 bytes and the rest of 64 to 1518 bytes, two in three unicast and the rest broadcast, with the unicast frames of S0 and S1 addressed to the stations of S3. Cable 3 fails with its links, the manager opens, and the cable is repaired 150 to 300 µs later, four times (``+PURGE_CLOSINGS`` sets another count). Every ring port must start a 1518-byte data frame, sent whole or cut by an urgent frame, within 300 µs of each closing. S3 takes the closing change from S0's primary first. A frame is at risk when it leaves S2 on port 1 before S2 has shown the change there (in a continuity frame, the change or a test frame) and reaches S3 after S3 took the change, and S3 must drop it (it is not judged when another copy reached S3 first). It is a hazard frame when a copy of it crossed S0's secondary while the ring was open, and at least one closing must have one. No station may receive a frame twice or one that it sent, and broadcasts reach every station once afterwards.
      - ``ring_purge_closing``
-   * - The first copy of an opening change spoiled on each link and direction that such a copy crosses, one opening each, under the traffic of ``ring_purge_closing``. The link of one ring port drops for 5 µs while the cable keeps carrying frames: the manager's primary (copies spoiled into S1 port 0, S2 port 0 and S3 port 0), S1's port 1 (into S3 port 1 and S2 port 1) and the manager's secondary (into S1 port 1). The spoiled frame must be the first copy of the manager's opening change on its link, and the receiver must count an FCS error. In the first five openings the open ring's line differs from the closed ring's, and in them together at least one data frame must leave the receiver back over the spoiled link between the moment the copy would have purged it and its next purge. The copies into the manager are not spoiled, because the manager made the change. No station may receive a frame twice or one that it sent.
+   * - The first copy of an opening change spoiled on each link and direction that such a copy crosses, one opening each, under the traffic of ``ring_purge_closing``. The link of one ring port drops for 5 µs while the cable keeps carrying frames: the manager's primary (copies spoiled into S1 port 0, S2 port 0 and S3 port 0), S1's port 1 (into S3 port 1 and S2 port 1) and the manager's secondary (into S1 port 1). The spoiled frame must be the first copy of the manager's opening change on its link, and the receiver must count an FCS error. Every data frame that the receiver sends back over the spoiled link after the copy and before it shows the change there must be dropped by the switch that sent the copy (it is not judged when another copy reached that switch first). In the first five openings the open ring's line differs from the closed ring's, and in them together at least one data frame must leave the receiver back over the spoiled link between the moment the copy would have purged it and its next purge. The copies into the manager are not spoiled, because the manager made the change. No station may receive a frame twice or one that it sent.
      - ``ring_purge_lost_opening``
 
 The tests below check single rules of the ring engine at the pins and registers, with values other than the reset ones where a rule names a register. Each also checks the layout of every ring-control frame it sees (60 bytes, zero outside the fields, a timestamp in test frames only, no flag that its type does not define) and that every relayed frame leaves its client byte for byte as it arrived, while the manager relays none.
