@@ -22,16 +22,18 @@ int purge_sent_from[NumSwitches][2];
 
 // traffic
 
-// Frames back to back at line rate, seven in eight of 1518 bytes and the others 64 to 1518, two in
-// three unicast and the rest broadcast. The PHY never holds more than three, so the stations stop
-// soon after the traffic is turned off. Tail drop refuses a long frame while a short one still
-// fits, so long frames must dominate for every ring port to carry them. The unicast frames of S0
-// and S1 go to the stations of S3, so that while the ring is open most frames that reach S2's
-// port 1 have crossed S0's secondary.
-task automatic purge_line_rate(int sw, int port);
+// Frames back to back at line rate, two in three unicast and the rest broadcast. With full_size
+// set, seven in eight have 1518 bytes and the others 64 to 1518, because tail drop refuses a long
+// frame while a short one still fits, so long frames must dominate for every ring port to carry
+// them. Otherwise they have 64 to 600 bytes, so that a port starts frames often. The PHY never
+// holds more than three, so the stations stop soon after the traffic is turned off. The unicast
+// frames of S0 and S1 go to the stations of S3, so that while the ring is open most frames that
+// reach S2's port 1 have crossed S0's secondary.
+task automatic purge_line_rate(int sw, int port, bit full_size);
   lrs_rmii_phy source = phy[sw][port];
   while (purge_traffic_on) begin
     mac_t da = BroadcastMac;
+    int length = full_size ? 1518 : $urandom_range(600, 64);
     if (source.pending.size() > 2) begin
       wait_us(4.0);
       continue;
@@ -39,8 +41,8 @@ task automatic purge_line_rate(int sw, int port);
     if ($urandom_range(2) != 0)
       da = (sw < 2) ? station_mac(3, 2 + $urandom_range(1)) :
           station_mac((sw + 1 + $urandom_range(NumSwitches - 2)) % NumSwitches, 2 + $urandom_range(1));
-    inject(sw, port, lrs_frame::build(da, station_mac(sw, port),
-                                      ($urandom_range(7) != 0) ? 1518 : $urandom_range(1518, 64)));
+    if (full_size) length = ($urandom_range(7) != 0) ? 1518 : $urandom_range(1518, 64);
+    inject(sw, port, lrs_frame::build(da, station_mac(sw, port), length));
   end
 endtask
 
@@ -59,7 +61,7 @@ task automatic purge_stream(int sw, int port);
 endtask
 
 // Port 2 of S0 and of S1 streams short broadcasts, every other station sends at line rate
-task automatic purge_traffic_start();
+task automatic purge_traffic_start(bit full_size);
   purge_traffic_on = 1;
   for (int s = 0; s < NumSwitches; s++)
     for (int l = 0; l < 2; l++) begin
@@ -68,7 +70,7 @@ task automatic purge_traffic_start();
       purge_sent_from[s][l] = station[s][l].sent.size();
       fork
         if (sw < 2 && port == 2) purge_stream(sw, port);
-        else purge_line_rate(sw, port);
+        else purge_line_rate(sw, port, full_size);
       join_none
     end
 endtask
@@ -295,7 +297,7 @@ task automatic test_ring_purge_closing();
 
   case_watch_start();
   sb.change_begin();
-  purge_traffic_start();
+  purge_traffic_start(1);
   wait_us(300.0);
   total_risk = 0;
   total_hazards = 0;
@@ -500,7 +502,7 @@ task automatic test_ring_purge_lost_opening();
 
   case_watch_start();
   sb.change_begin();
-  purge_traffic_start();
+  purge_traffic_start(0);
   wait_us(300.0);
   moved = 0;
   purge_fill_openings();
