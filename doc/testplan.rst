@@ -117,7 +117,7 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_release_random``
    * - Frames queued on the secondary's side at a closing (P = 100 µs, N = 3, R = 3, S = 124 µs, W = 16 µs). The stations on port 2 of S0 and S1 send broadcasts of 64 to 200 bytes with PCP 2 (queue 1) about every 40 µs. Every other station sends back to back at line rate, seven in eight frames of 1518 bytes and the rest of 64 to 1518 bytes, two in three unicast and the rest broadcast, with the unicast frames of S0 and S1 addressed to the stations of S3. Cable 3 fails with its links, the manager opens, and the cable is repaired 150 to 300 µs later, four times (``+PURGE_CLOSINGS`` sets another count). Every ring port must start a 1518-byte data frame, sent whole or cut by an urgent frame, within 300 µs of each closing. S3 takes the closing change from S0's primary first. A frame is at risk when it leaves S2 on port 1 before S2 has shown the change there (in a continuity frame, the change or a test frame) and reaches S3 after S3 took the change, and S3 must drop it (it is not judged when another copy reached S3 first). It is a hazard frame when a copy of it crossed S0's secondary while the ring was open, and at least one closing must have one. No station may receive a frame twice or one that it sent, and broadcasts reach every station once afterwards.
      - ``ring_purge_closing``
-   * - The first copy of an opening change spoiled on each link and direction that such a copy crosses, one opening each, under the traffic of ``ring_purge_closing``. The link of one ring port drops for 5 µs while the cable keeps carrying frames: the manager's primary (copies spoiled into S1 port 0, S2 port 0 and S3 port 0), S1's port 1 (into S3 port 1 and S2 port 1) and the manager's secondary (into S1 port 1). The spoiled frame must be the first copy of the manager's opening change on its link, and the receiver must count an FCS error. Every data frame that the receiver sends back over the spoiled link after the copy and before it shows the change there must be dropped by the switch that sent the copy (it is not judged when another copy reached that switch first). In the first five openings the open ring's line differs from the closed ring's, and in them together at least one data frame must leave the receiver back over the spoiled link between the moment the copy would have purged it and its next purge. The copies into the manager are not spoiled, because the manager made the change. No station may receive a frame twice or one that it sent.
+   * - The first copy of an opening change spoiled on each link and direction that such a copy crosses, one opening each, under the traffic of ``ring_purge_closing`` except that the stations sending at line rate use frames of 64 to 600 bytes, so that every ring port starts frames often. The link of one ring port drops for 5 µs while the cable keeps carrying frames: the manager's primary (copies spoiled into S1 port 0, S2 port 0 and S3 port 0), S1's port 1 (into S3 port 1 and S2 port 1) and the manager's secondary (into S1 port 1). The spoiled frame must be the first copy of the manager's opening change on its link, and the receiver must count an FCS error. Every data frame that the receiver sends back over the spoiled link after the copy and before it shows the change there must be dropped by the switch that sent the copy (it is not judged when another copy reached that switch first). In the first five openings the open ring's line differs from the closed ring's, and in them together at least one data frame must leave the receiver back over the spoiled link between the moment the copy would have purged it and its next purge. The copies into the manager are not spoiled, because the manager made the change. No station may receive a frame twice or one that it sent.
      - ``ring_purge_lost_opening``
 
 The tests below check single rules of the ring engine at the pins and registers, with values other than the reset ones where a rule names a register. Each also checks the layout of every ring-control frame it sees (60 bytes, zero outside the fields, a timestamp in test frames only, no flag that its type does not define) and that every relayed frame leaves its client byte for byte as it arrived, while the manager relays none.
