@@ -88,7 +88,9 @@ class lrs_ring_watch;
   // A port hears nothing 29 to 31 us after the end of the last frame it received. The flag is
   // decided when its word is handed to the MAC. The hand-over runs from shortly before the SFD
   // to about 2 us after it, and the flag byte (byte 15) is on the pins 1.2 us after the SFD, so
-  // the decision falls between FlagLead before and FlagLag after the SFD.
+  // the decision falls between FlagLead before and FlagLag after the SFD. A frame that left back
+  // to back behind another was handed over from the moment the MAC took the last byte of that
+  // one, MacLead before it ended, so its decision can be that early.
   localparam realtime HeardLimit = 29_000.0;
   localparam realtime FlagLead = 3_000.0;
   localparam realtime FlagLag = 1_200.0;
@@ -130,6 +132,8 @@ class lrs_ring_watch;
   // manager secondary: blocking from block_from until an opening
   bit             blocking;
   realtime        block_from;
+  int             newest_change = -1;
+  realtime        newest_change_at;
   realtime        open_times[$];
   lrs_wire_record leak_suspects[$];
   int             leaks_checked;
@@ -170,6 +174,12 @@ class lrs_ring_watch;
   int                close_checked;
   int                seq_errors;
   int                seq_errors_of[4];  // shown sequences, continuity after flushes, order, closing
+  // one enable of the manager, for the closing rounds
+  lrs_wire_record    close_own[$];
+  int                close_value[$];
+  realtime           close_back[int][2];
+  realtime           close_shown_at[$];
+  int                close_shown_seq[$];
 
   function new(lrs_rmii_phy phys[NumSwitches][4], lrs_cable cables[NumSwitches],
                lrs_switch_env envs[NumSwitches]);
@@ -332,11 +342,17 @@ class lrs_ring_watch;
     stale_port(rec);
   endfunction
 
-  // topology changes: the manager's own ones move its secondary, every one flushes
+  // Topology changes: the manager's own ones move its secondary, every one flushes. A copy of a
+  // change marked closed that was queued before an opening leaves after the urgent change that
+  // overtook it, so a copy older than the newest change since the engine started is skipped.
   function void ring_frame(lrs_wire_record rec, int far_sw);
     if (rec.kind != RING_TOPO) return;
     if (!rec.lost && far_sw != manager) flush_times[far_sw].push_back(arrival(rec, 1));
     if (rec.sw != manager || rec.origin != switch_mac[manager]) return;
+    if (engine_changed[manager] > newest_change_at) newest_change = -1;
+    if (newest_change >= 0 && newer16(newest_change, rec.seq)) return;
+    newest_change = rec.seq;
+    newest_change_at = rec.sfd;
     if (flush_times[manager].size() == 0 || flush_times[manager][$] < rec.sfd - 1_000.0)
       flush_times[manager].push_back(rec.sfd);
     if (rec.flags[FlagOpen]) begin
@@ -358,6 +374,7 @@ class lrs_ring_watch;
     primary = primary_port;
     blocking = 1;
     block_from = at;
+    newest_change = -1;
   endfunction
 
   // A manager whose engine is off takes its ring ports from RegPortState, so the port blocked
@@ -366,6 +383,7 @@ class lrs_ring_watch;
     primary = 1 - blocked_port;
     blocking = 1;
     block_from = at;
+    newest_change = -1;
   endfunction
 
   // A client flushes when a ring port becomes Disabled. A port that fails finds its link down or
@@ -656,15 +674,29 @@ class lrs_ring_watch;
   // sfd: a good frame reached it before the earliest decision and within HeardLimit before the
   // latest one, and fewer than two bad frames followed that one up to the latest decision. A
   // good frame that may have ended after the decision is left out.
-  function bit heard(int sw, int port, realtime sfd);
+  function bit heard(int sw, int port, realtime sfd, realtime earliest);
     int bad = 0;
     for (int i = arrivals[sw][port].size() - 1; i >= 0; i--) begin
       realtime at = arrivals[sw][port][i];
       if (at > sfd + FlagLag) continue;
       if (arrival_bad[sw][port][i]) bad++;
-      else if (at <= sfd - FlagLead) return bad < 2 && at > sfd + FlagLag - HeardLimit;
+      else if (at <= earliest) return bad < 2 && at > sfd + FlagLag - HeardLimit;
     end
     return 0;
+  endfunction
+
+  // Earliest hand-over of a frame that a port sent, from the end of the frame before it
+  function realtime handed_from(lrs_wire_record rec);
+    realtime earliest = rec.sfd - FlagLead;
+    for (int i = records.size() - 1; i >= 0; i--) begin
+      lrs_wire_record previous = records[i];
+      if (previous == rec || previous.sw != rec.sw || previous.port != rec.port || previous.stop > rec.sfd)
+        continue;
+      if (rec.sfd - previous.stop <= BackToBack && previous.stop - MacLead < earliest)
+        earliest = previous.stop - MacLead;
+      break;
+    end
+    return earliest;
   endfunction
 
   // 0 while too little of a frame has arrived to tell, 1 for a continuity frame, 2 for any other
@@ -737,7 +769,7 @@ class lrs_ring_watch;
       error($sformatf("%s: flags 0x%02h, only bit 0 may be set", where, data[OffsetFlags]));
     if ((data[OffsetFlags] & 8'h01) != 0) begin
       flagged[rec.sw][rec.port]++;
-      if (heard(rec.sw, rec.port, rec.sfd))
+      if (heard(rec.sw, rec.port, rec.sfd, handed_from(rec)))
         error($sformatf("%s: flagged as hearing nothing, but a good frame reached the port within %.1f us before",
                         where, (HeardLimit - FlagLag) / 1000.0));
     end
@@ -981,13 +1013,39 @@ class lrs_ring_watch;
           seen = {seen, $sformatf(" %0d", change_value[j])};
         end
       end
-      if (current == c.seq) fits = 1;
+      if (current == c.seq || (!fits && silent_change(s, c, current))) fits = 1;
       seq_checked++;
       if (!fits)
         seq_error(0, $sformatf("S%0d.port%0d continuity frame at %.3f us carries topology-change sequence %0d, and the switch held %0d%s around it",
                             s, c.port, c.at / 1000.0, c.seq, current,
                             seen == "" ? "" : {" then", seen}));
     end
+  endfunction
+
+  // A manager may decide a change that never leaves. An opening while no ring port is up drops
+  // it, and an opening replaces a closing change that still waits for the generator or in a queue.
+  // Its continuity frames then show a sequence that none of its changes carried in that enable,
+  // newer than the one it held and older than every change it sends from then on.
+  function bit silent_change(int s, lrs_seq_event_t c, int current);
+    realtime from = 0.0;
+    realtime to = $realtime + 1.0;
+    bit manager_role = 0;
+    foreach (engine_log[s][i])
+      if (engine_log[s][i].at <= c.at) begin
+        from = engine_log[s][i].at;
+        manager_role = engine_log[s][i].on && engine_log[s][i].manager;
+      end else if (engine_log[s][i].at < to) begin
+        to = engine_log[s][i].at;
+      end
+    if (!manager_role || !newer16(c.seq, current)) return 0;
+    foreach (ring_log[i]) begin
+      lrs_wire_record rec = ring_log[i];
+      if (rec.sw != s || rec.kind != RING_TOPO || !rec.good || rec.origin != switch_mac[s] ||
+          rec.sfd < from || rec.sfd > to)
+        continue;
+      if (rec.seq == c.seq || (rec.sfd >= c.at - SampleLead && !newer16(rec.seq, c.seq))) return 0;
+    end
+    return 1;
   endfunction
 
   // Whether frame i of a port may have been offered to the MAC before time f: its SFD follows f
@@ -1096,11 +1154,13 @@ class lrs_ring_watch;
   endfunction
 
   // Closing rounds in bytes 22 and 23 of a manager's test frames and topology changes. Each
-  // enable starts from 0. The first round that returns in both directions sets it, and it is the
-  // last round that carries the restart flag. A change marked closed (not a release) sets it to a
-  // round of which both frames came back before the change left, and its test frames may carry
-  // that value from the decision on, ChangeDelay before. The value never goes back, with the same
-  // allowance for a frame that was offered before a change and left after it. Reports carry 0.
+  // enable starts from 0. The end of the restart sets the round that ended it. A closing, or a
+  // link-up round's return on a closed ring, sets that round and decides a change marked closed,
+  // which an opening can replace before it leaves. A new value must therefore be the newest round
+  // back in both directions when a frame first carries it, and apart from the restart round the
+  // continuity frames must show a change decided between that return and that frame, either a
+  // change marked closed that carries the value or one that never left. Values never go back,
+  // allowing ChangeDelay for a frame offered before a change and sent after it. Reports carry 0.
   function void judge_closing(int s);
     realtime starts[$];
     foreach (engine_log[s][i])
@@ -1117,61 +1177,153 @@ class lrs_ring_watch;
     foreach (starts[n]) begin
       realtime from = starts[n];
       realtime to = (n + 1 < starts.size()) ? starts[n+1] : $realtime + 1.0;
-      lrs_wire_record own[$];
-      realtime back[int][2];
+      realtime first_at[int];
+      lrs_wire_record first_of[int];
+      int values[$];
+      bit sent_change[int];
+      bit claimed[int];
+      int newest_change = 0;
       int restart_round = -1;
+      close_own.delete();
+      close_value.delete();
+      close_back.delete();
+      close_shown_at.delete();
+      close_shown_seq.delete();
       foreach (ring_log[i]) begin
         lrs_wire_record rec = ring_log[i];
         if (rec.sw == s && rec.good && rec.origin == switch_mac[s] && rec.sfd > from &&
             rec.sfd < to && rec.kind inside {RING_TEST, RING_TOPO})
-          own.push_back(rec);
+          close_own.push_back(rec);
       end
-      own.sort() with (item.sfd);
+      close_own.sort() with (item.sfd);
+      foreach (close_own[i]) close_value.push_back(frame_seq(close_own[i].frame, OffsetCloseSeq));
       foreach (records[i]) begin
         lrs_wire_record rec = records[i];
         int far_sw, far_port, k, direction;
         if (!rec.ring || rec.kind != RING_TEST || rec.origin != switch_mac[s] || !rec.good ||
-            rec.lost || rec.cut || rec.corrupted || rec.sfd < from || rec.sfd > to || rec.port >= 2)
+            rec.lost || rec.cut || rec.corrupted || rec.inverted || rec.sfd < from ||
+            rec.sfd > to || rec.port >= 2)
           continue;
         far_end(rec.sw, rec.port, far_sw, far_port, k, direction);
         if (far_sw != s) continue;
-        if (!back.exists(rec.seq)) back[rec.seq] = '{-1.0, -1.0};
-        if (back[rec.seq][far_port] < 0.0) back[rec.seq][far_port] = arrival(rec, 1);
+        if (!close_back.exists(rec.seq)) close_back[rec.seq] = '{-1.0, -1.0};
+        if (close_back[rec.seq][far_port] < 0.0) close_back[rec.seq][far_port] = arrival(rec, 1);
       end
-      foreach (own[i]) if (own[i].kind == RING_TEST && own[i].flags[3]) restart_round = own[i].seq;
-      foreach (own[i]) begin
-        lrs_wire_record rec = own[i];
-        int value = frame_seq(rec.frame, OffsetCloseSeq);
+      foreach (shown[s][i])
+        if (shown[s][i].at > from && shown[s][i].at < to) begin
+          close_shown_at.push_back(shown[s][i].at);
+          close_shown_seq.push_back(shown[s][i].seq);
+          if (newer16(shown[s][i].seq, newest_change)) newest_change = shown[s][i].seq;
+        end
+
+      foreach (close_own[i]) begin
+        lrs_wire_record rec = close_own[i];
+        int value = close_value[i];
+        if (rec.kind == RING_TEST && rec.flags[3]) restart_round = rec.seq;
+        if (rec.kind == RING_TOPO) begin
+          sent_change[rec.seq] = 1;
+          if (newer16(rec.seq, newest_change)) newest_change = rec.seq;
+        end
+        if (!first_at.exists(value)) begin
+          first_at[value] = rec.sfd;
+          first_of[value] = rec;
+          values.push_back(value);
+        end
+      end
+
+      // frame by frame
+      foreach (close_own[i]) begin
+        lrs_wire_record rec = close_own[i];
+        int value = close_value[i];
         bit closing = rec.kind == RING_TOPO && !rec.flags[0] && !rec.flags[2];
-        bit allowed = value == 0 || value == restart_round;
+        realtime back_at = both_back(value);
         int floor = 0;
         close_checked++;
-        if (restart_round >= 0 && back.exists(restart_round) && back[restart_round][0] >= 0.0 &&
-            back[restart_round][1] >= 0.0 &&
-            back[restart_round][0] < rec.sfd - ChangeDelay &&
-            back[restart_round][1] < rec.sfd - ChangeDelay)
+        if (restart_round >= 0 && both_back(restart_round) >= 0.0 &&
+            both_back(restart_round) < rec.sfd - ChangeDelay)
           floor = restart_round;
-        foreach (own[j]) begin
-          if (own[j].sfd < rec.sfd - ChangeDelay &&
-              newer16(frame_seq(own[j].frame, OffsetCloseSeq), floor))
-            floor = frame_seq(own[j].frame, OffsetCloseSeq);
-          if (own[j].kind == RING_TOPO && !own[j].flags[0] && !own[j].flags[2] &&
-              own[j].sfd <= rec.sfd + ChangeDelay &&
-              frame_seq(own[j].frame, OffsetCloseSeq) == value)
-            allowed = 1;
-        end
-        if (closing && !(back.exists(value) && back[value][0] >= 0.0 && back[value][1] >= 0.0 &&
-                         back[value][0] < rec.sfd && back[value][1] < rec.sfd))
+        foreach (close_own[j])
+          if (close_own[j].sfd < rec.sfd - ChangeDelay &&
+              newer16(close_value[j], floor))
+            floor = close_value[j];
+        if (closing && !(back_at >= 0.0 && back_at < rec.sfd))
           seq_error(3, $sformatf("%s: closing round %0d, but that round did not come back in both directions before the change",
                               rec.describe(), value));
-        else if (!allowed)
-          seq_error(3, $sformatf("%s: closing round %0d, neither 0, the restart round %0d nor that of a change marked closed",
-                              rec.describe(), value, restart_round));
+        else if (closing && !decided_between(rec.seq, back_at, first_at[value]))
+          seq_error(3, $sformatf("%s: closing round %0d, but the continuity frames show change %0d decided before round %0d came back at %.3f us or after its value was first sent at %.3f us",
+                              rec.describe(), value, rec.seq, value, back_at / 1000.0,
+                              first_at[value] / 1000.0));
         else if (newer16(floor, value))
           seq_error(3, $sformatf("%s: closing round %0d, older than the %0d set more than %.0f us before",
                               rec.describe(), value, floor, ChangeDelay / 1000.0));
       end
+
+      // value by value, from the first frame that carries it
+      foreach (values[i]) begin
+        int value = values[i];
+        lrs_wire_record rec = first_of[value];
+        int newest = newest_back(first_at[value]);
+        bit decided = 0;
+        if (value == 0) continue;
+        if (newest != value) begin
+          seq_error(3, $sformatf("%s: closing round %0d first carried, but %s",
+                              rec.describe(), value,
+                              newest < 0 ? "no round had come back in both directions" :
+                              $sformatf("the newest round back in both directions was %0d", newest)));
+          continue;
+        end
+        if (value == restart_round) continue;
+        foreach (close_own[j])
+          if (close_own[j].kind == RING_TOPO && !close_own[j].flags[0] && !close_own[j].flags[2] &&
+              close_value[j] == value &&
+              decided_between(close_own[j].seq, both_back(value), first_at[value]))
+            decided = 1;
+        for (int k = 1; !decided && !newer16(k, newest_change) && k < 65536; k++)
+          if (!sent_change.exists(k) && !claimed.exists(k) &&
+              decided_between(k, both_back(value), first_at[value])) begin
+            claimed[k] = 1;
+            decided = 1;
+          end
+        if (!decided)
+          seq_error(3, $sformatf("%s: closing round %0d first carried, but neither the restart, a change marked closed nor a change that never left was decided between its return at %.3f us and this frame",
+                              rec.describe(), value, both_back(value) / 1000.0));
+      end
     end
+  endfunction
+
+  // Time at which both frames of a round were back at the manager, or -1
+  function realtime both_back(int round);
+    if (!close_back.exists(round) || close_back[round][0] < 0.0 || close_back[round][1] < 0.0)
+      return -1.0;
+    return (close_back[round][0] > close_back[round][1]) ? close_back[round][0] :
+        close_back[round][1];
+  endfunction
+
+  // Newest round with both frames back before a time, or -1
+  function int newest_back(realtime limit);
+    int newest = -1;
+    foreach (close_back[round]) begin
+      realtime at = both_back(round);
+      if (at >= 0.0 && at < limit && (newest < 0 || newer16(round, newest))) newest = round;
+    end
+    return newest;
+  endfunction
+
+  // Whether the manager decided topology-change sequence k after a round came back and before a
+  // frame left: no frame of its own showed k or a newer one before the return, and every continuity
+  // frame that it handed over after that frame's SFD shows k or a newer one. The return time is an
+  // upper bound and the decision follows it, so a continuity frame counts as earlier only when it
+  // was handed over a microsecond before.
+  function bit decided_between(int k, realtime back_at, realtime sent_at);
+    foreach (close_own[i])
+      if (close_own[i].kind == RING_TOPO && close_own[i].sfd < back_at && !newer16(k, close_own[i].seq))
+        return 0;
+    foreach (close_shown_at[i]) begin
+      if (close_shown_at[i] + SampleLag < back_at - 1_000.0 && !newer16(k, close_shown_seq[i]))
+        return 0;
+      if (close_shown_at[i] - SampleLead > sent_at && newer16(k, close_shown_seq[i])) return 0;
+    end
+    return 1;
   endfunction
 
   function void judge_sequences();
