@@ -586,8 +586,8 @@ task automatic case_probe(int sw, int port, bit usable[NumSwitches], string when
 endtask
 
 // Probes from one station of every switch
-task automatic case_probe_all(bit usable[NumSwitches], string when);
-  case_settle(1_000.0, when);
+task automatic case_probe_all(bit usable[NumSwitches], string when, real quiet_us = 160.0);
+  case_settle(1_000.0, when, quiet_us);
   for (int s = 0; s < NumSwitches; s++) case_probe(s, 2 + s % 2, usable, when);
 endtask
 
@@ -686,9 +686,10 @@ task automatic case_check_loss_rounds(realtime from, realtime to, int min_rounds
                            p, when));
 endtask
 
-// Waits until no topology change or link report has left a ring port for 160 us, longer than
-// the repeat spacing, so that every drop window has closed
-task automatic case_settle(real timeout_us, string when);
+// Waits until no topology change or link report has left a ring port for quiet_us, so that every
+// drop window has closed. The quiet time must be longer than the repeat spacing, or the wait can
+// end between two copies of a change. The default suits the usual spacing of 124 us.
+task automatic case_settle(real timeout_us, string when, real quiet_us = 160.0);
   realtime limit = $realtime + timeout_us * 1000.0;
   forever begin
     realtime last = -1.0e9;
@@ -698,7 +699,7 @@ task automatic case_settle(real timeout_us, string when);
           if (case_log[s][p].frames[i].ring && case_log[s][p].frames[i].kind != CaseTest &&
               case_log[s][p].frames[i].at > last)
             last = case_log[s][p].frames[i].at;
-    if ($realtime - last > 160_000.0) return;
+    if ($realtime - last > quiet_us * 1000.0) return;
     if ($realtime > limit) begin
       tb_error($sformatf("ring-control frames other than test frames still sent %0.0f us %s",
                          timeout_us, when));

@@ -70,7 +70,7 @@ task automatic model_expect_released(int sw, real timeout_us, string when);
 endtask
 
 // The ring closed and intact: model ports, and a broadcast from every switch
-task automatic model_end_probes();
+task automatic model_end_probes(real quiet_us = 160.0);
   bit cut[NumSwitches];
   bit usable[NumSwitches];
   foreach (cut[k]) cut[k] = 0;
@@ -78,7 +78,7 @@ task automatic model_end_probes();
   usable[0] = 0;
   case_settle_model(1, cut);
   case_expect_model_ports("at the end");
-  case_probe_all(usable, "at the end");
+  case_probe_all(usable, "at the end", quiet_us);
 endtask
 
 // 1. Round k's test frames wait behind 1522-byte frames on S3's port 0 and S1's port 1, both
@@ -433,6 +433,12 @@ endtask
 // releases the held ports.
 localparam int ModelHoldUs = 500;
 localparam realtime ModelEnableNs = 400_000.0;  // from the disable
+localparam int ModelSpacingUs = 500;
+
+// The closing change repeats every 500 us, and each copy reopens the drop windows, so the end
+// probes wait for a quiet time longer than that spacing. A probe sent between two copies can
+// otherwise end at S0 inside the window of the last one and be dropped there.
+localparam real ModelQuietUs = ModelSpacingUs + 160.0;
 
 typedef struct {
   int    origin;
@@ -474,7 +480,7 @@ task automatic test_ring_model_restart_reports();
   int expected_reports, early_old;
   logic [31:0] status;
 
-  enable_ring_engine(100, 3, 3, 500, 16);
+  enable_ring_engine(100, 3, 3, ModelSpacingUs, 16);
   wait_ring_state(0, CaseClosed, 20_000.0);
   case_wait_cnt(0, RCNT_TEST_RETURNED, 2, 200.0, "after the enable", at);
   case_watch_start();
@@ -663,10 +669,10 @@ task automatic test_ring_model_restart_reports();
   model_expect_released(1, 600.0, "after the link-up reports");
   model_expect_released(2, 600.0, "after the link-up reports");
   model_expect_released(3, 600.0, "after the link-up reports");
-  case_settle(1_500.0, "after the release");
+  case_settle(3_000.0, "after the release", ModelQuietUs);
   case_cnt_is(0, RCNT_OPENED, at_enable[RCNT_OPENED], "at the end");
   sb.change_end();
-  model_end_probes();
+  model_end_probes(ModelQuietUs);
 endtask
 
 // dispatch
