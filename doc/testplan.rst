@@ -243,7 +243,7 @@ Each counterexample of the ring protocol model is a ring test:
      - ``ring_model_lost_change``
    * - A test frame sent before a manager restart releases a held port at a client
      - ``ring_model_restart_hold``
-   * - A link-down report written before a manager restart opens the restarted ring. Cable 2 flaps 5 µs after the manager is disabled, before its neighbours find it silent, so both ends report it, and the neighbours then report their own silent ports. The manager is enabled 400 µs after the disable with a hold of 500 µs, so its continuity frames bring the neighbours back held before it starts, and the second copies of the cable 2 reports, written before the restart, reach it between its start and the return of round 1. No round before the return of round 1 may carry the locate flag. Every report received after the start must be stale, the third copies must carry the restart frame's sequences with the test sequence one less, and the ring stays closed.
+   * - A link-down report written before a manager restart opens the restarted ring. Cable 2 flaps 5 µs after the manager is disabled, before its neighbours find it silent, so both ends report it, and the neighbours then report their own silent ports. The manager is enabled 400 µs after the disable with a hold of 500 µs, so its continuity frames bring the neighbours back held before it starts, and the second copies of the cable 2 reports, written before the restart, reach it between its start and the return of round 1. No round before the return of round 1 may carry the locate flag. Every report received after the start must be stale, the third copies must carry the restart frame's sequences with the test sequence one less, and the ring stays closed. The change that closes the ring on the link-up reports repeats every 500 µs here, and each copy reopens the drop windows, so the broadcasts at the end wait until no change or report has left a ring port for 660 µs.
      - ``ring_model_restart_reports``
 
 ``tb_ring_engine`` (``dv/unit/ring``) checks one engine at a time against the transaction-level model of ``dv/model/lrs_ring_engine_model.svh``, with the microsecond tick every 4 cycles, in directed manager and client tests and random rounds. It also runs a protocol ring of four engines joined by behavioural links that relay, stamp, lose frames and cut links, with the invariants checked every cycle and a settling bound after the last link event. The ring fails a run when every ring port forwards while every link carries frames in one direction, and it counts one error for each time this happens.
