@@ -98,9 +98,11 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
 - The protocol model's sizes, what each leaves out and the deliberate faults it catches are listed in [model/README.rst](model/README.rst), which may describe runs that the Results table does not repeat. The table's model figures come from single runs on a machine that other checks shared, and three of them ran beside another model check. The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, with one link event and one lost frame, with short outages that lose up to five frames, with one silent or one-way fault that lasts or is repaired, with two link events and a manager restart, or with two client restarts. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, a client restart together with the data frame, the 30 to 45 cycles between the generator's take and the queue, and faults that pass continuity frames but lose every test frame). Its sizes were run one at a time on two threads on a shared machine, 54 s to 259 s each with the generation and compilation of the checker, 19 minutes for all seven. The two repair sizes and the restart size check no settling, because their liveness pass was too slow. Of its deliberate faults, the old rule that opens on test-frame loss, a release without an indication, rounds without the locate flag, an answer to a locate frame that arrived on the Disabled port and a loss state that ends with a manager port down are caught, with five older ones. Five older faults are not caught, because they concern openings on test-frame loss, which the rules do not make. `FaultNoFreshCheck` and `FaultNoContinuity` ran out of time without a counterexample, and `FaultFlaggedAnyTime` (a flagged report taken at any time) is not caught, because the model has no delay between the generator's take and the queue, which is what that rule guards. The repair together with the data frame (`make model-known`) was not run with this release's rules and has no verdict. In the previous release it was stopped after 75 minutes without an error. The model runs outside CI with `make model`, which needs the Debian package rumur.
-- The protocol model finds a loop that this release does not mend, after a manager restart (size `ring_restart`, 676,431 states, 65 s): round 1 passes a client in one direction, the client's ring port fails and comes back held with note 1, the other frame of round 1, which carries the restart flag, notes the port again with 0, round 1 becomes the closing round at the end of the restart period and releases the port, and a report of the failure carrying 1 then opens the ring with every port forwarding. A mend is proposed and not made: a restart frame of a round that the client has already taken would note a held port with the round itself rather than one less. It was not written into the specification, the model or the RTL, and the case was not simulated on the RTL.
 - The protocol model finds a case that this release does not mend, after a client's engine is disabled and enabled again. Two clients at the ends of a held link that are restarted while the ring is open forget the hold, and the ring is a loop until a later round closes it (so the model enables again only a client that holds no port). It was not simulated on the RTL. The specification's rule that a client's enable starts it with no port held is unchanged.
 - Test-frame loss never opens the ring, so a break that its ends do not report and that the locate rounds do not find keeps the ring closed in the loss state, with the segment behind the break cut off. Every lasting outage on a ring link makes its ends silent within about 30 µs, so such a break needs a fault that passes continuity frames but loses every test frame, or a client that cannot send its report (both of its ring ports down). Software sees the loss state in `RegRingStatus` and the test-loss interrupt.
+- The classifier decides every frame taken before a ring-control frame before the ring engine hears of it, and takes no frame until the flush, windows and port states that the engine sets on it are seen, so an opening or closing caused by a received frame never changes the destinations or the learn of a frame that ended before it. A flush that no received frame causes (an opening at a round's end in the loss state, the repeats of a topology change, a client's own ring port going Disabled, `RegFdbFlush`) has no such hold. A frame taken in the last three cycles before it, or a few more when the forwarding database stalls, is still compared after the flush and learns with the new epoch, so its entry survives that flush. Its destinations are not affected. Closing this needs the epoch of the take carried into the learn, which was not done. The hold lasts a fixed three cycles after the engine hears of the frame (`EngineLag` in `lrs_classifier`), matched to the ring engine's present latency, and no assertion checks that match.
+- `ring_restart_note` needs a link-down report that reaches the manager after a later round has passed the client. Every copy that the client sends after the restart frame carries one less, and every earlier copy travels ahead of that frame, and the cables of the testbench never delay a frame, so the test holds the client's first copy back (the manager receives it as an aborted frame) and plays the same bytes into the manager's primary later. The loop it shows on the RTL before the mend therefore rests on that delay, while the early release of the held port fails without it.
+- The ring checks cannot tell a closing round that the manager forgot after its change marked closed was replaced before it left from an opening whose change was dropped, so that fault would pass them.
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
 - The ring tests of short outages (`ring_urgent_bit_errors`, `ring_short_outages`, `ring_outage_link_up`, `ring_outage_return`) keep their outages to 4 to 7 µs both ways and 8 to 12 µs one way, well below the silence. Outages of about 10 to 30 µs, which an end may or may not find, are covered only by the ring of engines in the unit testbench, which has no link continuity. In every cut of `ring_cut_timing` a report from an end of the cable reached the manager first, so the path on which every report is lost and only a locate round finds the break is measured only in the unit testbench (`locate_finds_link`, opening within 320 µs of the cut).
 - The manager's formal properties for the new rules (`mgr_open_indicated`, `mgr_secondary_indicated`, `mgr_release_indicated`, `mgr_mark_indicated`) are proved by PDR on a constrained harness (P = 50 µs, N = 2, a tick every cycle), and they are weaker than the specification: any link-down report counts as an indication for 4 cycles. A fault in them may show only as a time-out of that proof, which fails the target, because PDR gave no answer within 900 s on a planted fault that opens the ring on a shared loss. The client's formal shadow takes the client's own count of waiting copies in the stretches where a flagged copy may be withdrawn or dropped, so the number of copies kept across them is not checked.
