@@ -58,6 +58,7 @@ const
   FaultLossEndsPortDown: false;
   FaultOldRelease: false;
   FaultWindowNoWait: false;
+  FaultRestartNoteLess: false;
 
 type
   Station: 0..2;
@@ -475,6 +476,15 @@ begin
   end;
 end;
 
+-- a test frame with the restart flag can still reach a client
+function RestartFrameDue(): boolean;
+begin
+  return restarting |
+         exists st: Station do exists p: Port do
+           chan[st][p].full[TestPlace] & chan[st][p].slot[TestPlace].restart
+         end end;
+end;
+
 -- Values that no rule reads again before writing them are cleared, so that
 -- states differing only in them are stored once. An open manager writes its
 -- miss counts at the end of a round that returned both ways before any
@@ -485,7 +495,8 @@ end;
 -- probe flags only when a round comes back both ways. An indication matters only to an
 -- urgent round that can release or clear a mark, and the first locate round
 -- only until the restart ends. A client's last test sequence matters
--- only when one of its ports fails or returns, and the round-start flag of a
+-- only when one of its ports fails or returns, or while a restart frame can
+-- still reach it with a port held, and the round-start flag of a
 -- direction only while it carries nothing. The close round is also read by
 -- held ports and link-up reports. A wait is over once the neighbour has
 -- shown its change. Once the data frame has left every link, the receipts,
@@ -523,7 +534,9 @@ begin
   if !restarting then undefine firstLocate; end;
   if !PortEventsLeft() then
     for c: Client do
-      if known[c] then lastTest[c] := 0; end;
+      if known[c] & (!RestartFrameDue() | (!held[c][0] & !held[c][1])) then
+        lastTest[c] := 0;
+      end;
     end;
   end;
   for st: Station do
@@ -927,7 +940,7 @@ begin
 end;
 
 procedure ClientReceive(c: Client; p: Port; f: Frame; busy: boolean);
-var relayed: boolean; acts: boolean; moved: boolean;
+var relayed: boolean; acts: boolean; moved: boolean; taken: boolean;
 begin
   if (f.kind = LinkDown | f.kind = LinkUp) & f.origin = c then
     error "client received its own link report";
@@ -964,6 +977,8 @@ begin
         for q: Port do undefine awaited[c][q]; end;
       end;
       moved := !known[c] | f.cseq != lastChange[c];
+      taken := false;
+      if known[c] & f.restart then taken := lastTest[c] = f.tseq; end;
       known[c] := true;
       lastTest[c] := f.tseq;
       lastChange[c] := f.cseq;
@@ -973,10 +988,14 @@ begin
           OpenWindow(c, 1 - p, f.cseq);
         end;
       end;
+      -- A held port notes one less, so that a round closing from here on is
+      -- newer than the note. If the round's other frame was taken already,
+      -- it may have passed before the port failed, and the port notes the
+      -- round itself.
       for q: Port do
         if held[c][q] then
           notedTest[c][q] := f.tseq;
-          Older(notedTest[c][q]);
+          if !taken | FaultRestartNoteLess then Older(notedTest[c][q]); end;
           if NotesChange() then notedChange[c][q] := f.cseq; end;
         end;
         -- the failure came before this round, so its reports stay stale
