@@ -7,8 +7,10 @@
 RUMUR ?= rumur
 MODEL_DIR := $(BUILD)/model
 MODEL_THREADS ?= 2
-MODEL_SIZES := ring ring_outage ring_silent_oneway ring_silent_link \
-  $(foreach link,0 1 2,ring_repair_oneway$(link) ring_repair_link$(link)) \
+repair_sizes := ring_repair_oneway0 ring_repair_link0 \
+  ring_repair_oneway1_end0 ring_repair_oneway1_end1 ring_repair_link1 \
+  ring_repair_oneway2 ring_repair_link2
+MODEL_SIZES := ring ring_outage ring_silent_oneway ring_silent_link $(repair_sizes) \
   ring_restart ring_client ring_close_report ring_close_data
 MODEL_KNOWN := ring_repair_data
 
@@ -21,8 +23,11 @@ size_ring_silent_link := MaxLinkEvents=0 FrameLosses=false OneWayFaults=false
 # together cover a fault on any link.
 repair_oneway := MaxLinkEvents=0 FrameLosses=false SilentLinks=false MaxRepairs=1 DataFrames=0
 repair_link := MaxLinkEvents=0 FrameLosses=false OneWayFaults=false MaxRepairs=1 DataFrames=0
-$(foreach link,0 1 2,$(eval size_ring_repair_oneway$(link) := $(repair_oneway) SilentLink=$(link)))
+$(foreach link,0 2,$(eval size_ring_repair_oneway$(link) := $(repair_oneway) SilentLink=$(link)))
 $(foreach link,0 1 2,$(eval size_ring_repair_link$(link) := $(repair_link) SilentLink=$(link)))
+# A one-way fault on link 1 is split again by the end that hears nothing.
+$(foreach end,0 1,$(eval size_ring_repair_oneway1_end$(end) := \
+  $(repair_oneway) SilentLink=1 DeafEnd=$(end)))
 size_ring_repair_data := MaxLinkEvents=0 FrameLosses=false MaxRepairs=1
 size_ring_restart := MaxLinkEvents=2 MaxRestarts=1 MaxFaults=0 DataFrames=0
 size_ring_client := MaxClientRestarts=2 SilentFaults=false DataFrames=0
@@ -32,8 +37,7 @@ size_ring_close_data := MaxLinkEvents=0 ReturnedLink=0 MaxFaults=0 SilentFaults=
 
 # Their liveness pass proved a few hundred states a second, or took the size
 # past five minutes, so these check the invariants and deadlocks only.
-no_liveness := $(foreach link,0 1 2,ring_repair_oneway$(link) ring_repair_link$(link)) \
-  ring_repair_data ring_restart ring_close_report ring_close_data
+no_liveness := $(repair_sizes) ring_repair_data ring_restart ring_close_report ring_close_data
 comma := ,
 
 .PHONY: model model-known model-fault

@@ -20,6 +20,9 @@ const
   -- link that silent faults fall on (3 for none and for any)
   ReturnedLink: 3;
   SilentLink: 3;
+  -- the end that a one-way fault leaves hearing nothing: the end at port 0
+  -- (0), the end at port 1 (1), or either (2)
+  DeafEnd: 2;
 
   -- Deliberate faults for showing the counterexamples. Every one must be
   -- false for the protocol as specified.
@@ -1407,7 +1410,7 @@ ruleset st: Station; p: Port do
 
   rule "one-way fault"
     SilentFaults & OneWayFaults & linkUp[LinkOf(st, p)] & faults < MaxFaults &
-    (SilentLink = 3 | SilentLink = LinkOf(st, p))
+    (SilentLink = 3 | SilentLink = LinkOf(st, p)) & (DeafEnd = 2 | DeafEnd = 1 - p)
   ==>
   begin
     faulty[st][p] := true;
