@@ -58,15 +58,15 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Line and branch coverage of the RTL over every Verilator run of `make test` | 99.5% of lines (3,538 of 3,557) and 98.4% of branches (1,375 of 1,397), every unit folder 91.3% or more, 46 of 46 cover points over 168 runs | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
 | Formal properties | 47 proved by k-induction (unbounded), 4 bounded to depth 130, 1 cover reached | every property proved or bounded with its depth | `make formal` |
-| Ring protocol model, three stations, one link event, one lost frame or late round, and a data frame | 350,995 states, no error, 230 s | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, short outages that lose up to five frames on any link, and a data frame | 340,991 states, no error, 192 s | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, one one-way link fault that lasts and a data frame | 803,685 states, no error (run beside another check, time not kept) | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, one silent link fault that lasts and a data frame | 422,638 states, no error (run beside another check, time not kept) | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, one one-way or silent fault on one link and its repair, six sizes by link and kind (invariants and deadlocks only) | 140,795 to 2,338,531 states, no error, 89 s to 323 s each (the two sizes of link 1 take 311 s and 323 s, over the five-minute aim) | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, an open ring whose link has come back, one one-way fault and repeated reports (invariants and deadlocks only) | 1,657,634 states, no error, 372 s beside another check | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, an open ring whose link has come back and a data frame (invariants and deadlocks only) | 794,295 states, no error, 252 s beside another check | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, two link events and a manager restart (invariants and deadlocks only) | error: a data loop after 676,431 states, 153 s (see known issues) | no error, at most 5 minutes | `make model` |
-| Ring protocol model, three stations, one link event, two client restarts and one lost frame | no error, 113 s (states not kept) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one link event, one lost frame or late round, and a data frame | 350,995 states, no error, 587 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, short outages that lose up to five frames on any link, and a data frame | 340,991 states, no error, 472 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one one-way link fault that lasts and a data frame | 803,685 states, no error, 474 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one silent link fault that lasts and a data frame | 422,638 states, no error, 540 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one one-way or silent fault on one link and its repair, seven sizes by link and kind, with the one-way fault on link 1 split by the end that hears nothing (invariants and deadlocks only) | 140,795 to 2,279,189 states, no error, 193 s to 382 s each on links 0 and 2, 273 s and 852 s for the two halves of the one-way fault on link 1 (1,616,640 states each, the first run at a load average of about 10) and 790 s for the silent link on link 1 (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, an open ring whose link has come back, one one-way fault and repeated reports (invariants and deadlocks only) | 1,657,634 states, no error, 845 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, an open ring whose link has come back and a data frame (invariants and deadlocks only) | 794,295 states, no error, 747 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, two link events and a manager restart (invariants and deadlocks only) | 2,750,159 states, no error, 415 s at a load average of about 10 to 17 (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
+| Ring protocol model, three stations, one link event, two client restarts and one lost frame | 203,208 states, no error, 408 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one silent or one-way link fault, its repair and a data frame (invariants and deadlocks only) | not run with this release's rules, no verdict | no error, at most 5 minutes | `make model-known` |
 | Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +1.85 ns and +5.72 ns, clock crossings +7.42 ns or more against their one-period bound | ≥ 0 | `make synth` |
 | Cells (registers), standard-cell and macro area | 107,936 (22,051), 1.88 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
@@ -97,8 +97,8 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,762 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
-- The protocol model's sizes, what each leaves out and the deliberate faults it catches are listed in [model/README.rst](model/README.rst), which may describe runs that the Results table does not repeat. The table's model figures come from single runs on a machine that other checks shared, and three of them ran beside another model check. The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, with one link event and one lost frame, with short outages that lose up to five frames, with one silent or one-way fault that lasts or is repaired, with two link events and a manager restart, or with two client restarts. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, a client restart together with the data frame, the 30 to 45 cycles between the generator's take and the queue, and faults that pass continuity frames but lose every test frame). Its sizes were run one at a time on two threads on a shared machine, 54 s to 259 s each with the generation and compilation of the checker, 19 minutes for all seven. The two repair sizes and the restart size check no settling, because their liveness pass was too slow. Of its deliberate faults, the old rule that opens on test-frame loss, a release without an indication, rounds without the locate flag, an answer to a locate frame that arrived on the Disabled port and a loss state that ends with a manager port down are caught, with five older ones. Five older faults are not caught, because they concern openings on test-frame loss, which the rules do not make. `FaultNoFreshCheck` and `FaultNoContinuity` ran out of time without a counterexample, and `FaultFlaggedAnyTime` (a flagged report taken at any time) is not caught, because the model has no delay between the generator's take and the queue, which is what that rule guards. The repair together with the data frame (`make model-known`) was not run with this release's rules and has no verdict. In the previous release it was stopped after 75 minutes without an error. The model runs outside CI with `make model`, which needs the Debian package rumur.
-- The protocol model finds a loop that this release does not mend, after a manager restart (size `ring_restart`, 676,431 states, 65 s): round 1 passes a client in one direction, the client's ring port fails and comes back held with note 1, the other frame of round 1, which carries the restart flag, notes the port again with 0, round 1 becomes the closing round at the end of the restart period and releases the port, and a report of the failure carrying 1 then opens the ring with every port forwarding. A mend is proposed and not made: a restart frame of a round that the client has already taken would note a held port with the round itself rather than one less. It was not written into the specification, the model or the RTL, and the case was not simulated on the RTL.
+- The protocol model's sizes, what each leaves out and the deliberate faults it catches are listed in [model/README.rst](model/README.rst), which may describe runs that the Results table does not repeat. The table's model figures come from single runs, each beside a second model check on a machine that simulation jobs shared. The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, with one link event and one lost frame, with short outages that lose up to five frames, with one silent or one-way fault that lasts or is repaired, with two link events and a manager restart, or with two client restarts. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, a client restart together with the data frame, the 30 to 45 cycles between the generator's take and the queue, and faults that pass continuity frames but lose every test frame). The repair and restart sizes check no settling, because their liveness pass was too slow. Of its deliberate faults, the note one less that a restart frame gave a held port whose round the client had already taken, the old rule that opens on test-frame loss, a release without an indication, rounds without the locate flag, an answer to a locate frame that arrived on the Disabled port and a loss state that ends with a manager port down are caught, with five older ones. Five older faults are not caught, because they concern openings on test-frame loss, which the rules do not make. `FaultNoFreshCheck` and `FaultNoContinuity` ran out of time without a counterexample, and `FaultFlaggedAnyTime` (a flagged report taken at any time) is not caught, because the model has no delay between the generator's take and the queue, which is what that rule guards. The repair together with the data frame (`make model-known`) was not run with this release's rules and has no verdict. In the previous release it was stopped after 75 minutes without an error. The model runs outside CI with `make model`, which needs the Debian package rumur.
+- Most sizes of the protocol model ran past the five-minute aim in this release's runs, which shared the 8-core machine with a second model check and simulation jobs at a load average of 17 to 39. There the generation and compilation of a checker alone took 2.5 to 4.5 minutes, against about 60 s at a load of 10, and the searches ran at about a quarter of the speed. At the higher load only three repair sizes of links 0 and 2 finished within five minutes (193 s to 289 s), and the one-way fault on link 2 took 382 s. The restart size with two link events (2,750,159 states) is over five minutes at a load of 10 to 17 as well (415 s). It and the silent link on link 1 were split by the link events, the order of the restart and the end that finds the fault, and each split left almost all of the states in one size, because most states come after the events, so both are kept whole. Only the one-way fault on link 1, split by the end that hears nothing, came down from 2,338,531 to 1,616,640 states per size, and one half took 273 s at a load of 10. The sizes were not timed on a machine without other jobs.
 - The protocol model finds a case that this release does not mend, after a client's engine is disabled and enabled again. Two clients at the ends of a held link that are restarted while the ring is open forget the hold, and the ring is a loop until a later round closes it (so the model enables again only a client that holds no port). It was not simulated on the RTL. The specification's rule that a client's enable starts it with no port held is unchanged.
 - Test-frame loss never opens the ring, so a break that its ends do not report and that the locate rounds do not find keeps the ring closed in the loss state, with the segment behind the break cut off. Every lasting outage on a ring link makes its ends silent within about 30 µs, so such a break needs a fault that passes continuity frames but loses every test frame, or a client that cannot send its report (both of its ring ports down). Software sees the loss state in `RegRingStatus` and the test-loss interrupt.
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
