@@ -57,7 +57,7 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
 | Line and branch coverage of the RTL over every Verilator run of `make test` | 99.5% of lines (3,538 of 3,557) and 98.4% of branches (1,375 of 1,397), every unit folder 91.3% or more, 46 of 46 cover points over 168 runs | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
-| Formal properties | 47 proved by k-induction (unbounded), 4 bounded to depth 130, 1 cover reached | every property proved or bounded with its depth | `make formal` |
+| Formal properties | 62 proved without a bound (58 by k-induction, 4 by PDR), 1 cover reached | every property proved or bounded with its depth | `make formal` |
 | Ring protocol model, three stations, one link event, one lost frame or late round, and a data frame | 350,995 states, no error, 587 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, short outages that lose up to five frames on any link, and a data frame | 340,991 states, no error, 472 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one one-way link fault that lasts and a data frame | 803,685 states, no error, 474 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
