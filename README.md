@@ -68,17 +68,17 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Ring protocol model, three stations, two link events and a manager restart (invariants and deadlocks only) | 2,750,159 states, no error, 415 s at a load average of about 10 to 17 (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one link event, two client restarts and one lost frame | 203,208 states, no error, 408 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
 | Ring protocol model, three stations, one silent or one-way link fault, its repair and a data frame (invariants and deadlocks only) | not run with this release's rules, no verdict | no error, at most 5 minutes | `make model-known` |
-| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +0.59 ns and +5.72 ns, clock crossings +7.98 ns or more against their one-period bound | ≥ 0 | `make synth` |
-| Cells (registers), standard-cell and macro area | 107,802 (22,052), 1.88 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
-| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 69.5% used (cells and macros), standard cells 2.34 mm² after layout | | `make pnr` |
-| Routed nets, router DRC violations | 145,470 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
-| Worst setup slack after routing, slow corner (1.08 V) | core +3.48 ns, RMII +6.27 ns | ≥ 0 | `make pnr` |
-| Worst setup slack after routing, fast corner (1.32 V) | core +7.91 ns, RMII +6.15 ns | ≥ 0 | `make pnr` |
-| Worst hold slack after routing, slow and fast corner | core +0.51 and +0.21 ns, RMII +0.81 and +0.33 ns | ≥ 0 | `make pnr` |
-| Clock crossings after routing, setup against the one-period bound and hold, slow and fast corner | setup +8.05 and +12.57 ns, hold +0.73 and +0.32 ns | ≥ 0 | `make pnr` |
-| SRAM read paths, slow corner | 6.3 ns (512 deep) to 9.5 ns (8192 × 32) clock to data, +5.2 ns or more to the read register | ≥ 0 | `make pnr` |
+| Synthesis, worst setup slack at the slow corner, core 64 MHz and RMII 50 MHz | +0.55 ns and +5.72 ns, clock crossings +7.78 ns or more against their one-period bound | ≥ 0 | `make synth` |
+| Cells (registers), standard-cell and macro area | 108,089 (22,090), 1.88 mm² + 3.48 mm² for 15 SRAM macros | | `make synth` |
+| Layout, die and core | 3,200 × 2,700 µm (8.64 mm²), core 8.39 mm², 69.7% used (cells and macros), standard cells 2.36 mm² after layout | | `make pnr` |
+| Routed nets, router DRC violations | 149,750 nets all routed, 0 violations, 0 antenna violations | all routed, 0 | `make pnr` |
+| Worst setup slack after routing, slow corner (1.08 V) | core +3.50 ns, RMII +6.26 ns | ≥ 0 | `make pnr` |
+| Worst setup slack after routing, fast corner (1.32 V) | core +7.94 ns, RMII +6.14 ns | ≥ 0 | `make pnr` |
+| Worst hold slack after routing, slow and fast corner | core +0.55 and +0.23 ns, RMII +0.81 and +0.32 ns | ≥ 0 | `make pnr` |
+| Clock crossings after routing, setup against the one-period bound and hold, slow and fast corner | setup +8.52 and +12.72 ns, hold +0.58 and +0.28 ns | ≥ 0 | `make pnr` |
+| SRAM read paths, slow corner | 6.3 ns (512 deep) to 9.4 ns (8192 × 32) clock to data, +4.97 ns or more to the read register | ≥ 0 | `make pnr` |
 | Max slew, capacitance and fanout violations | 0, 0, 0 | 0 | `make pnr` |
-| Power at the flow's default activity, slow and fast corner | 89.1 mW and 140.0 mW | | `make pnr` |
+| Power at the flow's default activity, slow and fast corner | 76.6 mW and 119.0 mW | | `make pnr` |
 | PDK DRC of one window of 600 × 600 µm, rule tables without density | 0 violations, 8 markers inside the PDK's SRAM cell waived (see known issues) | 0 | `make pnr` |
 | PDK DRC and LVS of the whole die | not run on this layout (neither finished on the layout of commit 3569cf6, see known issues) | 0 | `make pnr-drc`, `make pnr-lvs` |
 | Routed and synthesized netlists against the RTL | equal (exit 0), 86 outputs and the pins of 15 macros compared | exit 0 | `make equiv-pnr`, `make equiv` |
@@ -87,14 +87,14 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 
 The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 604766c, with all 161 Verilator runs merged. In `ring_cut_timing` the PHYs keep their links up for 1.1 ms after the cut, and every cut is found by the two ends of the cut link, which hear nothing for 30 µs, become silent and report it, so the opening follows the first of those reports. The figure therefore does not measure an opening on test-frame loss alone, which from the test-round rules comes about 150 to 260 µs after the loss begins and which a cut no longer causes.
 
-The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit e904453, which holds the RTL of commit 6d8fb16 and this release's constraints and layout settings. The flow took 12 min 57 s on 4 cores and the DRC of the window 36 min 41 s in one process, on a machine that test runs shared, with the equivalence proof and gate-level runs of the routed netlist running beside the DRC. The synthesis tool sizes the netlist to its own layout estimate, which met with 0.04 ns to spare, and the report slack of +0.59 ns is where that sizing landed rather than a measure of logic depth. The estimate's latest path runs from the ring engine's enable register to the egress queues, as it did for the RTL before the ring client's last change, whose report slack was +1.85 ns. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,793 to 148,818 frames/s and 8,127 frames/s per port and no drops.
+The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit 1394cd7, which holds the RTL of this release (commit 1114286) and its constraints and layout settings. The flow took 17 min 41 s on 4 cores and the DRC of the window 14 min 11 s in one process, on a machine that test runs shared. The synthesis tool sizes the netlist to its own layout estimate, which met with 0.24 ns to spare, and the report slack of +0.55 ns is where that sizing landed rather than a measure of logic depth. The estimate's latest path runs from the ring engine's enable register to the egress queues, as it did for the RTL before the ring client's and the classifier's last changes, whose report slack was +1.85 ns. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,793 to 148,818 frames/s and 8,127 frames/s per port and no drops.
 
 ## Known issues
 
 - The four-switch tests of the three cases this release mends run as known issues: `ring_release_late_report`, `ring_release_report_repeat`, `ring_release_early_change` and `ring_release_random` (late link-down reports after a port came back and was released), `ring_purge_closing` (frames queued on the secondary's side at a closing) and `ring_purge_lost_opening` (a lost first copy of an opening change). Each failed on the RTL before this change, in the simulator and in Verilator, on the fault itself (a loop, or a frame received twice or back at its source). On this release's RTL each reached its case with no loop, no frame received twice and none back at its source, but each still failed on the ring checks' judgement of the continuity frame that follows a flush, written before the rule that lets urgent frames go first. Those checks were then changed, and `ring_cut_timing` and `ring_link_down_heal` pass with them, but the six tests were not run again with the final checks, so they stay marked. `ring_purge_closing` runs 8 closings in `make test` (the case was seen once in 64, and `+PURGE_CLOSINGS=64` runs those, about 50 minutes in Verilator). `ring_release_random` did not show the old fault on seed 3.
 - Every drop window now stays open until the port's neighbour has shown the change in a continuity frame, a topology change or a test frame. The neighbour sends that continuity frame after the frame it is sending, so under full-size traffic a ring port drops its neighbour's data for up to about 130 µs plus W after every change, where it dropped for W alone before, and for as long as a repeat takes where the first copy of the change was lost. The protection relies on every switch of the ring running its engine, as the specification already requires.
 - The clean-clone run of `.ci/run` on commit 340a7ea with an empty HOME took 35 minutes on an 8-core machine that other test runs shared for its first part, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 226 CPU-minutes, most of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
-- The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,894 in this release's run).
+- The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,876 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
 - The protocol model's sizes, what each leaves out and the deliberate faults it catches are listed in [model/README.rst](model/README.rst), which may describe runs that the Results table does not repeat. The table's model figures come from single runs, each beside a second model check on a machine that simulation jobs shared. The Murphi model in `model/` follows the specification at small sizes: a manager and two clients, with one link event and one lost frame, with short outages that lose up to five frames, with one silent or one-way fault that lasts or is repaired, with two link events and a manager restart, or with two client restarts. [model/README.rst](model/README.rst) lists what it leaves out (among them a second manager, more than two clients, the 16,384-round count of held ports, a client restart together with the data frame, the 30 to 45 cycles between the generator's take and the queue, and faults that pass continuity frames but lose every test frame). The repair and restart sizes check no settling, because their liveness pass was too slow. Of its deliberate faults, the note one less that a restart frame gave a held port whose round the client had already taken, the old rule that opens on test-frame loss, a release without an indication, rounds without the locate flag, an answer to a locate frame that arrived on the Disabled port and a loss state that ends with a manager port down are caught, with five older ones. Five older faults are not caught, because they concern openings on test-frame loss, which the rules do not make. `FaultNoFreshCheck` and `FaultNoContinuity` ran out of time without a counterexample, and `FaultFlaggedAnyTime` (a flagged report taken at any time) is not caught, because the model has no delay between the generator's take and the queue, which is what that rule guards. The repair together with the data frame (`make model-known`) was not run with this release's rules and has no verdict. In the previous release it was stopped after 75 minutes without an error. The model runs outside CI with `make model`, which needs the Debian package rumur.
@@ -107,8 +107,8 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
 - The ring tests of short outages (`ring_urgent_bit_errors`, `ring_short_outages`, `ring_outage_link_up`, `ring_outage_return`) keep their outages to 4 to 7 µs both ways and 8 to 12 µs one way, well below the silence. Outages of about 10 to 30 µs, which an end may or may not find, are covered only by the ring of engines in the unit testbench, which has no link continuity. In every cut of `ring_cut_timing` a report from an end of the cable reached the manager first, so the path on which every report is lost and only a locate round finds the break is measured only in the unit testbench (`locate_finds_link`, opening within 320 µs of the cut).
 - The manager's formal properties for the new rules (`mgr_open_indicated`, `mgr_secondary_indicated`, `mgr_release_indicated`, `mgr_mark_indicated`) are proved by PDR on a constrained harness (P = 50 µs, N = 2, a tick every cycle), and they are weaker than the specification: any link-down report counts as an indication for 4 cycles. A fault in them may show only as a time-out of that proof, which fails the target, because PDR gave no answer within 900 s on a planted fault that opens the ring on a shared loss. The client's formal shadow takes the client's own count of waiting copies in the stretches where a flagged copy may be withdrawn or dropped, so the number of copies kept across them is not checked.
-- Power at the flow's default switching activity rose from 76.0 mW to 89.1 mW at the slow corner with this release's ring engine and link changes, for about 2% more cells. Power has no target, and the cause was not traced.
-- The capacitance limits are met after routing with little to spare. The incremental global route after each design repair moves nets around congestion, and the first layout of this release's RTL ended with three drivers over their 0.30 pF limit (0.35 to 0.36 pF) after the final extraction. The repair after global route now runs three passes, each on the routes of the one before. In the layout above the global-route parasitics after the third pass still showed 5 slew and 5 capacitance violations (up to 0.08 pF over the limit), and the final extraction showed none, so a later change of the RTL or the settings may bring such violations back.
+- Power at the flow's default switching activity moves between layouts by more than the RTL explains. It was 76.0 mW at the slow corner before this release's ring engine and link changes, 91.4 mW and then 89.1 mW on two layouts of earlier forms of this release's RTL, and 76.6 mW on the layout above, each for about the same number of cells. Power has no target, and the cause was not traced.
+- The capacitance limits are met after routing with little to spare. The incremental global route after each design repair moves nets around congestion, and the first layout of this release's RTL ended with three drivers over their 0.30 pF limit (0.35 to 0.36 pF) after the final extraction. The repair after global route now runs three passes, each on the routes of the one before. In a layout of an earlier form of this release's RTL the global-route parasitics after the third pass still showed 5 slew and 5 capacitance violations (up to 0.08 pF over the limit), and the final extraction showed none. In the layout above the third pass found none left. A later change of the RTL or the settings may bring such violations back.
 - Two continuity frames lost in a row on an idle ring link leave about 31 µs without a frame, at the edge of the 29 to 31 µs silence, so the port may or may not be taken as failed. One lost frame never is, and three always are.
 - With the engine enabled, test frames take about 6.7% of each ring port at P = 100 µs (13% at 50 µs), so a ring port offered 64-byte data at full line rate is oversubscribed and tail-drops. The line-rate test runs with the engine disabled.
 - At P = 50 µs the fast profile has little margin. In `ring_false_open_fast` under full-size unicast traffic the urgent round trip on the four-switch ring reached 34.2 µs against the 60 µs wait, and 51 test frames of normal rounds were lost in 1.5 ms (Verilator runs of both seeds in an earlier release). The ring stayed closed in both.
