@@ -458,15 +458,16 @@ endtask
 // No port is Disabled, so the mark must stay until a round back both ways closes the ring, and
 // until then S0 must never forward on both ring ports.
 task automatic test_ring_outage_return();
-  realtime reset_at, back_at, at, closed_at;
+  realtime reset_at, back_at, at, closed_at, traffic_end;
   int caught[2];
   logic [31:0] status;
 
   for (int s = 0; s < NumSwitches; s++) case_clear_cnt(s);
   case_watch_start();
   sb.change_begin();
-  case_traffic(2, 2, 40.0, $realtime + 900_000.0, 128);
-  case_traffic(3, 3, 40.0, $realtime + 900_000.0, 128);
+  traffic_end = $realtime + 900_000.0;
+  case_traffic(2, 2, 40.0, traffic_end, 128);
+  case_traffic(3, 3, 40.0, traffic_end, 128);
   wait_us(40.0);
 
   reset_at = $realtime;
@@ -514,6 +515,9 @@ task automatic test_ring_outage_return();
   case_cnt_is(RingManager, RCNT_OPENED, 1, "at the end");
   case_cnt_is(RingManager, RCNT_CLOSED, 1, "at the end");
   case_expect_status(RingManager, 8'h01, 8'h3F, "at the end");
+
+  // The probes allow for the trip round an idle ring, so the broadcasts must stop and drain first.
+  case_wait_until(traffic_end + 100_000.0);
   rule_end_probes();
 endtask
 
