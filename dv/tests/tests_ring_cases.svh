@@ -59,8 +59,9 @@ class case_port_log extends lrs_frame_sink;
       entry.topo = int'(get_be(frame.data, 18, 2));
       entry.origin = get_mac(frame.data, 6);
       entry.data = frame.data;
-    end else if (frame.size() >= 20 && get_be(frame.data, 14, 2) == 64'(PayloadMagic)) begin
-      // read the id from the header, so that a frame cut short is still known
+    end else if (frame.size() >= 24 && get_be(frame.data, 14, 2) == 64'(PayloadMagic)) begin
+      // Read the id from the header, so that a frame cut short is still known. The last four
+      // bytes of a cut frame are its complemented FCS, so one cut before byte 20 has no id.
       entry.uid = longint'(get_be(frame.data, 16, 4));
     end
     frames.push_back(entry);
@@ -348,6 +349,7 @@ endfunction
 task automatic case_check_aborts(output int aborts, output int by_test, output int by_flush,
                                  input bit no_flush = 0, input realtime judged_before = 1.0e18);
   int unjudged = 0;
+  int no_id = 0;
   aborts = 0;
   by_test = 0;
   by_flush = 0;
@@ -360,7 +362,11 @@ task automatic case_check_aborts(output int aborts, output int by_test, output i
         case_sent next = null;
         int copies = 0;
         realtime link_at;
-        if (!frames[i].aborted || frames[i].uid < 0 || frames[i].at > judged_before) continue;
+        if (!frames[i].aborted || frames[i].at > judged_before) continue;
+        if (frames[i].uid < 0) begin
+          if (!frames[i].ring) no_id++;
+          continue;
+        end
         aborts++;
         for (int j = i + 1; j < frames.size(); j++) begin
           if (next == null && frames[j].ring) next = frames[j];
@@ -425,6 +431,8 @@ task automatic case_check_aborts(output int aborts, output int by_test, output i
     end
   if (unjudged != 0)
     $display("aborts: %0d cut frames not judged, no data frame was logged behind their urgent frame", unjudged);
+  if (no_id != 0)
+    $display("aborts: %0d frames cut before their id not judged", no_id);
 endtask
 
 // stimulus
