@@ -91,7 +91,7 @@ A test never passes without the check it names. Every wait with a limit (for a s
      - ``ring_late_test``
    * - RMII reset of the manager's primary, and of its secondary, on a closed ring (S4)
      - ``ring_manager_port_reset``, ``ring_secondary_reset``
-   * - A data frame aborted by an urgent frame, resent once intact, or discarded after a flush (S6)
+   * - A data frame aborted by an urgent frame, resent once intact, or discarded after a flush (S6). A frame cut before byte 20 carries no id ahead of its complemented FCS, so it is counted and left unjudged.
      - ``ring_abort_resend``
    * - Every repeat of a closing topology change lost (R2): the closed manager answers the link-up reports and their repeats with exactly one change, sent R = 3 times
      - ``ring_lost_changes``
