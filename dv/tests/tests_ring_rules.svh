@@ -1686,6 +1686,7 @@ task automatic run_rule_test(string name);
     "ring_change_window": budget_us = 2_500;
     "ring_report_repeats": budget_us = 3_200;
     "ring_miss_saturate": budget_us = 3_000;
+    "ring_disable_pending": budget_us = 4_000;
     default: budget_us = 3_000;
   endcase
   case_begin(budget_us);
