@@ -157,7 +157,7 @@ The tests below check single rules of the ring engine at the pins and registers,
      - ``ring_cpu_window``
    * - A return during the urgent round of an earlier return asks for another urgent round: the secondary returns, and the primary returns just after that round has left and before its frame is back, so the first round that the 140 µs spacing allows must be urgent again (P = 50 µs). Cable 1 delays the round's frame by 15 µs, so that S3's port toward the primary, silent while the primary was down, has heard the primary again when the frame reaches it
      - ``ring_second_return``
-   * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs). The manager is off, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent, and S2's copies are judged by their arrival at S1, because they can wait behind continuity frames.
+   * - Identical link-up copies queued behind each other: a copy waits for the generator behind a full-size frame and a relayed report for longer than S, and the next copy, due while it still waits, follows it at once on both ring ports, or right after a relayed report that took the free place first. Both copies are counted and neither is dropped. The attempts are placed from take times found by polling ``RegRingCnt``, because the repeat timer may end up to 1 µs early, and from latencies of a relayed report and a full-size frame. A latency is measured again when its frame started within 2 µs of the frame before it on S1's port 0, because it may have waited behind a continuity frame, and the report's latency runs from its SFD at S1, because S2's continuity frames on the same line can start it late. A relayed report that reaches the queue after a take is refused at the held place, that attempt is not counted, and two attempts must reach the wait (S = 124 µs). The manager is off, with its port 1 forwarding a broadcast every 10 µs so that S1's port 0 is not silent, and S2's copies are judged by their arrival at S1, because they can wait behind continuity frames.
      - ``ring_queued_copies``
    * - A client disabled while its generator holds a place for a link-up copy: the disable ends a few cycles after the take, found by polling ``RegRingCnt``, and a relayed report reaches port 0's queue about 20 cycles after the take, before the copy. The hold is dropped, so the report is sent, and the copy is counted once, refused on port 0 as a tail drop and sent on port 1 only. While it looks for the take with the engine enabled, the same run shows that a report reaching the queue just after a take is dropped at the held place and one just before it is sent ahead of the copy (S = 124 µs). S0 and S2 are off, and stations behind them send a broadcast every 10 µs so that S1's ring ports are not silent. S2's broadcasts pause for 20 µs before each report, so that the report reaches S1 on a free line.
      - ``ring_disable_hold``

@@ -527,6 +527,17 @@ task automatic reach_take_time(realtime due_at, output realtime taken_at);
   end
 endtask
 
+// Time from the end of the last frame that S1's port 0 sent before an SFD to that SFD, or -1
+// when the port sent nothing before it
+function automatic realtime reach_port0_gap(realtime sfd);
+  realtime last_end = -1.0;
+  foreach (watch.records[i])
+    if (watch.records[i].sw == 1 && watch.records[i].port == 0 && watch.records[i].stop < sfd &&
+        watch.records[i].stop > last_end)
+      last_end = watch.records[i].stop;
+  return (last_end < 0.0) ? -1.0 : sfd - last_end;
+endfunction
+
 // Identical link-up copies queued behind each other. The manager is disabled, so S1 holds its
 // port 1 after a flap and repeats its link-up report every S = 124 us. Shortly before a copy is
 // taken, S1's port 0 starts a tagged 1522-byte frame, and a relayed report of another station is
@@ -534,6 +545,11 @@ endtask
 // 127 us later. The next copy then falls due while the first still waits for the generator, and
 // must be queued behind it: both leave one after the other on both ring ports, each is counted,
 // and neither is dropped.
+//
+// S2's continuity frames share the line into S1's port 1, so a spoofed report can start late,
+// and S1's own continuity frames can hold a frame back on port 0. The latencies are therefore
+// taken from the report's SFD at port 1, and a measure whose frame followed the one before it on
+// port 0 by less than 2 us is taken again, because that frame may have waited.
 //
 // The repeat timer may end up to 1 us early, so the take times are found by polling the count
 // at two idle copies, and the attempts are placed from them and from the latencies measured
@@ -553,6 +569,7 @@ task automatic test_ring_queued_copies();
   case_sent found[$];
   lrs_frame big, stranger;
   realtime restored_at, schedule_at, copy_latency, big_latency, relay_latency, sent;
+  realtime spoof_lead = 640.0;
   realtime tick = 64 * CorePeriod / (1.0 + CorePpm[1] * 1.0e-6);
   realtime probe_due, taken[2], period;
   int ticks;
@@ -593,21 +610,51 @@ task automatic test_ring_queued_copies();
   sent = found[found.size() - 1].at + 15_000.0;
   if (sent < $realtime) sent += Spacing * 1000.0;
   case_wait_until(sent);
-  stranger = case_spoof(1, 1, CaseUp, 8'h00, 500, 0, RuleStranger);
-  wait_us(20.0);
-  rule_frames(1, 0, CaseUp, RuleStranger, sent, $realtime, found);
-  relay_latency = (found.size() == 1) ? found[0].at - sent : -1.0;
-  big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1522, 0, 1);
-  sent = $realtime;
-  inject(1, 2, big);
-  wait_us(260.0);
-  big_latency = model_sfd(1, 0, big.uid, sent) - sent;
+  relay_latency = -1.0;
+  for (int try_index = 0; try_index < 6 && relay_latency < 0.0; try_index++) begin
+    realtime gap;
+    sent = $realtime;
+    stranger = case_spoof(1, 1, CaseUp, 8'h00, 480 + try_index, 0, RuleStranger);
+    wait_us(40.0);
+    rule_frames(1, 0, CaseUp, RuleStranger, sent, $realtime, found);
+    if (found.size() != 1) begin
+      tb_error($sformatf("S1 sent %0d relays of the measuring report on port 0, expected 1",
+                         found.size()));
+      return;
+    end
+    gap = reach_port0_gap(found[0].at);
+    $display("ring_queued_copies: measuring report started %0.2f us after it was offered, relayed %0.2f us after its SFD and %0.2f us after the frame before it on port 0",
+             (stranger.sfd_time - sent) / 1000.0, (found[0].at - stranger.sfd_time) / 1000.0,
+             gap / 1000.0);
+    if (gap >= 0.0 && gap < 2_000.0) continue;
+    relay_latency = found[0].at - stranger.sfd_time;
+    if (stranger.sfd_time - sent < 1_500.0) spoof_lead = stranger.sfd_time - sent;
+  end
+  big_latency = -1.0;
+  for (int try_index = 0; try_index < 4 && big_latency < 0.0; try_index++) begin
+    realtime big_sfd, gap;
+    big = lrs_frame::build(BroadcastMac, station_mac(1, 2), 1522, 0, 1);
+    sent = $realtime;
+    inject(1, 2, big);
+    wait_us(260.0);
+    big_sfd = model_sfd(1, 0, big.uid, sent);
+    if (big_sfd < 0.0) begin
+      tb_error("S1 did not send the measuring frame on port 0");
+      return;
+    end
+    gap = reach_port0_gap(big_sfd);
+    $display("ring_queued_copies: measuring frame sent %0.2f us after it was offered and %0.2f us after the frame before it on port 0",
+             (big_sfd - sent) / 1000.0, gap / 1000.0);
+    if (gap >= 0.0 && gap < 2_000.0) continue;
+    big_latency = big_sfd - sent;
+  end
   if (big_latency < 0.0 || relay_latency < 0.0) begin
-    tb_error("S1 did not send the measuring frame and report on port 0");
+    tb_error("S1's port 0 was never free for the measuring frame or report");
     return;
   end
-  $display("ring_queued_copies: latencies %0.2f us to the first link-up copy, %0.2f us for a 1522-byte frame, %0.2f us for a relayed report",
-           copy_latency / 1000.0, big_latency / 1000.0, relay_latency / 1000.0);
+  $display("ring_queued_copies: latencies %0.2f us to the first link-up copy, %0.2f us for a 1522-byte frame, %0.2f us for a relayed report from its SFD, %0.2f us from offer to SFD",
+           copy_latency / 1000.0, big_latency / 1000.0, relay_latency / 1000.0,
+           spoof_lead / 1000.0);
   case_expect_status(1, 8'h21, 8'h33, "holding port 1 with no manager running");
 
   // take times of two idle copies
@@ -632,9 +679,9 @@ task automatic test_ring_queued_copies();
 
   for (int attempt = 0; attempt < Attempts && reached < Needed; attempt++) begin
     case_sent stranger_sent, copies[$], later[$], relays[$];
-    realtime take_at, big_at, stranger_end, window_end, counts_at;
+    realtime take_at, big_at, stranger_end, window_end, counts_at, spoof_at;
     int unsigned sent_before, sent_after, drops_before, drops_after;
-    int neighbour_drops;
+    int neighbour_drops, between;
     string times = "";
 
     // Copies fall due every period from the port's return, whenever they leave, so the take
@@ -646,7 +693,8 @@ task automatic test_ring_queued_copies();
     case_wait_until(big_at - big_latency);
     inject(1, 2, big);
     // the report is queued about 1 us after the frame's SFD
-    case_wait_until(big_at + 1_000.0 - relay_latency + 800.0);
+    case_wait_until(big_at + 1_000.0 - relay_latency - spoof_lead + 800.0);
+    spoof_at = $realtime;
     stranger = case_spoof(1, 1, CaseUp, 8'h00, 501 + attempt, 0, RuleStranger);
     case_wait_until(take_at - 2_000.0);
     case_get_cnt(1, RCNT_UP_SENT, sent_before);
@@ -662,11 +710,6 @@ task automatic test_ring_queued_copies();
       if (case_log[1][0].frames[i].ring && case_log[1][0].frames[i].origin == RuleStranger &&
           case_log[1][0].frames[i].at > big_at - 20_000.0)
         stranger_sent = case_log[1][0].frames[i];
-    rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, window_end, copies);
-    if (copies.size() == 0) begin
-      tb_error($sformatf("attempt %0d: S1 sent no copy of its own on port 0", attempt));
-      continue;
-    end
 
     // S2 repeats its own link-up report, which S1 relays into the same place, so the tail drops
     // expected on port 0 are S2's copies that did not get through, plus the report if refused.
@@ -674,6 +717,13 @@ task automatic test_ring_queued_copies();
     // behind its continuity frames, so each is placed by its own arrival at S1 and not by its
     // due time, and it got through when S1 relayed a copy of S2 after it and before the next.
     case_wait_until(take_at + 2.0 * period + 20_000.0);
+    // Frames are logged at their end, so the copies are read only now. A copy taken before
+    // window_end can still start after it, behind a relayed report.
+    rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, window_end + 20_000.0, copies);
+    if (copies.size() == 0) begin
+      tb_error($sformatf("attempt %0d: S1 sent no copy of its own on port 0", attempt));
+      continue;
+    end
     rule_frames(1, 0, CaseUp, switch_mac(1), take_at - 2_000.0, $realtime, later);
     foreach (later[i]) times = {times, $sformatf(" %0.2f", (later[i].at - take_at) / 1000.0)};
     rule_frames(2, 0, CaseUp, switch_mac(2), take_at - 200_000.0, $realtime, found);
@@ -695,8 +745,9 @@ task automatic test_ring_queued_copies();
 
     // A report that reaches the queue after the take finds the place held or taken for the copy.
     if (stranger_sent == null) begin
-      $display("ring_queued_copies: attempt %0d not reached, frame %0.2f us before the take, the relayed report met the place held for the copy and was dropped, copies on port 0 at%s us after the take",
-               attempt, (take_at - model_sfd(1, 0, big.uid, big_at - 20_000.0)) / 1000.0, times);
+      $display("ring_queued_copies: attempt %0d not reached, frame %0.2f us before the take, the relayed report started %0.2f us late, met the place held for the copy and was dropped, copies on port 0 at%s us after the take",
+               attempt, (take_at - model_sfd(1, 0, big.uid, big_at - 20_000.0)) / 1000.0,
+               (stranger.sfd_time - spoof_at - spoof_lead) / 1000.0, times);
       continue;
     end
 
@@ -705,8 +756,9 @@ task automatic test_ring_queued_copies();
     // at most a few cycles before its take.
     stranger_end = stranger_sent.at + ReachFrameNs;
     if (stranger_end - 1_500.0 < take_at + period + 200.0 || copies[0].at < stranger_end) begin
-      $display("ring_queued_copies: attempt %0d not reached, frame %0.2f us before the take, relayed report ends %0.2f us after it, copies on port 0 at%s us after it",
+      $display("ring_queued_copies: attempt %0d not reached, frame %0.2f us before the take, relayed report started %0.2f us late and ends %0.2f us after it, copies on port 0 at%s us after it",
                attempt, (take_at - model_sfd(1, 0, big.uid, big_at - 20_000.0)) / 1000.0,
+               (stranger.sfd_time - spoof_at - spoof_lead) / 1000.0,
                (stranger_end - take_at) / 1000.0, times);
       continue;
     end
@@ -716,15 +768,24 @@ task automatic test_ring_queued_copies();
              (stranger_end - take_at) / 1000.0, times, sent_after - sent_before,
              drops_after - drops_before);
 
-    if (copies.size() < 2 || copies[1].at > copies[0].at + 2 * ReachFrameNs + 2_000.0)
-      tb_error($sformatf("attempt %0d: the copy due while an identical one waited did not follow it at once",
-                         attempt));
+    // A relayed report that reaches the free place before the generator takes the next copy
+    // goes between the two, which the place rules allow, so each such report adds a frame time.
+    between = 0;
+    if (copies.size() >= 2)
+      foreach (case_log[1][0].frames[i])
+        if (case_log[1][0].frames[i].ring && case_log[1][0].frames[i].origin != switch_mac(1) &&
+            case_log[1][0].frames[i].at > copies[0].at && case_log[1][0].frames[i].at < copies[1].at)
+          between++;
+    if (copies.size() < 2 ||
+        copies[1].at > copies[0].at + (2 + between) * ReachFrameNs + 2_000.0 + between * 1_600.0)
+      tb_error($sformatf("attempt %0d: the copy due while an identical one waited did not follow it at once (%0d relayed frames between them)",
+                         attempt, between));
     if (sent_after - sent_before != 2)
       tb_error($sformatf("attempt %0d: S1 counted %0d link-up reports over two due times, expected 2",
                          attempt, sent_after - sent_before));
     if (copies.size() >= 2 && !rule_same_bytes(copies[0], copies[1], 64))
       tb_error($sformatf("attempt %0d: the queued copies differ", attempt));
-    rule_frames(1, 1, CaseUp, switch_mac(1), take_at - 2_000.0, window_end, found);
+    rule_frames(1, 1, CaseUp, switch_mac(1), take_at - 2_000.0, window_end + 20_000.0, found);
     if (found.size() != copies.size())
       tb_error($sformatf("attempt %0d: S1 sent %0d copies on port 1 and %0d on port 0", attempt,
                          found.size(), copies.size()));
