@@ -91,7 +91,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 
 ## Known issues
 
-- The four-switch tests of the three cases this release mends run as known issues: `ring_release_late_report`, `ring_release_report_repeat`, `ring_release_early_change` and `ring_release_random` (late link-down reports after a port came back and was released), `ring_purge_closing` (frames queued on the secondary's side at a closing) and `ring_purge_lost_opening` (a lost first copy of an opening change). Each failed on the RTL before this change, in the simulator and in Verilator, on the fault itself (a loop, or a frame received twice or back at its source). On this release's RTL each reached its case with no loop, no frame received twice and none back at its source, but each still failed on the ring checks' judgement of the continuity frame that follows a flush, written before the rule that lets urgent frames go first. Those checks were then changed, and `ring_cut_timing` and `ring_link_down_heal` pass with them, but the six tests were not run again with the final checks, so they stay marked. `ring_purge_closing` runs 8 closings in `make test` (the case was seen once in 64, and `+PURGE_CLOSINGS=64` runs those, about 50 minutes in Verilator). `ring_release_random` did not show the old fault on seed 3.
+- Of the four-switch tests of the three cases this release mends, `ring_release_late_report`, `ring_release_early_change`, `ring_release_random` seed 3, `ring_purge_closing` and `ring_purge_lost_opening` pass in both simulators. Three runs stay known issues. `ring_release_random` seeds 1 and 2 show no loop and no frame received twice, but fail on ring checks alone: the manager's continuity frames show a topology-change sequence that lies between two it sent (13 between 12 and 14, and in Verilator 39 between 38 and 40), which the checks reject around the later change, and on seed 1 two continuity frames of the manager are flagged as hearing nothing 27.8 µs after a good frame, as was seen before this release. Whether the checks or the design are wrong there was not decided. `ring_release_report_repeat` passes in the simulator, and in Verilator its different timing leaves it without its case in every try, which fails it. `ring_release_late_report` and `ring_release_report_repeat` failed on the RTL before this change on the fault itself (a loop), and so did `ring_purge_lost_opening` (frames back at their source and received twice). `ring_release_early_change` was not run on that RTL. `ring_purge_closing` runs 4 closings in `make test` (`+PURGE_CLOSINGS` sets another count) and did not show the old fault on the RTL before the change in 4 or 16 closings, so it does not show that mend.
 - Every drop window now stays open until the port's neighbour has shown the change in a continuity frame, a topology change or a test frame. The neighbour sends that continuity frame after the frame it is sending, so under full-size traffic a ring port drops its neighbour's data for up to about 130 µs plus W after every change, where it dropped for W alone before, and for as long as a repeat takes where the first copy of the change was lost. The protection relies on every switch of the ring running its engine, as the specification already requires.
 - The clean-clone run of `.ci/run` on commit 340a7ea with an empty HOME took 35 minutes on an 8-core machine that other test runs shared for its first part, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 226 CPU-minutes, most of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
 - The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,876 in this release's run).
