@@ -116,7 +116,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - Two rules of the ring engine section are checked by no top-level test: that no report is stale once 16,384 rounds have passed, and that a manager holds its drop windows while its decided change waits for the generator (at the pins that wait lasts at most about 6 µs behind its own previous copy). Both are checked in the ring engine's unit testbench, the first by `stale_age` and the second by `held_change_windows` and `replaced_change_windows`, with the window unit fed by the engine. The second is also proved on the manager (`mgr_change_holds_windows`, `make formal`), and the generator's hold after its take is not proved. A return and a report in the same cycle cannot meet at the engine's single frame input, so the unit testbench checks a report in the cycle after the return. `ring_cpu_window` uses directed CPU frames only.
 - The specification now states what the engine does with a topology change offered to the generator before a newer decision (it is still sent), a test frame not taken by its round's end (dropped, or sent uncounted once offered) and the fields of a delayed test frame (those of the moment it is offered). The unit testbench's model accepts either outcome in each of these, so no test checks them. The model also ends a round exactly at its tick where the engine may end it a tick later, so a test frame taken in between is counted differently.
 - A manager's pending topology-change copies and a client's pending reports wait in counts that saturate at three, and a copy beyond that is dropped, which the specification allows only after the generator has held its frame for three repeat spacings. Assertions check that bound. Link flaps add to a client's count without the timer's spacing, so a fast burst of flaps could drop a report sooner and fire the check. No test makes such a burst, and no test reaches the manager's drop at all.
-- `ring_false_open` and `ring_false_open_fast` fail on any tail drop at a ring port, which under their load can only be a ring-control frame refused by its place. In runs of both simulators on the tree before the generator's hold, 3 to 21 test frames were replaced at clients and none was refused. The egress unit testbench reaches the refusal. The margin behind the claim that a replacement is never refused in the switch is not measured. `ring_queued_copies` places its relayed report from take times it measures in the same run, with margins of a few cycles to 0.8 µs, and `ring_disable_hold` has a single disable attempt about one cycle after a polled take. No top-level test covers a held place whose port becomes Disabled.
+- `ring_false_open` and `ring_false_open_fast` fail on any tail drop at a ring port, which under their load can only be a ring-control frame refused by its place. In runs of both simulators on the tree before the generator's hold, 3 to 21 test frames were replaced at clients and none was refused. The egress unit testbench reaches the refusal. The margin behind the claim that a replacement is never refused in the switch is not measured. `ring_queued_copies` places its relayed report from frame starts it measures in the same run and reaches its case in 2 of its 6 attempts on both seeds, because the continuity frames of S1 and S2 fall at nearly the same place in every attempt, so a shift of a few microseconds could leave every attempt without the case (which fails the test). Its margin was measured only on one side (about 6.2 µs). `ring_disable_hold` has a single disable attempt about one cycle after a polled take. No top-level test covers a held place whose port becomes Disabled.
 - Link continuity changed what several ring tests can reach, and they were adapted to it. `ring_restart` now disables the manager for 5 µs, because an outage past 30 µs makes its neighbours silent, so the restart flag's sequences after a longer outage are checked by no top-level test (such outages occur only at the ends of `ring_disable_pending`, `ring_disable_hold` and `ring_queued_copies`, which check release and closing). `ring_model_test_cut` searches 10 instants over 15 µs for its cut window and `ring_model_restart_reports` reaches its case with 9 to 26 µs of margin, so a timing shift may make them report that the case was not reached. `ring_restart_hold` no longer compares S0's blocked counters with the reference model, which does not track the neighbours' silence. A port in RMII reset has the harness's strict transmit checks off, because the reset cuts its frame at the pins.
 - The egress unit testbench holds the link unit's hold input low, so the withdrawal of a data frame waiting behind a continuity frame is reached only by top-level tests (`link_urgent_wait`). The drop of a frame offered to a MAC whose RMII side is in reset is reached by the MAC unit testbench and `link_reset_taken` only.
 - A port whose RMII reference clock stops while its reset stays high keeps the frame in its transmit path, and its cells, until the clock returns. This follows from the design and was not simulated.
