@@ -105,7 +105,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - `ring_restart_note` needs a link-down report that reaches the manager after a later round has passed the client. Every copy that the client sends after the restart frame carries one less, and every earlier copy travels ahead of that frame, and the cables of the testbench never delay a frame, so the test holds the client's first copy back (the manager receives it as an aborted frame) and plays the same bytes into the manager's primary later. The loop it shows on the RTL before the mend therefore rests on that delay, while the early release of the held port fails without it.
 - The ring checks cannot tell a closing round that the manager forgot after its change marked closed was replaced before it left from an opening whose change was dropped, so that fault would pass them.
 - `ring_abort_resend` seed 2 runs as a known issue. Its only error is a stale-port report of the ring checks: a 1518-byte unicast left S1's port 1 alone at 1409.1 µs, 19.1 µs after the checks placed the cut of cable 1 and S1's flush. The captures show a test frame crossing that cable at about 1402 to 1414 µs and S1 reporting the link down only at 1448.5 µs, so either S1 kept sending on a port whose link had dropped (a fault of the design) or the checks took the wrong instant for the cut. It was not decided which, and the instant at which the PHY model dropped S1's link was not read. It fails in the same way with the RTL of commit dbb3d3c, before this release's changes to the restart note and the classifier. Seed 1 passes.
-- `ring_disable_hold` (seeds 1 and 2) runs as a known issue. It passes in the simulator, and in Verilator its search for the instant at which S1's relayed report meets the generator's take of the link-up copy finds no offset between 1.453 and 1.500 µs, so the refused copy that it checks is never made. The search was written against the timing before this release's classifier change, which lets the ring engine hear of a received ring-control frame a few cycles later, and it was not widened.
+- `ring_disable_hold` (seeds 1 and 2) runs as a known issue. It passes in the simulator, and in Verilator its search for the instant at which S1's relayed report meets the generator's take of the link-up copy finds no offset between 1.453 and 1.500 µs, so the refused copy that it checks is never made. This release's classifier change lets the ring engine hear of a received ring-control frame a few cycles later, which may have moved that instant out of the search, but the cause was not traced and the search was not widened.
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
 - The ring tests of short outages (`ring_urgent_bit_errors`, `ring_short_outages`, `ring_outage_link_up`, `ring_outage_return`) keep their outages to 4 to 7 µs both ways and 8 to 12 µs one way, well below the silence. Outages of about 10 to 30 µs, which an end may or may not find, are covered only by the ring of engines in the unit testbench, which has no link continuity. In every cut of `ring_cut_timing` a report from an end of the cable reached the manager first, so the path on which every report is lost and only a locate round finds the break is measured only in the unit testbench (`locate_finds_link`, opening within 320 µs of the cut).
 - The manager's formal properties for the new rules (`mgr_open_indicated`, `mgr_secondary_indicated`, `mgr_release_indicated`, `mgr_mark_indicated`) are proved by PDR on a constrained harness (P = 50 µs, N = 2, a tick every cycle), and they are weaker than the specification: any link-down report counts as an indication for 4 cycles. A fault in them may show only as a time-out of that proof, which fails the target, because PDR gave no answer within 900 s on a planted fault that opens the ring on a shared loss. The client's formal shadow takes the client's own count of waiting copies in the stretches where a flagged copy may be withdrawn or dropped, so the number of copies kept across them is not checked.
