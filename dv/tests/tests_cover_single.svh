@@ -242,15 +242,18 @@ endtask
 // The first copy of the opening change on a port: flags, sequences, and its SFD within 10 us of
 // the indication
 // Every copy of a change flushes, and the flush sends a continuity frame with the new sequence on
-// each ring port ahead of the copy. A continuity frame already being handed over, a test frame
-// and the generator's latency may come in between.
+// each ring port. It usually leaves ahead of the copy, but an urgent copy that is queued before
+// the continuity frame is handed over goes first, and the continuity frame then follows it back
+// to back. A continuity frame already being handed over, a test frame and the generator's
+// latency may come in between.
 function automatic void cover_check_echo(int port, cover_ring_frame_t change, string what);
   foreach (cover_log[port].frames[i])
-    if (cover_log[port].frames[i].kind == LinkCheckType && cover_log[port].frames[i].at < change.at &&
+    if (cover_log[port].frames[i].kind == LinkCheckType &&
         cover_log[port].frames[i].at > change.at - 20_000.0 &&
+        cover_log[port].frames[i].at < change.at + 10_000.0 &&
         cover_log[port].frames[i].seq == change.seq)
       return;
-  tb_error($sformatf("port %0d: no continuity frame with sequence %0d in the 20 us before %s at %0.2f us",
+  tb_error($sformatf("port %0d: no continuity frame with sequence %0d from 20 us before to 10 us after %s at %0.2f us",
                      port, change.seq, what, change.at / 1000.0));
 endfunction
 
@@ -305,6 +308,8 @@ task automatic test_ring_threshold_eight();
   phy[0].set_link(0);
   down_at = $realtime;
   cover_wait_frames(1, CoverChange, 1, 20.0, "opening changes");
+  // a continuity frame behind the urgent change is logged when it ends
+  #(20_000.0);
   cover_check_opening(1, down_at, "port 0 went down");
   env.read(RegRingStatus, value);
   if (value[8:0] != 9'(RING_OPEN))
