@@ -49,10 +49,10 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 51.9 µs (48.2 and 51.9 for seeds 1 and 2 in the simulator), found by the silence at both ends of the cut link | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
-| Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 36.2 µs (36.2 and 36.0 for seeds 1 and 2 in the simulator) | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
-| Link-down of the cable between two clients whose engines were restarted 20 to 200 µs before, P = 1,000 µs, to the opening change reaching every switch | 39.7 µs worst (34.0 and 39.7 for seeds 1 and 2 in the simulator) | ≤ 200 µs | `make run-top-tb_ring_ring_restarted_ends_s1` |
-| Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.96 core cycles worst (seeds 1 and 2 in the simulator) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
+| Cable cut to the manager's opening, P = 100 µs, N = 3, link indication 1.1 ms late, 1518-byte frames on every ring link, worst of 4 cut instants | 48.6 µs (48.6 and 48.2 for seeds 1 and 2 in the simulator, 48.6 for both in Verilator), found by the silence at both ends of the cut link | ≤ 320 µs | `make run-top-tb_ring_ring_cut_timing_s1` |
+| Client link-down to the opening change reaching every switch, 1518-byte frames on every ring link, worst of 4 cables | 157.3 µs worst (157.3 and 36.1 for seeds 1 and 2 in the simulator, 36.0 and 36.1 in Verilator, see known issues) | ≤ 200 µs | `make run-top-tb_ring_ring_link_down_heal_s1` |
+| Link-down of the cable between two clients whose engines were restarted 20 to 200 µs before, P = 1,000 µs, to the opening change reaching every switch | 36.8 µs worst (36.8 and 30.5 for seeds 1 and 2 in the simulator, 34.1 and 32.7 in Verilator) | ≤ 200 µs | `make run-top-tb_ring_ring_restarted_ends_s1` |
+| Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.96 core cycles worst (seeds 1 and 2 in the simulator, 0.84 and 0.71 in Verilator) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
 | Line and branch coverage of the RTL over every Verilator run of `make test` | 99.5% of lines (3,538 of 3,557) and 98.4% of branches (1,375 of 1,397), every unit folder 91.3% or more, 46 of 46 cover points over 168 runs | ≥ 90% in total and per unit, every cover point | `make coverage` |
@@ -106,6 +106,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The ring checks cannot tell a closing round that the manager forgot after its change marked closed was replaced before it left from an opening whose change was dropped, so that fault would pass them.
 - `ring_abort_resend` seed 2 runs as a known issue. Its only error is a stale-port report of the ring checks: a 1518-byte unicast left S1's port 1 alone at 1409.1 µs, 19.1 µs after the checks placed the cut of cable 1 and S1's flush. The captures show a test frame crossing that cable at about 1402 to 1414 µs and S1 reporting the link down only at 1448.5 µs, so either S1 kept sending on a port whose link had dropped (a fault of the design) or the checks took the wrong instant for the cut. It was not decided which, and the instant at which the PHY model dropped S1's link was not read. It fails in the same way with the RTL of commit dbb3d3c, before this release's changes to the restart note and the classifier. Seed 1 passes.
 - `ring_disable_hold` (seeds 1 and 2) runs as a known issue. It passes in the simulator, and in Verilator its search for the instant at which S1's relayed report meets the generator's take of the link-up copy finds no offset between 1.453 and 1.500 µs, so the refused copy that it checks is never made. This release's classifier change lets the ring engine hear of a received ring-control frame a few cycles later, which may have moved that instant out of the search, but the cause was not traced and the search was not widened.
+- In `ring_link_down_heal` seed 1 in the simulator the heal of one cable took 157.3 µs, within the 200 µs target but four times the other cables' 36 µs. From the second cable on, that run differs from the runs before this release's classifier change, because its first closing lands one cycle later and the later breaks fall at other instants. At the slow cable the captures show that S2 refused to relay the first copy of the opening change, because its ring port was still sending an older change, which the specification allows, and a repeat reached S3. It was not shown that the refusal is unrelated to the classifier change. Seed 2 and both Verilator runs stay at 36 µs.
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
 - The ring tests of short outages (`ring_urgent_bit_errors`, `ring_short_outages`, `ring_outage_link_up`, `ring_outage_return`) keep their outages to 4 to 7 µs both ways and 8 to 12 µs one way, well below the silence. Outages of about 10 to 30 µs, which an end may or may not find, are covered only by the ring of engines in the unit testbench, which has no link continuity. In every cut of `ring_cut_timing` a report from an end of the cable reached the manager first, so the path on which every report is lost and only a locate round finds the break is measured only in the unit testbench (`locate_finds_link`, opening within 320 µs of the cut).
 - The manager's formal properties for the new rules (`mgr_open_indicated`, `mgr_secondary_indicated`, `mgr_release_indicated`, `mgr_mark_indicated`) are proved by PDR on a constrained harness (P = 50 µs, N = 2, a tick every cycle), and they are weaker than the specification: any link-down report counts as an indication for 4 cycles. A fault in them may show only as a time-out of that proof, which fails the target, because PDR gave no answer within 900 s on a planted fault that opens the ring on a shared loss. The client's formal shadow takes the client's own count of waiting copies in the stretches where a flagged copy may be withdrawn or dropped, so the number of copies kept across them is not checked.
