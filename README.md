@@ -55,7 +55,7 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Ring round trip against the testbench's SFD-to-SFD measurement, 24 samples, 4 sets of cable delays | 0.96 core cycles worst (seeds 1 and 2 in the simulator, 0.84 and 0.71 in Verilator) | ±2 core cycles | `make run-top-tb_ring_ring_rtt_s1` |
 | 64-byte frames, every external port, unicast permutation | 148,793 to 148,819 frames/s per port, no drops | 148,810 frames/s, no drops | `make run-top-tb_single_linerate_s1` |
 | 1518-byte frames, same permutation | 8,127 frames/s per port, no drops | 8,127 frames/s | `make run-top-tb_single_linerate_s1` |
-| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.5% of lines (3,538 of 3,557) and 98.4% of branches (1,375 of 1,397), every unit folder 91.3% or more, 46 of 46 cover points over 168 runs | ≥ 90% in total and per unit, every cover point | `make coverage` |
+| Line and branch coverage of the RTL over every Verilator run of `make test` | 99.5% of lines (3,746 of 3,765) and 98.6% of branches (1,475 of 1,496), every unit folder 91.3% or more, 46 of 46 cover points over 173 runs | ≥ 90% in total and per unit, every cover point | `make coverage` |
 | Mutants killed or proved equivalent | 28 of 30 (23 killed, 5 proved equivalent), 2 waived | 30 drawn, at most 2 waived | `make mutants` |
 | Formal properties | 62 proved without a bound (58 by k-induction, 4 by PDR), 1 cover reached | every property proved or bounded with its depth | `make formal` |
 | Ring protocol model, three stations, one link event, one lost frame or late round, and a data frame | 350,995 states, no error, 587 s (over the five-minute aim, see known issues) | no error, at most 5 minutes | `make model` |
@@ -85,7 +85,7 @@ Outside CI, `make synth` synthesizes and times the full design, `make pnr` place
 | Gate-level runs of `smoke`, `learn_forward`, `core_reset` and `random_single`, routed and synthesized netlist | pass | pass | `make gls-pnr`, `make gls` |
 | Netlist started from X, every control output known after reset, routed and synthesized netlist | pass | pass | `make gls-reset-pnr`, `make gls-reset` |
 
-The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 604766c, with all 161 Verilator runs merged. In `ring_cut_timing` the PHYs keep their links up for 1.1 ms after the cut, and every cut is found by the two ends of the cut link, which hear nothing for 30 µs, become silent and report it, so the opening follows the first of those reports. The figure therefore does not measure an opening on test-frame loss alone, which from the test-round rules comes about 150 to 260 µs after the loss begins and which a cut no longer causes.
+The ring figures are the testbench's own measurements at the pins: the cut is the instant both directions of the cable stop carrying frames, and the opening is the SFD of the topology change marked open at the manager's pins, which is urgent and leaves at once after the decision. The line-rate figures come from the SFD times in the PHY captures. Each PHY runs its own clock a few ppm away from the others, so a port's rate sits slightly above or below the nominal figure. The coverage, formal and mutant figures come from the clean-clone run of `.ci/run` on commit 3bedd1a, which merged 173 Verilator runs and left out the three that failed as known issues. In `ring_cut_timing` the PHYs keep their links up for 1.1 ms after the cut, and every cut is found by the two ends of the cut link, which hear nothing for 30 µs, become silent and report it, so the opening follows the first of those reports. The figure therefore does not measure an opening on test-frame loss alone, which from the test-round rules comes about 150 to 260 µs after the loss begins and which a cut no longer causes.
 
 The synthesis figures are the synthesis tool's own setup timing of the netlist with ideal clocks and wire loads by fan-out. The layout figures come from one run of `make pnr` on the whole switch (not unit by unit) with the standard flow for the ihp-sg13g2 platform, at the slow (1.08 V) and fast (1.32 V) corners with propagated clocks, on commit 1394cd7, which holds the RTL of this release (commit 1114286) and its constraints and layout settings. The flow took 17 min 41 s on 4 cores and the DRC of the window 14 min 11 s in one process, on a machine that test runs shared. The synthesis tool sizes the netlist to its own layout estimate, which met with 0.24 ns to spare, and the report slack of +0.55 ns is where that sizing landed rather than a measure of logic depth. The estimate's latest path runs from the ring engine's enable register to the egress queues, as it did for the RTL before the ring client's and the classifier's last changes, whose report slack was +1.85 ns. The constraints bound every crossing between the core and an RMII clock by one core period (15.625 ns) with `set_max_delay`, instead of leaving the crossings untimed, and hold repair aims at 0.35 ns so that 0.2 ns remains after extraction, which costs about 18,000 more hold buffers than an aim of 0.2 ns. The equivalence proofs and gate-level runs above were made on that layout's routed netlist and on the synthesized netlist it came from. The gate-level runs have no delays, so they check logic and reset, not timing. The 64-byte and 1518-byte line-rate test also passed on the routed netlist (`make gls-pnr GLS_TESTS=linerate`), with 148,793 to 148,818 frames/s and 8,127 frames/s per port and no drops.
 
@@ -93,7 +93,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 
 - Of the four-switch tests of the three cases this release mends, `ring_release_late_report`, `ring_release_early_change`, `ring_release_random` seed 3, `ring_purge_closing` and `ring_purge_lost_opening` pass in both simulators. Three runs stay known issues. `ring_release_random` seeds 1 and 2 show no loop and no frame received twice, but fail on ring checks alone: the manager's continuity frames show a topology-change sequence that lies between two it sent (13 between 12 and 14, and in Verilator 39 between 38 and 40), which the checks reject around the later change, and on seed 1 two continuity frames of the manager are flagged as hearing nothing 27.8 µs after a good frame, as was seen before this release. Whether the checks or the design are wrong there was not decided. `ring_release_report_repeat` passes in the simulator, and in Verilator its different timing leaves it without its case in every try, which fails it. `ring_release_late_report` and `ring_release_report_repeat` failed on the RTL before this change on the fault itself (a loop), and so did `ring_purge_lost_opening` (frames back at their source and received twice). `ring_release_early_change` was not run on that RTL. `ring_purge_closing` runs 4 closings in `make test` (`+PURGE_CLOSINGS` sets another count) and did not show the old fault on the RTL before the change in 4 or 16 closings, so it does not show that mend.
 - Every drop window now stays open until the port's neighbour has shown the change in a continuity frame, a topology change or a test frame. The neighbour sends that continuity frame after the frame it is sending, so under full-size traffic a ring port drops its neighbour's data for up to about 130 µs plus W after every change, where it dropped for W alone before, and for as long as a repeat takes where the first copy of the change was lost. The protection relies on every switch of the ring running its engine, as the specification already requires.
-- The clean-clone run of `.ci/run` on commit 340a7ea with an empty HOME took 35 minutes on an 8-core machine that other test runs shared for its first part, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order: it needed 226 CPU-minutes, most of them in the `tb_ring` runs, which every top-level test makes once in each simulator. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
+- The clean-clone run of `.ci/run` on commit 3bedd1a with an empty HOME passed in 72 minutes on an 8-core machine that nothing else loaded, past the half-hour aim (within the two-hour limit). The test command is bound by CPU time rather than by its order, and most of it goes to the `tb_ring` runs, which every top-level test makes once in each simulator, and to the Verilator build of `tb_ring`. This release's release and purge tests, which run for several milliseconds under full-size traffic, added to it. Half an hour needs fewer or shorter top-level runs, for example the ring tests in one simulator only, and that was not done.
 - The PDK's DRC of the whole die and its LVS do not finish on an 8-core machine with 23 GB, so `make pnr` checks one 600 × 600 µm window of the die (standard cells, routing, fill and the pin edges of two database macros) with the DRC rule tables, without the density rules, and runs no LVS. `make pnr-drc` and `make pnr-lvs` run the whole-die checks under an 8 GB memory cap per process, and each fails unless its check finishes with a clean verdict. A run that logs a KLayout error fails as well, because a worker thread that runs out of memory only logs the error and drops that rule's markers. They were not run on this release's layout. On the layout of commit 3569cf6, whose RTL differs from this release's only in the ring engine and its wiring, the DRC's rule tables reached 7.5 GB, logged 8 such errors (rules NW.b and AFil.c1) and were stopped after 25 minutes before the density rules started, and the LVS was still extracting nets from about 700 million polygons when it was stopped after 2 hours at 6.5 GB. On an earlier layout the DRC was stopped after 21 minutes at 7.4 GB and the LVS after 63 minutes at 6.5 GB, both without a result, and in earlier releases the rule tables grew past 9 GB and were stopped by the kernel after about 75 minutes. Both targets therefore fail on such a machine, and the whole-die DRC and LVS are a miss of this release. The rest of the die, including the other macro pin edges, the ports and the power ring, is not checked by the PDK's DRC. In the window the DRC marks 8 pin corners 1 nm off the 5 nm grid (`metal1_pin_Offgrid`) inside the SRAM macro's own cell `RM_IHPSG13_1P_BLDRV`. The same pin box stands in the GDS of every single-port SRAM macro of the PDK, so these markers are waived by cell and rule in `syn/pnr/drc_waivers.tsv` and listed apart in the summary. Markers that reach into the 30 µm band around the window, where the clip cuts shapes, are not counted (1,876 in this release's run).
 - The constraints bound every clock crossing by one core period with `set_max_delay` and time its hold at the nearest edges of the two unrelated clocks. That hold check has no physical meaning, and hold repair adds buffers on those paths to meet it. No `set_false_path -hold` was added.
 - The equivalence proof runs with its control rule off, because the design has five clocks, so glitches on clocks and resets and the clock crossings are not checked by it. Registers are matched as a whole rather than one to one, and the SRAM macros are compared at their pins. A fault planted in a copy of a netlist gave no answer within the 30-minute budget (a failure, not a pass), so a real fault may show only as a time-out, and gate-level simulation is then the way to find it.
