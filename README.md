@@ -104,7 +104,7 @@ The synthesis figures are the synthesis tool's own setup timing of the netlist w
 - The classifier decides every frame taken before a ring-control frame before the ring engine hears of it, and takes no frame until the flush, windows and port states that the engine sets on it are seen, so an opening or closing caused by a received frame never changes the destinations or the learn of a frame that ended before it. A flush that no received frame causes (an opening at a round's end in the loss state, the repeats of a topology change, a client's own ring port going Disabled, `RegFdbFlush`) has no such hold. A frame taken in the last three cycles before it, or a few more when the forwarding database stalls, is still compared after the flush and learns with the new epoch, so its entry survives that flush. Its destinations are not affected. Closing this needs the epoch of the take carried into the learn, which was not done. The hold lasts a fixed three cycles after the engine hears of the frame (`EngineLag` in `lrs_classifier`), matched to the ring engine's present latency, and no assertion checks that match.
 - `ring_restart_note` needs a link-down report that reaches the manager after a later round has passed the client. Every copy that the client sends after the restart frame carries one less, and every earlier copy travels ahead of that frame, and the cables of the testbench never delay a frame, so the test holds the client's first copy back (the manager receives it as an aborted frame) and plays the same bytes into the manager's primary later. The loop it shows on the RTL before the mend therefore rests on that delay, while the early release of the held port fails without it.
 - The ring checks cannot tell a closing round that the manager forgot after its change marked closed was replaced before it left from an opening whose change was dropped, so that fault would pass them.
-- `ring_abort_resend` seed 2 runs as a known issue. Its only error is a stale-port report of the ring checks: a 1518-byte unicast left S1's port 1 alone at 1409.1 µs, 19.1 µs after the checks placed the cut of cable 1 and S1's flush. The captures show a test frame crossing that cable at about 1402 to 1414 µs and S1 reporting the link down only at 1448.5 µs, so either S1 kept sending on a port whose link had dropped (a fault of the design) or the checks took the wrong instant for the cut. It was not decided which, and the instant at which the PHY model dropped S1's link was not read. It fails in the same way with the RTL of commit dbb3d3c, before this release's changes to the restart note and the classifier. Seed 1 passes.
+- `ring_abort_resend` seed 2 runs as a known issue. Its only error is a stale-port report of the ring checks: a 1518-byte unicast left S1's port 1 alone at 1409.1 µs, 19.1 µs after the checks placed the cut of cable 1 and S1's flush. The captures show a test frame crossing that cable at about 1402 to 1414 µs and S1 reporting the link down only at 1448.5 µs, so either S1 kept sending on a port whose link had dropped (a fault of the design) or the checks took the wrong instant for the cut. It was not decided which, and the instant at which the PHY model dropped S1's link was not read. It fails in the same way with the RTL of commit dbb3d3c, before this release's changes to the restart note and the classifier. It fails in the simulator and passes in Verilator, and seed 1 passes in both.
 - `ring_disable_hold` (seeds 1 and 2) runs as a known issue. It passes in the simulator, and in Verilator its search for the instant at which S1's relayed report meets the generator's take of the link-up copy finds no offset between 1.453 and 1.500 µs, so the refused copy that it checks is never made. This release's classifier change lets the ring engine hear of a received ring-control frame a few cycles later, which may have moved that instant out of the search, but the cause was not traced and the search was not widened.
 - In `ring_link_down_heal` seed 1 in the simulator the heal of one cable took 157.3 µs, within the 200 µs target but four times the other cables' 36 µs. From the second cable on, that run differs from the runs before this release's classifier change, because its first closing lands one cycle later and the later breaks fall at other instants. At the slow cable the captures show that S2 refused to relay the first copy of the opening change, because its ring port was still sending an older change, which the specification allows, and a repeat reached S3. It was not shown that the refusal is unrelated to the classifier change. Seed 2 and both Verilator runs stay at 36 µs.
 - A client takes a link-down report written before its first test frame only while no frame arrives on the failed port, so that the report reaches the manager ahead of any round that crosses the failed link later. The ring engine learns of an arriving frame from the continuity unit (`rx_busy_i`), which must also pulse in the cycle a port's link returns. The client's assertions check that contract, and a module that drives `lrs_ring` in another way must keep it.
